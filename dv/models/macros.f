@@ -1,0 +1,4 @@
+dv/models/chn_fakeregfile_model.v
+dv/models/fakeregfile_32x46.v
+dv/models/fakeregfile_64x64.v
+dv/models/fakeregfile_128x64.v

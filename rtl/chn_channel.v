@@ -1,0 +1,488 @@
+// Chinon-DMC channel
+
+module chn_channel #(
+    parameter integer CH_ID = 0,
+    parameter integer NUM_PORTS = 6,
+    parameter integer RQ_DEPTH = 64,
+    parameter integer WQ_DEPTH = 32,
+    parameter integer NUM_BANKS = 16,
+    parameter integer RRB_LINES = 32
+) (
+    clk,
+    rst_n,
+    rd_req_valid,
+    rd_req_ready,
+    rd_req_lr,
+    rd_req_slot,
+    wr_req_valid,
+    wr_req_ready,
+    wr_req_lr,
+    wr_req_data,
+    wr_req_be,
+    port_rd_hi,
+    port_wr_hi,
+    port_rd_limited,
+    port_wr_limited,
+    rd_issue,
+    wr_issue,
+    cfg_port,
+    cfg_sched,
+    cfg_ref,
+    cfg_pwr,
+    cfg_phy,
+    init_done,
+    sw_armed,
+    sw_swap,
+    sw_own_power,
+    cur_rate,
+    tset_wr_en,
+    tset_wr_idx,
+    tset_wr_data,
+    seq_cmd_valid,
+    seq_cmd_cd,
+    seq_cmd_ready,
+    active_empty,
+    banks_closed,
+    ref_clear,
+    ref_debt,
+    pstate,
+    data_busy,
+    cmd_issued,
+    mrr_seq_valid,
+    mrr_seq_data,
+    busy,
+    mr4_alarm,
+    drift_alarm,
+    hs_timeout,
+    bus_slots,
+    queue_occ,
+    ret_valid,
+    ret_ready,
+    ret_port,
+    ret_slot,
+    ret_data,
+    dfi_cmd,
+    dfi_bg,
+    dfi_ba,
+    dfi_row,
+    dfi_col,
+    dfi_bl16,
+    dfi_half,
+    dfi_ap,
+    dfi_ma,
+    dfi_op,
+    dfi_wrdata,
+    dfi_wrdata_be,
+    dfi_wrdata_en,
+    dfi_rddata_en,
+    dfi_rddata,
+    dfi_rddata_valid,
+    dfi_lp_req,
+    dfi_lp_wakeup,
+    dfi_lp_ack,
+    dfi_phyupd_req,
+    dfi_phyupd_ack,
+    dfi_ctrlupd_req,
+    dfi_ctrlupd_ack,
+    dfi_retrain_req,
+    dfi_retrain_ack,
+    dfi_wck_en
+);
+
+`include "chn_defs.vh"
+`include "chn_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Line requests from the ports
+  input wire [NUM_PORTS-1:0] rd_req_valid;
+  output wire [NUM_PORTS-1:0] rd_req_ready;
+  input wire [NUM_PORTS*CHN_LR_W-1:0] rd_req_lr;
+  input wire [NUM_PORTS*CHN_ROB_SLOT_W-1:0] rd_req_slot;
+  input wire [NUM_PORTS-1:0] wr_req_valid;
+  output wire [NUM_PORTS-1:0] wr_req_ready;
+  input wire [NUM_PORTS*CHN_LR_W-1:0] wr_req_lr;
+  input wire [NUM_PORTS*CHN_LINE_W-1:0] wr_req_data;
+  input wire [NUM_PORTS*CHN_LINE_BE_W-1:0] wr_req_be;
+
+  // Regulator tiers and token takes
+  input wire [NUM_PORTS-1:0] port_rd_hi;
+  input wire [NUM_PORTS-1:0] port_wr_hi;
+  input wire [NUM_PORTS-1:0] port_rd_limited;
+  input wire [NUM_PORTS-1:0] port_wr_limited;
+  output wire [NUM_PORTS-1:0] rd_issue;
+  output wire [NUM_PORTS-1:0] wr_issue;
+
+  // Configuration
+  input wire [NUM_PORTS*CHN_CP_W-1:0] cfg_port;
+  input wire [CHN_CS_W-1:0] cfg_sched;
+  input wire [CHN_CR_W-1:0] cfg_ref;
+  input wire [CHN_CW_W-1:0] cfg_pwr;
+  input wire [CHN_CY_W-1:0] cfg_phy;
+
+  // Sequencer
+  input wire init_done;
+  input wire sw_armed;
+  input wire sw_swap;
+  input wire sw_own_power;
+  input wire [CHN_RATE_W-1:0] cur_rate;
+  input wire tset_wr_en;
+  input wire [CHN_TP_IDX_W-1:0] tset_wr_idx;
+  input wire [CHN_TP_W-1:0] tset_wr_data;
+  input wire seq_cmd_valid;
+  input wire [CHN_CD_W-1:0] seq_cmd_cd;
+  output wire seq_cmd_ready;
+  output wire active_empty;
+  output wire banks_closed;
+  output wire ref_clear;
+  output wire [CHN_CR_DEBT_W-1:0] ref_debt;
+  output wire [CHN_PST_W-1:0] pstate;
+  output wire data_busy;
+  output wire cmd_issued;
+  output wire mrr_seq_valid;
+  output wire [CHN_OP_W-1:0] mrr_seq_data;
+
+  // Status
+  output wire busy;
+  output wire mr4_alarm;
+  output wire drift_alarm;
+  output wire hs_timeout;
+  output wire [CHN_PHASES-1:0] bus_slots;
+  output wire [7:0] queue_occ;
+
+  // Read return
+  output wire ret_valid;
+  input wire ret_ready;
+  output wire [CHN_PORT_W-1:0] ret_port;
+  output wire [CHN_ROB_SLOT_W-1:0] ret_slot;
+  output wire [CHN_LINE_W-1:0] ret_data;
+
+  // DFI
+  output wire [CHN_PHASES*CHN_CMD_W-1:0] dfi_cmd;
+  output wire [CHN_PHASES*CHN_BG_W-1:0] dfi_bg;
+  output wire [CHN_PHASES*CHN_BA_W-1:0] dfi_ba;
+  output wire [CHN_PHASES*CHN_ROW_W-1:0] dfi_row;
+  output wire [CHN_PHASES*CHN_COL_W-1:0] dfi_col;
+  output wire [CHN_PHASES-1:0] dfi_bl16;
+  output wire [CHN_PHASES-1:0] dfi_half;
+  output wire [CHN_PHASES-1:0] dfi_ap;
+  output wire [CHN_PHASES*CHN_MA_W-1:0] dfi_ma;
+  output wire [CHN_PHASES*CHN_OP_W-1:0] dfi_op;
+  output wire [CHN_PHASES*CHN_PH_DATA_W-1:0] dfi_wrdata;
+  output wire [CHN_PHASES*CHN_PH_BE_W-1:0] dfi_wrdata_be;
+  output wire [CHN_PHASES-1:0] dfi_wrdata_en;
+  output wire [CHN_PHASES-1:0] dfi_rddata_en;
+  input wire [CHN_PHASES*CHN_PH_DATA_W-1:0] dfi_rddata;
+  input wire [CHN_PHASES-1:0] dfi_rddata_valid;
+  output wire dfi_lp_req;
+  output wire [CHN_LP_WAKE_W-1:0] dfi_lp_wakeup;
+  input wire dfi_lp_ack;
+  input wire dfi_phyupd_req;
+  output wire dfi_phyupd_ack;
+  output wire dfi_ctrlupd_req;
+  input wire dfi_ctrlupd_ack;
+  output wire dfi_retrain_req;
+  input wire dfi_retrain_ack;
+  output wire dfi_wck_en;
+
+
+  localparam integer NB = NUM_BANKS;
+  localparam integer WD_ROWS = 2 * WQ_DEPTH;
+  localparam integer WD_ROW_W = $clog2(WD_ROWS);
+
+  // Issued commands of this cycle
+  wire [2*CHN_CD_W-1:0] sch_cd;
+  wire [CHN_CD_W-1:0] pwr_cd;
+  wire [2*CHN_CD_W-1:0] iss_cd;
+
+  // Timing readiness
+  wire [2*NB-1:0] tm_act_ok;
+  wire [2*NB-1:0] tm_rd_ok;
+  wire [2*NB-1:0] tm_wr_ok;
+  wire [2*NB-1:0] tm_pre_ok;
+  wire [2*NB-1:0] tm_refpb_ok;
+  wire [2*NB-1:0] tm_rfm_ok;
+  wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
+  wire [NB-1:0] tm_bank_open;
+  wire [NB*CHN_ROW_W-1:0] tm_bank_row;
+  wire [1:0] tm_phase_mask;
+  wire tm_wck_on;
+  wire tm_wck_synced;
+  wire tm_bus_idle;
+  wire [1:0] tm_data_slots;
+  wire [CHN_TP_W-1:0] tm_rd_lat;
+  wire [CHN_TP_W-1:0] tm_wr_lat;
+
+  // Maintenance requests
+  wire ref_req_valid;
+  wire [CHN_CD_W-1:0] ref_req_cd;
+  wire ref_req_ready;
+  wire osc_req_valid;
+  wire [CHN_CD_W-1:0] osc_req_cd;
+  wire osc_req_ready;
+  wire [NB-1:0] ref_block_act;
+  wire ref_due;
+
+  // Write data RAM read port
+  wire wd_rd_en;
+  wire [WD_ROW_W-1:0] wd_rd_row;
+  wire [CHN_LINE_W-1:0] wd_rd_data;
+  wire [CHN_LINE_BE_W-1:0] wd_rd_be;
+  wire wd_release;
+  wire [WD_ROW_W-1:0] wd_release_row;
+
+  // Read return space
+  wire rrb_avail;
+
+  // MRR data
+  wire mrr_valid;
+  wire [CHN_TAG_W-1:0] mrr_tag;
+  wire [CHN_OP_W-1:0] mrr_data;
+
+  // Holds and clock enables
+  wire upd_hold;
+  wire pwr_hold;
+  wire sched_clk_en;
+  wire shadow_clk_en;
+
+  // Queue status
+  wire q_empty;
+  wire [7:0] q_count;
+  wire [11:0] q_oldest_age;
+  wire q_latcrit_pending;
+  wire q_busy;
+
+  // Merge scheduler and power-manager commands
+  assign iss_cd = {sch_cd[CHN_CD_W+:CHN_CD_W], sch_cd[0+:CHN_CD_W] | pwr_cd};
+
+  // Command queues and scheduler
+  chn_cmdq #(
+      .NUM_PORTS(NUM_PORTS),
+      .RQ_DEPTH(RQ_DEPTH),
+      .WQ_DEPTH(WQ_DEPTH),
+      .NUM_BANKS(NB)
+  ) u_cmdq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_clk_en(sched_clk_en),
+      .shadow_clk_en(shadow_clk_en),
+      .rd_req_valid(rd_req_valid),
+      .rd_req_ready(rd_req_ready),
+      .rd_req_lr(rd_req_lr),
+      .rd_req_slot(rd_req_slot),
+      .wr_req_valid(wr_req_valid),
+      .wr_req_ready(wr_req_ready),
+      .wr_req_lr(wr_req_lr),
+      .wr_req_data(wr_req_data),
+      .wr_req_be(wr_req_be),
+      .port_rd_hi(port_rd_hi),
+      .port_wr_hi(port_wr_hi),
+      .port_rd_limited(port_rd_limited),
+      .port_wr_limited(port_wr_limited),
+      .rd_issue(rd_issue),
+      .wr_issue(wr_issue),
+      .cfg_port(cfg_port),
+      .cfg_sched(cfg_sched),
+      .sw_armed(sw_armed),
+      .sw_swap(sw_swap),
+      .seq_req_valid(seq_cmd_valid),
+      .seq_req_cd(seq_cmd_cd),
+      .seq_req_ready(seq_cmd_ready),
+      .ref_req_valid(ref_req_valid),
+      .ref_req_cd(ref_req_cd),
+      .ref_req_ready(ref_req_ready),
+      .osc_req_valid(osc_req_valid),
+      .osc_req_cd(osc_req_cd),
+      .osc_req_ready(osc_req_ready),
+      .ref_block_act(ref_block_act),
+      .pwr_hold(pwr_hold),
+      .upd_hold(upd_hold),
+      .tm_act_ok(tm_act_ok),
+      .tm_rd_ok(tm_rd_ok),
+      .tm_wr_ok(tm_wr_ok),
+      .tm_pre_ok(tm_pre_ok),
+      .tm_refpb_ok(tm_refpb_ok),
+      .tm_rfm_ok(tm_rfm_ok),
+      .tm_cmd_ok(tm_cmd_ok),
+      .tm_bank_open(tm_bank_open),
+      .tm_bank_row(tm_bank_row),
+      .tm_phase_mask(tm_phase_mask),
+      .tm_wck_synced(tm_wck_synced),
+      .rrb_avail(rrb_avail),
+      .wd_rd_en(wd_rd_en),
+      .wd_rd_row(wd_rd_row),
+      .wd_rd_data(wd_rd_data),
+      .wd_rd_be(wd_rd_be),
+      .wd_release(wd_release),
+      .wd_release_row(wd_release_row),
+      .iss_cd(iss_cd),
+      .sch_cd(sch_cd),
+      .active_empty(active_empty),
+      .q_empty(q_empty),
+      .q_count(q_count),
+      .q_oldest_age(q_oldest_age),
+      .q_latcrit_pending(q_latcrit_pending),
+      .q_busy(q_busy)
+  );
+
+  // Timing engine
+  chn_timing #(
+      .NUM_BANKS(NB)
+  ) u_timing (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cur_rate(cur_rate),
+      .tset_wr_en(tset_wr_en),
+      .tset_wr_idx(tset_wr_idx),
+      .tset_wr_data(tset_wr_data),
+      .sw_swap(sw_swap),
+      .cfg_pwr(cfg_pwr),
+      .iss_cd(iss_cd),
+      .tm_act_ok(tm_act_ok),
+      .tm_rd_ok(tm_rd_ok),
+      .tm_wr_ok(tm_wr_ok),
+      .tm_pre_ok(tm_pre_ok),
+      .tm_refpb_ok(tm_refpb_ok),
+      .tm_rfm_ok(tm_rfm_ok),
+      .tm_cmd_ok(tm_cmd_ok),
+      .tm_bank_open(tm_bank_open),
+      .tm_bank_row(tm_bank_row),
+      .tm_phase_mask(tm_phase_mask),
+      .tm_wck_on(tm_wck_on),
+      .tm_wck_synced(tm_wck_synced),
+      .tm_bus_idle(tm_bus_idle),
+      .tm_data_slots(tm_data_slots),
+      .tm_rd_lat(tm_rd_lat),
+      .tm_wr_lat(tm_wr_lat),
+      .banks_closed(banks_closed)
+  );
+
+  // PHY interface and read return buffer
+  chn_phy_if #(
+      .NUM_BANKS(NB),
+      .WD_ROWS(WD_ROWS),
+      .RRB_LINES(RRB_LINES)
+  ) u_phy_if (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_phy(cfg_phy),
+      .cur_rate(cur_rate),
+      .init_done(init_done),
+      .iss_cd(iss_cd),
+      .tm_rd_lat(tm_rd_lat),
+      .tm_wr_lat(tm_wr_lat),
+      .tm_bus_idle(tm_bus_idle),
+      .tm_wck_on(tm_wck_on),
+      .wd_rd_en(wd_rd_en),
+      .wd_rd_row(wd_rd_row),
+      .wd_rd_data(wd_rd_data),
+      .wd_rd_be(wd_rd_be),
+      .wd_release(wd_release),
+      .wd_release_row(wd_release_row),
+      .rrb_avail(rrb_avail),
+      .osc_req_valid(osc_req_valid),
+      .osc_req_cd(osc_req_cd),
+      .osc_req_ready(osc_req_ready),
+      .upd_hold(upd_hold),
+      .mrr_valid(mrr_valid),
+      .mrr_tag(mrr_tag),
+      .mrr_data(mrr_data),
+      .drift_alarm(drift_alarm),
+      .hs_timeout(hs_timeout),
+      .ret_valid(ret_valid),
+      .ret_ready(ret_ready),
+      .ret_port(ret_port),
+      .ret_slot(ret_slot),
+      .ret_data(ret_data),
+      .dfi_cmd(dfi_cmd),
+      .dfi_bg(dfi_bg),
+      .dfi_ba(dfi_ba),
+      .dfi_row(dfi_row),
+      .dfi_col(dfi_col),
+      .dfi_bl16(dfi_bl16),
+      .dfi_half(dfi_half),
+      .dfi_ap(dfi_ap),
+      .dfi_ma(dfi_ma),
+      .dfi_op(dfi_op),
+      .dfi_wrdata(dfi_wrdata),
+      .dfi_wrdata_be(dfi_wrdata_be),
+      .dfi_wrdata_en(dfi_wrdata_en),
+      .dfi_rddata_en(dfi_rddata_en),
+      .dfi_rddata(dfi_rddata),
+      .dfi_rddata_valid(dfi_rddata_valid),
+      .dfi_phyupd_req(dfi_phyupd_req),
+      .dfi_phyupd_ack(dfi_phyupd_ack),
+      .dfi_ctrlupd_req(dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+      .dfi_retrain_req(dfi_retrain_req),
+      .dfi_retrain_ack(dfi_retrain_ack),
+      .dfi_wck_en(dfi_wck_en)
+  );
+
+  // Refresh manager
+  chn_refresh #(
+      .NUM_BANKS(NB)
+  ) u_refresh (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_ref(cfg_ref),
+      .init_done(init_done),
+      .sw_armed(sw_armed),
+      .pstate(pstate),
+      .q_empty(q_empty),
+      .iss_cd(iss_cd),
+      .tm_bank_open(tm_bank_open),
+      .mrr_valid(mrr_valid),
+      .mrr_tag(mrr_tag),
+      .mrr_data(mrr_data),
+      .ref_req_valid(ref_req_valid),
+      .ref_req_cd(ref_req_cd),
+      .ref_req_ready(ref_req_ready),
+      .ref_block_act(ref_block_act),
+      .ref_due(ref_due),
+      .ref_clear(ref_clear),
+      .ref_debt(ref_debt),
+      .mr4_alarm(mr4_alarm)
+  );
+
+  // Power manager
+  chn_power #(
+      .NUM_BANKS(NB)
+  ) u_power (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_pwr(cfg_pwr),
+      .init_done(init_done),
+      .sw_armed(sw_armed),
+      .sw_own_power(sw_own_power),
+      .q_empty(q_empty),
+      .q_count(q_count),
+      .q_oldest_age(q_oldest_age),
+      .q_latcrit_pending(q_latcrit_pending),
+      .ref_due(ref_due),
+      .upd_hold(upd_hold),
+      .iss_cd(iss_cd),
+      .tm_cmd_ok(tm_cmd_ok),
+      .tm_bank_open(tm_bank_open),
+      .tm_bus_idle(tm_bus_idle),
+      .pwr_cd(pwr_cd),
+      .pwr_hold(pwr_hold),
+      .sched_clk_en(sched_clk_en),
+      .shadow_clk_en(shadow_clk_en),
+      .pstate(pstate),
+      .dfi_lp_req(dfi_lp_req),
+      .dfi_lp_wakeup(dfi_lp_wakeup),
+      .dfi_lp_ack(dfi_lp_ack)
+  );
+
+  // Sequencer and status views
+  assign mrr_seq_valid = mrr_valid & (mrr_tag == CHN_MRR_DST_SEQ);
+  assign mrr_seq_data = mrr_data;
+  assign data_busy = |tm_data_slots;
+  assign bus_slots = tm_data_slots;
+  assign cmd_issued = iss_cd[CHN_CD_V] | iss_cd[CHN_CD_W+CHN_CD_V];
+  assign busy = q_busy | ~tm_bus_idle;
+  assign queue_occ = q_count;
+
+endmodule

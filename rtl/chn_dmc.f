@@ -1,0 +1,19 @@
++incdir+rtl/include
+rtl/chn_reset_sync.v
+rtl/chn_sync.v
+rtl/chn_clock_gate.v
+rtl/chn_ram_1r1w.v
+rtl/chn_apb_bridge.v
+rtl/chn_regfile.v
+rtl/chn_regulator.v
+rtl/chn_governor.v
+rtl/chn_port.v
+rtl/chn_return_xbar.v
+rtl/chn_cmdq.v
+rtl/chn_timing.v
+rtl/chn_phy_if.v
+rtl/chn_refresh.v
+rtl/chn_power.v
+rtl/chn_switch.v
+rtl/chn_channel.v
+rtl/chn_dmc.v
