@@ -1,0 +1,67 @@
+# Chinon-DMC build and check targets
+
+include tools/flow.mk
+
+BUILD ?= build
+JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+RESULTS = $(BUILD)/results
+BUILDS = large small
+MACROS = dv/models/macros.f
+
+.PHONY: all ci lint test elab model synth formal clean
+
+all: lint test elab
+
+ci: lint test elab
+
+$(RESULTS):
+	@mkdir -p $@
+
+# Verilator and slang on each shipped build
+lint: | $(RESULTS)
+	@rm -f $(RESULTS)/lint.txt
+	@for b in $(BUILDS); do \
+	  echo "lint: verilator -Wall on the $$b build"; \
+	  if verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/$$b.f -f $(MACROS) \
+	       --top-module chn_dmc > $(BUILD)/lint_verilator_$$b.log 2>&1; \
+	  then echo "PASS lint_verilator_$$b" >> $(RESULTS)/lint.txt; \
+	  else echo "FAIL lint_verilator_$$b" >> $(RESULTS)/lint.txt; cat $(BUILD)/lint_verilator_$$b.log | head -40; fi; \
+	  echo "lint: slang on the $$b build"; \
+	  if slang --top chn_dmc -f rtl/$$b.f -f $(MACROS) -Wextra --error-limit=50 \
+	       > $(BUILD)/lint_slang_$$b.log 2>&1 && ! grep -q "warning:" $(BUILD)/lint_slang_$$b.log; \
+	  then echo "PASS lint_slang_$$b" >> $(RESULTS)/lint.txt; \
+	  else echo "FAIL lint_slang_$$b" >> $(RESULTS)/lint.txt; cat $(BUILD)/lint_slang_$$b.log | head -40; fi; \
+	done
+	@cat $(RESULTS)/lint.txt
+	@! grep -q FAIL $(RESULTS)/lint.txt
+
+# Self-checking unit and top-level tests
+test: | $(RESULTS)
+	@python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list \
+	  --template '$(SIM_TEMPLATE)' --outdir $(BUILD)/test --jobs $(JOBS) \
+	  $(if $(ONLY),--only $(ONLY)) | tee $(BUILD)/test.log
+	@grep -E "^(PASS|FAIL) " $(BUILD)/test.log | awk '{print $$1, $$2}' > $(RESULTS)/test.txt
+	@tail -1 $(BUILD)/test.log | grep -q " 0 failed"
+
+# Synthesis lint of the whole design
+elab: | $(RESULTS)
+	@rm -f $(RESULTS)/elab.txt
+	@for b in $(BUILDS); do \
+	  echo "elab: synthesis lint on the $$b build"; \
+	  if $(call ELAB_RUN,-f rtl/$$b.f -f $(MACROS)) > $(BUILD)/elab_$$b.log 2>&1; \
+	  then echo "PASS elab_$$b" >> $(RESULTS)/elab.txt; \
+	  else echo "FAIL elab_$$b" >> $(RESULTS)/elab.txt; tail -40 $(BUILD)/elab_$$b.log; fi; \
+	done
+	@cat $(RESULTS)/elab.txt
+	@! grep -q FAIL $(RESULTS)/elab.txt
+
+# Full-size synthesis and timing, outside CI
+synth:
+	@bash tools/synth.sh large $(BUILD)/synth_large
+
+# Ordering models, outside CI
+model:
+	@bash model/run.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)

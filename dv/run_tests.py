@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Run the test list and print one result line per test and a closing count."""
+
+import argparse
+import os
+import shlex
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+
+def read_list(path):
+    tests = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            name, filelist, top, seed = words[:4]
+            tests.append((name, filelist, top, seed, " ".join(words[4:])))
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def run_one(test, template, outdir, timeout):
+    name, filelist, top, seed, args = test
+    command = template.format(list=filelist, top=top, seed=seed, args=args, dut="chn_dmc")
+    log_path = os.path.join(outdir, name + ".log")
+    start = time.time()
+    try:
+        with open(log_path, "w") as log:
+            proc = subprocess.run(shlex.split(command), stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    passed = code == 0 and "\nPASS" in "\n" + text and "\nFAIL" not in "\n" + text
+    return name, passed, code, time.time() - start, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--known", default="dv/known_issues.list")
+    parser.add_argument("--template", required=True)
+    parser.add_argument("--outdir", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", default="")
+    opts = parser.parse_args()
+
+    os.makedirs(opts.outdir, exist_ok=True)
+    tests = read_list(opts.list)
+    if opts.only:
+        tests = [t for t in tests if opts.only in t[0]]
+    if not tests:
+        print("no test selected")
+        print("0 passed, 1 failed")
+        return 1
+    known = read_known(opts.known)
+
+    print("running %d tests on %d jobs" % (len(tests), opts.jobs), flush=True)
+    failed = passed = known_failed = 0
+    with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        for name, ok, code, seconds, log in pool.map(
+                lambda t: run_one(t, opts.template, opts.outdir, opts.timeout), tests):
+            if ok:
+                passed += 1
+                print("PASS        %-28s %6.1f s" % (name, seconds), flush=True)
+            elif name in known:
+                known_failed += 1
+                print("KNOWN-FAIL  %-28s %6.1f s  exit %s  (%s) log %s"
+                      % (name, seconds, code, known[name], log), flush=True)
+            else:
+                failed += 1
+                print("FAIL        %-28s %6.1f s  exit %s  log %s" % (name, seconds, code, log),
+                      flush=True)
+    if known_failed:
+        print("%d known failures, listed as known issues in the README" % known_failed)
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
