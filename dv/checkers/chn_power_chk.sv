@@ -1,0 +1,115 @@
+// Power manager checker
+
+module chn_power_chk #(
+    parameter integer NUM_BANKS = 16
+) (
+    clk,
+    rst_n,
+    init_done,
+    sw_armed,
+    sw_own_power,
+    iss_cd,
+    pwr_cd,
+    pwr_hold,
+    tm_bank_open,
+    pstate,
+    dfi_lp_req
+);
+
+  `include "chn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire init_done;
+  input wire sw_armed;
+  input wire sw_own_power;
+  input wire [2*CHN_CD_W-1:0] iss_cd;
+  input wire [CHN_CD_W-1:0] pwr_cd;
+  input wire pwr_hold;
+  input wire [NUM_BANKS-1:0] tm_bank_open;
+  input wire [CHN_PST_W-1:0] pstate;
+  input wire dfi_lp_req;
+
+  wire pwr_valid = pwr_cd[CHN_CD_V];
+  wire [CHN_CMD_W-1:0] pwr_cmd = pwr_cd[CHN_CD_CMD+:CHN_CMD_W];
+  wire pwr_entry = pwr_valid && (pwr_cmd == CHN_CMD_PDE || pwr_cmd == CHN_CMD_SRE ||
+                                 pwr_cmd == CHN_CMD_DSE || pwr_cmd == CHN_CMD_PREA);
+
+  // Device power-state steps
+  function automatic bit step_legal(input logic [2:0] from, input logic [2:0] to);
+    case (from)
+      CHN_PST_RESET: return to == CHN_PST_ACTIVE;
+      CHN_PST_ACTIVE: return to == CHN_PST_PD || to == CHN_PST_SR || to == CHN_PST_RESET;
+      CHN_PST_PD: return to == CHN_PST_ACTIVE || to == CHN_PST_RESET;
+      CHN_PST_SR:
+      return to == CHN_PST_ACTIVE || to == CHN_PST_SRPD || to == CHN_PST_DS || to == CHN_PST_RESET;
+      CHN_PST_SRPD: return to == CHN_PST_SR || to == CHN_PST_RESET;
+      CHN_PST_DS: return to == CHN_PST_SR || to == CHN_PST_RESET;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  a_pstate_step :
+  assert property (@(posedge clk) disable iff (!rst_n) (pstate != $past(
+      pstate
+  )) |-> step_legal(
+      $past(pstate), pstate
+  ))
+  else $error("power: illegal state step %0d -> %0d", $past(pstate), pstate);
+
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |-> pwr_hold)
+  else $error("power: command issued without holding the scheduler");
+
+  a_not_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_valid |-> !sw_armed)
+  else $error("power: command while the sequencer owns the power state");
+
+  a_no_entry_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_entry |-> !sw_own_power)
+  else $error("power: entry command while the sequencer claims the power state");
+
+  a_sre_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pwr_valid && pwr_cmd == CHN_CMD_SRE) |-> tm_bank_open == '0)
+  else $error("power: SRE with a bank open");
+
+  a_cmd_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pwr_valid |-> ((pstate == CHN_PST_ACTIVE && (pwr_cmd == CHN_CMD_PDE ||
+        pwr_cmd == CHN_CMD_SRE || pwr_cmd == CHN_CMD_PREA)) ||
+      (pstate == CHN_PST_PD && pwr_cmd == CHN_CMD_PDX) ||
+      (pstate == CHN_PST_SR && (pwr_cmd == CHN_CMD_SRX || pwr_cmd == CHN_CMD_PDE ||
+        pwr_cmd == CHN_CMD_DSE)) ||
+      (pstate == CHN_PST_SRPD && pwr_cmd == CHN_CMD_PDX) ||
+      (pstate == CHN_PST_DS && pwr_cmd == CHN_CMD_DSX)))
+  else $error("power: command %0d illegal in state %0d", pwr_cmd, pstate);
+
+  a_lp_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      dfi_lp_req
+  ) |-> (init_done && pstate != CHN_PST_ACTIVE && pstate != CHN_PST_RESET))
+  else $error("power: low-power request while the device is active");
+
+  a_merge_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pwr_valid |-> (iss_cd[CHN_CD_CMD+:CHN_CMD_W] == pwr_cmd))
+  else $error("power: command merged with another on phase 0");
+
+endmodule
+
+bind chn_power chn_power_chk #(
+    .NUM_BANKS(NUM_BANKS)
+) u_power_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .sw_armed(sw_armed),
+    .sw_own_power(sw_own_power),
+    .iss_cd(iss_cd),
+    .pwr_cd(pwr_cd),
+    .pwr_hold(pwr_hold),
+    .tm_bank_open(tm_bank_open),
+    .pstate(pstate),
+    .dfi_lp_req(dfi_lp_req)
+);

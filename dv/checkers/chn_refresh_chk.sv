@@ -1,0 +1,107 @@
+// Refresh manager checker
+
+module chn_refresh_chk #(
+    parameter integer NUM_BANKS = 16
+) (
+    clk,
+    rst_n,
+    cfg_ref,
+    init_done,
+    pstate,
+    debt_q,
+    job_q,
+    tm_bank_open,
+    ref_req_valid,
+    ref_req_cd,
+    ref_clear,
+    ref_debt
+);
+
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CHN_CR_W-1:0] cfg_ref;
+  input wire init_done;
+  input wire [CHN_PST_W-1:0] pstate;
+  input wire [6:0] debt_q;
+  input wire [1:0] job_q;
+  input wire [NUM_BANKS-1:0] tm_bank_open;
+  input wire ref_req_valid;
+  input wire [CHN_CD_W-1:0] ref_req_cd;
+  input wire ref_clear;
+  input wire [CHN_CR_DEBT_W-1:0] ref_debt;
+
+  wire [CHN_CR_DEBT_W-1:0] limit = cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W];
+  wire [CHN_CR_DEBT_W-1:0] credit = cfg_ref[CHN_CR_CREDIT+:CHN_CR_DEBT_W];
+  wire [CHN_CMD_W-1:0] req_cmd = ref_req_cd[CHN_CD_CMD+:CHN_CMD_W];
+  wire [CHN_BANK_W-1:0] req_bank = ref_req_cd[CHN_CD_BANK+:CHN_BANK_W];
+  reg [CHN_CR_W-1:0] cfg_prev;
+  always @(posedge clk) cfg_prev <= cfg_ref;
+
+  // Skip the cycle in which software rewrites the limits
+  wire stable_cfg = (cfg_prev == cfg_ref);
+  wire signed [6:0] debt = $signed(debt_q);
+
+  a_debt_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) stable_cfg |-> debt <= $signed(
+      {3'b000, limit}
+  ))
+  else $error("refresh: debt %0d above its limit %0d", debt, limit);
+
+  a_debt_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) stable_cfg |-> debt >= -$signed(
+      {3'b000, credit}
+  ))
+  else $error("refresh: debt %0d below its credit", debt);
+
+  a_req_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ref_req_valid |-> (init_done && pstate == CHN_PST_ACTIVE))
+  else $error("refresh: request while the device is not active");
+
+  a_refab_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ref_req_valid && req_cmd == CHN_CMD_REFAB) |-> tm_bank_open == '0)
+  else $error("refresh: REFAB requested with a bank open");
+
+  a_refpb_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ref_req_valid && (req_cmd == CHN_CMD_REFPB || req_cmd == CHN_CMD_RFMPB))
+        |-> !tm_bank_open[req_bank[$clog2(
+      NUM_BANKS
+  )-1:0]])
+  else $error("refresh: per-bank refresh requested to an open bank");
+
+  a_job_step :
+  assert property (@(posedge clk) disable iff (!rst_n) (job_q != $past(
+      job_q
+  )) |-> ($past(
+      job_q
+  ) == 2'd0 || job_q == 2'd0))
+  else $error("refresh: job %0d replaced by job %0d", $past(job_q), job_q);
+
+  a_clear_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ref_clear |-> (ref_debt < limit || !init_done || !cfg_ref[CHN_CR_ENABLE]))
+  else $error("refresh: clear with the debt at its limit");
+
+endmodule
+
+bind chn_refresh chn_refresh_chk #(
+    .NUM_BANKS(NUM_BANKS)
+) u_refresh_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_ref(cfg_ref),
+    .init_done(init_done),
+    .pstate(pstate),
+    .debt_q(debt_q),
+    .job_q(job_q),
+    .tm_bank_open(tm_bank_open),
+    .ref_req_valid(ref_req_valid),
+    .ref_req_cd(ref_req_cd),
+    .ref_clear(ref_clear),
+    .ref_debt(ref_debt)
+);

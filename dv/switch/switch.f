@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/chn_switch.v
+dv/checkers/chn_switch_chk.sv
+dv/switch/tb_switch.sv

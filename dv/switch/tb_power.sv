@@ -1,0 +1,441 @@
+// Power manager unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_power;
+
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
+
+  localparam integer NB = 16;
+  localparam integer PD_IDLE = 20;
+  localparam integer SR_IDLE = 200;
+  localparam integer SRPD_IDLE = 400;
+  localparam integer DS_IDLE = 700;
+  localparam integer WAKE_AGE = 60;
+  localparam integer WAKE_COUNT = 4;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  reg [CHN_CW_W-1:0] cfg_pwr = '0;
+  reg init_done = 1'b0;
+  reg sw_armed = 1'b0;
+  reg sw_own_power = 1'b0;
+  reg q_empty = 1'b1;
+  reg [7:0] q_count = 8'd0;
+  reg [11:0] q_oldest_age = 12'd0;
+  reg q_latcrit_pending = 1'b0;
+  reg ref_due = 1'b0;
+  reg upd_hold = 1'b0;
+  wire [2*CHN_CD_W-1:0] iss_cd;
+  reg [2*CHN_NUM_CMDS-1:0] tm_cmd_ok = '0;
+  reg [NB-1:0] tm_bank_open = '0;
+  reg tm_bus_idle = 1'b1;
+  wire [CHN_CD_W-1:0] pwr_cd;
+  wire pwr_hold;
+  wire sched_clk_en;
+  wire shadow_clk_en;
+  wire [CHN_PST_W-1:0] pstate;
+  wire dfi_lp_req;
+  wire [CHN_LP_WAKE_W-1:0] dfi_lp_wakeup;
+  reg dfi_lp_ack = 1'b0;
+
+  // The scheduler side issues nothing of its own here, so iss_cd is the power command
+  reg [CHN_CD_W-1:0] sch_cd0 = '0;
+  assign iss_cd = {{CHN_CD_W{1'b0}}, sch_cd0 | pwr_cd};
+
+  chn_power #(
+      .NUM_BANKS (NB),
+      .LP_TIMEOUT(64)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_pwr(cfg_pwr),
+      .init_done(init_done),
+      .sw_armed(sw_armed),
+      .sw_own_power(sw_own_power),
+      .q_empty(q_empty),
+      .q_count(q_count),
+      .q_oldest_age(q_oldest_age),
+      .q_latcrit_pending(q_latcrit_pending),
+      .ref_due(ref_due),
+      .upd_hold(upd_hold),
+      .iss_cd(iss_cd),
+      .tm_cmd_ok(tm_cmd_ok),
+      .tm_bank_open(tm_bank_open),
+      .tm_bus_idle(tm_bus_idle),
+      .pwr_cd(pwr_cd),
+      .pwr_hold(pwr_hold),
+      .sched_clk_en(sched_clk_en),
+      .shadow_clk_en(shadow_clk_en),
+      .pstate(pstate),
+      .dfi_lp_req(dfi_lp_req),
+      .dfi_lp_wakeup(dfi_lp_wakeup),
+      .dfi_lp_ack(dfi_lp_ack)
+  );
+
+  integer errors = 0;
+  integer cyc = 0;
+
+  task automatic fail(input string msg);
+    errors = errors + 1;
+    $display("ERROR @%0d: %s", cyc, msg);
+  endtask
+
+  // Device state kept from the command rules alone
+  integer dev = CHN_PST_RESET;
+  integer idle_since = 0;
+  integer last_cmd_cyc = 0;
+  integer lp_ack_mode = 1;
+  integer lp_cnt = 0;
+  integer lp_acked = 0;
+  integer cmd_count[CHN_NUM_CMDS];
+  integer parked_cycles = 0;
+  integer gated_cycles = 0;
+  integer traffic_age = 0;
+
+  function automatic string pst_name(input integer p);
+    case (p)
+      CHN_PST_ACTIVE: return "ACTIVE";
+      CHN_PST_PD: return "PD";
+      CHN_PST_SR: return "SR";
+      CHN_PST_SRPD: return "SRPD";
+      CHN_PST_DS: return "DS";
+      default: return "RESET";
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cyc <= 0;
+    end else begin
+      cyc <= cyc + 1;
+
+      // Clock enables against the state of the cycle just ended
+      if (!sched_clk_en && (dev == CHN_PST_ACTIVE) && (!q_empty || ref_due) && cfg_pwr[CHN_CW_CG_EN]) begin
+        fail("scheduler clock off with work due and the device up");
+      end
+
+      // Random timing readiness, every command alike
+      tm_cmd_ok <= {2 * CHN_NUM_CMDS{($urandom % 4) != 0}};
+
+      // Apply and check an issued power command
+      if (pwr_cd[CHN_CD_V]) begin
+        integer cmd;
+        cmd = pwr_cd[CHN_CD_CMD+:CHN_CMD_W];
+        cmd_count[cmd]++;
+        if (!pwr_hold) fail($sformatf("command %0d issued while the scheduler was not held", cmd));
+        if (!tm_cmd_ok[cmd]) fail($sformatf("command %0d issued without timing readiness", cmd));
+        if (upd_hold) fail("command issued during an update hold");
+        if (dfi_lp_req || dfi_lp_ack) fail("command issued inside the low-power handshake");
+        case (cmd)
+          CHN_CMD_PDE: begin
+            if (dev == CHN_PST_ACTIVE) dev = CHN_PST_PD;
+            else if (dev == CHN_PST_SR) dev = CHN_PST_SRPD;
+            else fail($sformatf("PDE in %s", pst_name(dev)));
+          end
+          CHN_CMD_PDX: begin
+            if (dev == CHN_PST_PD) dev = CHN_PST_ACTIVE;
+            else if (dev == CHN_PST_SRPD) dev = CHN_PST_SR;
+            else fail($sformatf("PDX in %s", pst_name(dev)));
+          end
+          CHN_CMD_SRE: begin
+            if (dev != CHN_PST_ACTIVE) fail($sformatf("SRE in %s", pst_name(dev)));
+            if (tm_bank_open != '0) fail("SRE with a bank open");
+            dev = CHN_PST_SR;
+          end
+          CHN_CMD_SRX: begin
+            if (dev != CHN_PST_SR) fail($sformatf("SRX in %s", pst_name(dev)));
+            dev = CHN_PST_ACTIVE;
+          end
+          CHN_CMD_DSE: begin
+            if (dev != CHN_PST_SR) fail($sformatf("DSE in %s", pst_name(dev)));
+            dev = CHN_PST_DS;
+          end
+          CHN_CMD_DSX: begin
+            if (dev != CHN_PST_DS) fail($sformatf("DSX in %s", pst_name(dev)));
+            dev = CHN_PST_SR;
+          end
+          CHN_CMD_PREA: begin
+            if (dev != CHN_PST_ACTIVE) fail($sformatf("PREA in %s", pst_name(dev)));
+            tm_bank_open <= '0;
+          end
+          default: fail($sformatf("unexpected power command %0d", cmd));
+        endcase
+        if (!q_empty && (cmd == CHN_CMD_PDE || cmd == CHN_CMD_SRE || cmd == CHN_CMD_DSE)) begin
+          fail("entry command with requests queued");
+        end
+        last_cmd_cyc = cyc;
+      end
+
+      // The scheduler side sees the hold and the clock enables
+      if (init_done && dev == CHN_PST_RESET) dev = CHN_PST_ACTIVE;
+      if (dev != CHN_PST_ACTIVE && dev != CHN_PST_RESET && !sw_own_power && !pwr_hold) begin
+        fail($sformatf("scheduler released with the device in %s", pst_name(dev)));
+      end
+      if (dev != CHN_PST_ACTIVE && dev != CHN_PST_RESET) parked_cycles++;
+      if (!sched_clk_en) gated_cycles++;
+      if (shadow_clk_en != (sw_armed || !cfg_pwr[CHN_CW_CG_EN])) fail("shadow clock enable wrong");
+
+      // PHY low-power responder
+      if (dfi_lp_req && !dfi_lp_ack && lp_ack_mode) begin
+        lp_cnt++;
+        if (lp_cnt > 3 + (cyc % 5)) begin
+          dfi_lp_ack <= 1'b1;
+          lp_acked++;
+          lp_cnt = 0;
+        end
+      end else if (!dfi_lp_req && dfi_lp_ack) begin
+        lp_cnt++;
+        if (lp_cnt > 2) begin
+          dfi_lp_ack <= 1'b0;
+          lp_cnt = 0;
+        end
+      end else begin
+        lp_cnt = 0;
+      end
+      if (dfi_lp_req && (dev == CHN_PST_ACTIVE || dev == CHN_PST_RESET)) begin
+        fail("low-power request with the device active");
+      end
+      if (dfi_lp_req && dfi_lp_wakeup != CHN_LP_WAKE_W'(dev))
+        fail("wakeup code does not name the state");
+    end
+  end
+
+  // Model the device state against the reported one
+  always @(negedge clk) begin
+    if (rst_n && init_done && pstate != 3'(dev)) begin
+      fail($sformatf("pstate %s, expected %s", pst_name(pstate), pst_name(dev)));
+    end
+  end
+
+  task automatic wait_state(input integer want, input integer limit, output integer took);
+    took = -1;
+    for (int i = 0; i < limit; i++) begin
+      @(posedge clk);
+      if (dev == want) begin
+        took = i + 1;
+        return;
+      end
+    end
+  endtask
+
+  task automatic hold_for(input integer n, input string what);
+    integer start_dev;
+    start_dev = dev;
+    for (int i = 0; i < n; i++) begin
+      @(posedge clk);
+      if (dev != start_dev) begin
+        fail($sformatf("%s: device left %s early", what, pst_name(start_dev)));
+        return;
+      end
+    end
+  endtask
+
+  // Queue a request and age it until the wake
+  task automatic queue_request(input integer count, input integer latcrit);
+    @(negedge clk);
+    q_empty = 1'b0;
+    q_count = 8'(count);
+    q_oldest_age = 12'd0;
+    q_latcrit_pending = latcrit[0];
+  endtask
+
+  always @(posedge clk) begin
+    if (!q_empty && q_oldest_age != 12'hFFF) q_oldest_age <= q_oldest_age + 1'b1;
+  end
+
+  task automatic drain_queue();
+    @(negedge clk);
+    q_empty = 1'b1;
+    q_count = 8'd0;
+    q_oldest_age = 12'd0;
+    q_latcrit_pending = 1'b0;
+  endtask
+
+  integer took;
+  integer t0;
+
+  initial begin
+    for (int i = 0; i < CHN_NUM_CMDS; i++) cmd_count[i] = 0;
+    cfg_pwr[CHN_CW_PD_EN] = 1'b1;
+    cfg_pwr[CHN_CW_SR_EN] = 1'b1;
+    cfg_pwr[CHN_CW_SRPD_EN] = 1'b1;
+    cfg_pwr[CHN_CW_DS_EN] = 1'b1;
+    cfg_pwr[CHN_CW_CG_EN] = 1'b1;
+    cfg_pwr[CHN_CW_PD_IDLE+:CHN_CW_PD_IDLE_W] = 16'(PD_IDLE);
+    cfg_pwr[CHN_CW_SR_IDLE+:CHN_CW_IDLE_W] = 24'(SR_IDLE);
+    cfg_pwr[CHN_CW_SRPD_IDLE+:CHN_CW_IDLE_W] = 24'(SRPD_IDLE);
+    cfg_pwr[CHN_CW_DS_IDLE+:CHN_CW_IDLE_W] = 24'(DS_IDLE);
+    cfg_pwr[CHN_CW_WAKE_AGE+:CHN_CW_WAKE_AGE_W] = 12'(WAKE_AGE);
+    cfg_pwr[CHN_CW_WAKE_COUNT+:CHN_CW_WAKE_COUNT_W] = 4'(WAKE_COUNT);
+
+    repeat (5) @(posedge clk);
+    rst_n   = 1'b1;
+    q_empty = 1'b0;
+    q_count = 8'd1;
+    repeat (20) @(posedge clk);
+    if (pwr_hold || pwr_cd[CHN_CD_V]) fail("reset: activity before init_done");
+    if (pstate != CHN_PST_RESET) fail("reset: pstate is not RESET before init_done");
+    @(negedge clk);
+    init_done = 1'b1;
+    tm_bank_open = 16'h0011;
+    repeat (50) @(posedge clk);
+    if (dev != CHN_PST_ACTIVE) fail("init: device parked with requests queued");
+
+    // Idle steps through every state in order
+    $display("[%0d] idle: queue empties, banks open", cyc);
+    drain_queue();
+    t0 = cyc;
+    wait_state(CHN_PST_PD, 200, took);
+    if (took < 0) fail("idle: no power-down");
+    else if (cyc - t0 < PD_IDLE) fail($sformatf("idle: power-down after %0d cycles", cyc - t0));
+    else $display("[%0d] idle: power-down after %0d cycles", cyc, cyc - t0);
+    wait_state(CHN_PST_SR, 1000, took);
+    if (took < 0) fail("idle: no self-refresh");
+    else if (cyc - t0 < SR_IDLE) fail($sformatf("idle: self-refresh after %0d cycles", cyc - t0));
+    else
+      $display(
+          "[%0d] idle: self-refresh after %0d cycles (PDX, PREA, SRE: %0d %0d %0d)",
+          cyc,
+          cyc - t0,
+          cmd_count[CHN_CMD_PDX],
+          cmd_count[CHN_CMD_PREA],
+          cmd_count[CHN_CMD_SRE]
+      );
+    if (cmd_count[CHN_CMD_PREA] != 1) fail("idle: banks not closed with one PREA before SRE");
+    wait_state(CHN_PST_SRPD, 1000, took);
+    if (took < 0) fail("idle: no self-refresh power-down");
+    else $display("[%0d] idle: self-refresh power-down after %0d cycles", cyc, cyc - t0);
+    wait_state(CHN_PST_DS, 2000, took);
+    if (took < 0) fail("idle: no deep sleep");
+    else if (cyc - t0 < DS_IDLE) fail($sformatf("idle: deep sleep after %0d cycles", cyc - t0));
+    else $display("[%0d] idle: deep sleep after %0d cycles", cyc, cyc - t0);
+    repeat (20) @(posedge clk);
+    if (!dfi_lp_req || !dfi_lp_ack) fail("idle: low-power handshake not held in deep sleep");
+
+    // Wake hold: one request waits for its age bound
+    $display("[%0d] wake hold: one request while in deep sleep", cyc);
+    queue_request(1, 0);
+    hold_for(WAKE_AGE - 2, "wake hold by age");
+    wait_state(CHN_PST_ACTIVE, 400, took);
+    if (took < 0) fail("wake hold: device never woke");
+    else
+      $display(
+          "[%0d] wake hold: active again (DSX %0d, SRX %0d)",
+          cyc,
+          cmd_count[CHN_CMD_DSX],
+          cmd_count[CHN_CMD_SRX]
+      );
+    drain_queue();
+
+    // Wake hold by count
+    wait_state(CHN_PST_PD, 200, took);
+    if (took < 0) fail("count: no power-down");
+    queue_request(WAKE_COUNT - 1, 0);
+    hold_for(20, "wake hold below the count");
+    @(negedge clk);
+    q_count = 8'(WAKE_COUNT);
+    wait_state(CHN_PST_ACTIVE, 30, took);
+    if (took < 0) fail("count: no wake at the request count");
+    else $display("[%0d] wake hold: woke on the request count", cyc);
+    drain_queue();
+
+    // Latency-critical bypass
+    wait_state(CHN_PST_PD, 200, took);
+    queue_request(1, 1);
+    wait_state(CHN_PST_ACTIVE, 30, took);
+    if (took < 0) fail("latcrit: no immediate wake");
+    else $display("[%0d] latency-critical request woke the device in %0d cycles", cyc, took);
+    drain_queue();
+
+    // Refresh due wakes power-down
+    wait_state(CHN_PST_PD, 200, took);
+    @(negedge clk);
+    ref_due = 1'b1;
+    wait_state(CHN_PST_ACTIVE, 30, took);
+    if (took < 0) fail("ref_due: no wake");
+    else $display("[%0d] refresh due woke power-down", cyc);
+    hold_for(30, "ref_due holds the device up");
+    @(negedge clk);
+    ref_due = 1'b0;
+
+    // PHY that never acknowledges: the request times out and the state still changes
+    @(negedge clk);
+    lp_ack_mode = 0;
+    wait_state(CHN_PST_PD, 200, took);
+    repeat (100) @(posedge clk);
+    if (dfi_lp_req) fail("lp timeout: request still raised after the timeout");
+    queue_request(1, 1);
+    wait_state(CHN_PST_ACTIVE, 60, took);
+    if (took < 0) fail("lp timeout: no wake");
+    else $display("[%0d] unanswered low-power request timed out, wake still worked", cyc);
+    drain_queue();
+    @(negedge clk);
+    lp_ack_mode = 1;
+
+    // Switch ownership wakes a deep-sleeping channel, then nothing is issued
+    wait_state(CHN_PST_DS, 3000, took);
+    if (took < 0) fail("own: no deep sleep");
+    @(negedge clk);
+    sw_own_power = 1'b1;
+    wait_state(CHN_PST_ACTIVE, 200, took);
+    if (took < 0) fail("own: parked channel not woken for the sequencer");
+    else $display("[%0d] ownership: woke from deep sleep in %0d cycles", cyc, took);
+    @(negedge clk);
+    sw_armed = 1'b1;
+    t0 = cmd_count[CHN_CMD_PDE] + cmd_count[CHN_CMD_SRE] + cmd_count[CHN_CMD_PDX] +
+        cmd_count[CHN_CMD_SRX] + cmd_count[CHN_CMD_DSE] + cmd_count[CHN_CMD_DSX];
+    repeat (1500) @(posedge clk);
+    if (cmd_count[CHN_CMD_PDE] + cmd_count[CHN_CMD_SRE] + cmd_count[CHN_CMD_PDX] +
+        cmd_count[CHN_CMD_SRX] + cmd_count[CHN_CMD_DSE] + cmd_count[CHN_CMD_DSX] != t0) begin
+      fail("own: power command while the sequencer owns the state");
+    end
+    if (pwr_hold) fail("own: scheduler held while the sequencer owns the state");
+    if (!sched_clk_en) fail("own: scheduler clock off during a switch");
+    @(negedge clk);
+    sw_armed = 1'b0;
+    sw_own_power = 1'b0;
+
+    // Update hold blocks commands
+    wait_state(CHN_PST_PD, 200, took);
+    @(negedge clk);
+    upd_hold = 1'b1;
+    queue_request(1, 1);
+    hold_for(40, "update hold");
+    @(negedge clk);
+    upd_hold = 1'b0;
+    wait_state(CHN_PST_ACTIVE, 40, took);
+    if (took < 0) fail("upd_hold: no wake after the hold");
+    drain_queue();
+
+    // Disabled states are skipped
+    @(negedge clk);
+    cfg_pwr[CHN_CW_SR_EN] = 1'b0;
+    cfg_pwr[CHN_CW_SRPD_EN] = 1'b0;
+    cfg_pwr[CHN_CW_DS_EN] = 1'b0;
+    t0 = cmd_count[CHN_CMD_SRE];
+    repeat (1500) @(posedge clk);
+    if (dev != CHN_PST_PD) fail("enables: device not left in power-down");
+    if (cmd_count[CHN_CMD_SRE] != t0) fail("enables: self-refresh entered while disabled");
+
+    $display("parked %0d cycles, scheduler clock off %0d cycles of %0d", parked_cycles,
+             gated_cycles, cyc);
+    if (errors == 0) begin
+      $display("PASS tb_power");
+    end else begin
+      $display("FAIL tb_power: %0d errors", errors);
+      $fatal(1, "tb_power failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (100000) @(posedge clk);
+    $display("FAIL tb_power: watchdog");
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,423 @@
+// Refresh manager unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_refresh;
+
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
+
+  localparam integer NB = 16;
+  localparam integer INTERVAL = 200;
+  localparam integer LIMIT = 6;
+  localparam integer CREDIT = 3;
+  localparam integer MR4_INTERVAL = 3000;
+  localparam integer RAA_IMT = 8;
+  localparam integer RAA_MMT = 12;
+  localparam integer DEC_REF = 2;
+  localparam integer DEC_RFM = 6;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  reg [CHN_CR_W-1:0] cfg_ref = '0;
+  reg init_done = 1'b0;
+  reg sw_armed = 1'b0;
+  reg [CHN_PST_W-1:0] pstate = CHN_PST_RESET;
+  reg q_empty = 1'b1;
+  reg [2*CHN_CD_W-1:0] iss_cd;
+  reg [NB-1:0] tm_bank_open = '0;
+  reg mrr_valid = 1'b0;
+  reg [CHN_TAG_W-1:0] mrr_tag = '0;
+  reg [CHN_OP_W-1:0] mrr_data = '0;
+  wire ref_req_valid;
+  wire [CHN_CD_W-1:0] ref_req_cd;
+  wire ref_req_ready;
+  wire [NB-1:0] ref_block_act;
+  wire ref_due;
+  wire ref_clear;
+  wire [CHN_CR_DEBT_W-1:0] ref_debt;
+  wire mr4_alarm;
+
+  chn_refresh #(
+      .NUM_BANKS(NB)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_ref(cfg_ref),
+      .init_done(init_done),
+      .sw_armed(sw_armed),
+      .pstate(pstate),
+      .q_empty(q_empty),
+      .iss_cd(iss_cd),
+      .tm_bank_open(tm_bank_open),
+      .mrr_valid(mrr_valid),
+      .mrr_tag(mrr_tag),
+      .mrr_data(mrr_data),
+      .ref_req_valid(ref_req_valid),
+      .ref_req_cd(ref_req_cd),
+      .ref_req_ready(ref_req_ready),
+      .ref_block_act(ref_block_act),
+      .ref_due(ref_due),
+      .ref_clear(ref_clear),
+      .ref_debt(ref_debt),
+      .mr4_alarm(mr4_alarm)
+  );
+
+  integer errors = 0;
+  integer cyc = 0;
+
+  task automatic fail(input string msg);
+    errors = errors + 1;
+    $display("ERROR @%0d: %s", cyc, msg);
+  endtask
+
+  wire [CHN_CMD_W-1:0] req_cmd = ref_req_cd[CHN_CD_CMD+:CHN_CMD_W];
+  wire [CHN_BANK_W-1:0] req_bank = ref_req_cd[CHN_CD_BANK+:CHN_BANK_W];
+
+  // Stage-2 stand-in: accepts maintenance requests at random unless stalled
+  reg accept_rand = 1'b0;
+  integer stall = 0;
+  assign ref_req_ready = ref_req_valid & accept_rand &
+      !(stall && (req_cmd == CHN_CMD_RFMPB || req_cmd == CHN_CMD_PRE));
+
+  // Traffic stand-in
+  integer traffic = 0;
+  integer hammer_bank = -1;
+  integer mr4_code = 3;
+  integer mr4_reply = -1;
+  integer mr4_reads = 0;
+  integer last_mr4 = 0;
+  integer mr4_gap_bad = 0;
+
+  // Counters of the issued maintenance commands
+  integer n_ref = 0;
+  integer n_refpb = 0;
+  integer n_rfm = 0;
+  integer n_pre = 0;
+  integer next_pb = 0;
+  integer raa[NB];
+  integer rfm_bank_hits[NB];
+  integer blocked_act = 0;
+  integer busy_run = 0;
+  integer block_seen = 0;
+  integer raa_max = 0;
+
+
+  // Issue path: the accepted request on phase 0, a traffic command on phase 1, in the same cycle
+  reg cand_valid = 1'b0;
+  reg cand_act = 1'b0;
+  reg [3:0] cand_bank = 4'd0;
+  wire ref_fire = ref_req_valid & ref_req_ready;
+  wire row_busy = ref_fire & (req_cmd != CHN_CMD_MRR);
+  wire cand_ok = cand_valid & traffic[0] & (pstate == CHN_PST_ACTIVE) & ~row_busy &
+      (cand_act ? (~tm_bank_open[cand_bank] & ~ref_block_act[cand_bank]) : tm_bank_open[cand_bank]);
+  always @(*) begin
+    iss_cd = '0;
+    if (ref_fire) iss_cd[0+:CHN_CD_W] = ref_req_cd;
+    if (cand_ok) begin
+      iss_cd[CHN_CD_W+CHN_CD_V] = 1'b1;
+      iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] = cand_act ? CHN_CMD_ACT : CHN_CMD_PRE;
+      iss_cd[CHN_CD_W+CHN_CD_BANK+:CHN_BANK_W] = cand_bank;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cyc <= 0;
+    end else begin
+      reg [NB-1:0] open_next;
+      integer b;
+      cyc <= cyc + 1;
+      accept_rand <= ($urandom % 2) == 0;
+      busy_run = q_empty ? 0 : busy_run + 1;
+      if (hammer_bank >= 0 && ref_block_act[hammer_bank]) block_seen = 1;
+      if (hammer_bank >= 0 && raa[hammer_bank] > raa_max) raa_max = raa[hammer_bank];
+      open_next = tm_bank_open;
+
+      // Apply the accepted request
+      if (ref_fire) begin
+        case (req_cmd)
+          CHN_CMD_REFAB: begin
+            if (tm_bank_open != '0) fail("REFAB issued with banks open");
+            if (busy_run > 10 && !sw_armed && ref_debt < LIMIT) begin
+              fail($sformatf("REFAB while traffic pending below the limit (debt %0d)", ref_debt));
+            end
+            n_ref++;
+            for (int k = 0; k < NB; k++) raa[k] = (raa[k] > DEC_REF) ? raa[k] - DEC_REF : 0;
+          end
+          CHN_CMD_REFPB: begin
+            if (tm_bank_open[req_bank]) fail("REFPB to an open bank");
+            if (req_bank != 4'(next_pb))
+              fail($sformatf("REFPB to bank %0d, expected %0d", req_bank, next_pb));
+            next_pb = (next_pb + 1) % NB;
+            n_refpb++;
+            raa[req_bank] = (raa[req_bank] > DEC_REF) ? raa[req_bank] - DEC_REF : 0;
+          end
+          CHN_CMD_RFMPB: begin
+            if (tm_bank_open[req_bank]) fail("RFMPB to an open bank");
+            if (raa[req_bank] < RAA_IMT)
+              fail($sformatf("RFMPB to bank %0d with RAA %0d", req_bank, raa[req_bank]));
+            n_rfm++;
+            rfm_bank_hits[req_bank]++;
+            raa[req_bank] = (raa[req_bank] > DEC_RFM) ? raa[req_bank] - DEC_RFM : 0;
+          end
+          CHN_CMD_PRE: begin
+            if (!tm_bank_open[req_bank]) fail("PRE to a closed bank");
+            open_next[req_bank] = 1'b0;
+            n_pre++;
+          end
+          CHN_CMD_PREA: begin
+            open_next = '0;
+            n_pre++;
+          end
+          CHN_CMD_MRR: begin
+            if (ref_req_cd[CHN_CD_MA+:CHN_MA_W] != CHN_MR_REFRESH)
+              fail("MRR of a register other than MR4");
+            if (ref_req_cd[CHN_CD_TAG+:CHN_TAG_W] != CHN_MRR_DST_REFRESH)
+              fail("MRR without the refresh tag");
+            mr4_reads++;
+            if (last_mr4 != 0 && cyc - last_mr4 < MR4_INTERVAL) mr4_gap_bad++;
+            last_mr4  = cyc;
+            mr4_reply = 6;
+          end
+          default: fail($sformatf("unexpected refresh command %0d", req_cmd));
+        endcase
+      end
+
+      // Apply the traffic command
+      if (cand_ok) begin
+        if (cand_act) begin
+          open_next[cand_bank] = 1'b1;
+          raa[cand_bank] = raa[cand_bank] + 1;
+        end else begin
+          open_next[cand_bank] = 1'b0;
+        end
+      end else if (cand_valid && cand_act && ref_block_act[cand_bank]) begin
+        blocked_act++;
+      end
+      tm_bank_open <= open_next;
+
+      // Pick the next traffic candidate
+      b = (hammer_bank >= 0) ? hammer_bank : int'($urandom % NB);
+      cand_valid <= ($urandom % 3) == 0;
+      cand_bank  <= 4'(b);
+      cand_act   <= !open_next[b] || ($urandom % 2) == 0;
+
+      // MR4 reply
+      mrr_valid  <= 1'b0;
+      if (mr4_reply > 0) mr4_reply--;
+      else if (mr4_reply == 0) begin
+        mr4_reply = -1;
+        mrr_valid <= 1'b1;
+        mrr_tag   <= CHN_MRR_DST_REFRESH;
+        mrr_data  <= 8'(mr4_code) | 8'hA8;
+      end
+
+      // Requests only with the device up
+      if (ref_req_valid && pstate != CHN_PST_ACTIVE) fail("request while the device is not active");
+    end
+  end
+
+  // Count refreshes over a window
+  task automatic window(input integer cycles, output integer refs);
+    integer start;
+    start = n_ref + n_refpb;
+    repeat (cycles) @(posedge clk);
+    refs = n_ref + n_refpb - start;
+  endtask
+
+  task automatic expect_range(input string what, input integer got, input integer lo,
+                              input integer hi);
+    if (got < lo || got > hi) fail($sformatf("%s: %0d, expected %0d..%0d", what, got, lo, hi));
+    else $display("[%0d] %s: %0d (expected %0d..%0d)", cyc, what, got, lo, hi);
+  endtask
+
+  integer refs;
+  integer start_debt;
+
+  initial begin
+    for (int k = 0; k < NB; k++) begin
+      raa[k] = 0;
+      rfm_bank_hits[k] = 0;
+    end
+    cfg_ref[CHN_CR_ENABLE] = 1'b1;
+    cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W] = 16'(INTERVAL);
+    cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W] = 4'(LIMIT);
+    cfg_ref[CHN_CR_CREDIT+:CHN_CR_DEBT_W] = 4'(CREDIT);
+    cfg_ref[CHN_CR_MR4_INTERVAL+:CHN_CR_MR4_INTERVAL_W] = 24'(MR4_INTERVAL);
+    cfg_ref[CHN_CR_RAA_IMT+:CHN_CR_RAA_W] = 8'(RAA_IMT);
+    cfg_ref[CHN_CR_RAA_MMT+:CHN_CR_RAA_W] = 8'(RAA_MMT);
+    cfg_ref[CHN_CR_RAA_DEC_REF+:CHN_CR_RAA_W] = 8'(DEC_REF);
+    cfg_ref[CHN_CR_RAA_DEC_RFM+:CHN_CR_RAA_W] = 8'(DEC_RFM);
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (500) @(posedge clk);
+    if (ref_req_valid || ref_debt != 0) fail("refresh activity before init_done");
+
+    // Traffic keeps refresh postponed to the limit, then one per interval
+    @(negedge clk);
+    q_empty = 1'b0;
+    traffic = 1;
+    init_done = 1'b1;
+    pstate = CHN_PST_ACTIVE;
+    $display("[%0d] all-bank: traffic pending", cyc);
+    window(LIMIT * INTERVAL - 20, refs);
+    expect_range("refreshes while postponing", refs, 0, 0);
+    window(20 * INTERVAL, refs);
+    expect_range("refreshes in 20 intervals at the limit", refs, 19, 21);
+    if (ref_debt < LIMIT - 1) fail("debt left the limit under traffic");
+
+    // Idle pulls refresh in to the credit
+    @(negedge clk);
+    q_empty = 1'b1;
+    traffic = 0;
+    start_debt = ref_debt;
+    window(100, refs);
+    expect_range("pull-in after traffic stops", refs, start_debt + CREDIT, start_debt + CREDIT + 1);
+    window(20 * INTERVAL, refs);
+    expect_range("refreshes in 20 idle intervals", refs, 19, 21);
+    if (ref_debt != 0) fail("debt not paid while idle");
+
+    // MR4 reads and a faster refresh rate
+    @(negedge clk);
+    cfg_ref[CHN_CR_MR4_EN] = 1'b1;
+    mr4_code = 5;
+    q_empty = 1'b0;
+    traffic = 1;
+    $display("[%0d] MR4: code x1/4 returned", cyc);
+    repeat (MR4_INTERVAL + 100) @(posedge clk);
+    if (mr4_reads < 1) fail("MR4 never read");
+    window(40 * INTERVAL, refs);
+    expect_range("refreshes in 40 intervals at x1/4", refs, 155, 165);
+    @(negedge clk);
+    mr4_code = 1;
+    repeat (MR4_INTERVAL + 100) @(posedge clk);
+    window(40 * INTERVAL, refs);
+    expect_range("refreshes in 40 intervals at x4", refs, 9, 11);
+    if (mr4_alarm) fail("MR4 alarm with a code in range");
+    @(negedge clk);
+    mr4_code = 7;
+    repeat (2 * MR4_INTERVAL + 100) @(posedge clk);
+    if (!mr4_alarm) fail("MR4 alarm not raised for code 111");
+    else $display("[%0d] MR4 alarm raised for code 111", cyc);
+    @(negedge clk);
+    mr4_code = 3;
+    repeat (2 * MR4_INTERVAL + 100) @(posedge clk);
+    if (mr4_alarm) fail("MR4 alarm not cleared");
+    if (mr4_gap_bad != 0) fail("MR4 read sooner than its interval");
+    $display("[%0d] MR4 reads: %0d", cyc, mr4_reads);
+    @(negedge clk);
+    cfg_ref[CHN_CR_MR4_EN] = 1'b0;
+
+    // Self-refresh freezes the debt and pays it back
+    @(negedge clk);
+    traffic = 0;
+    q_empty = 1'b0;
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    pstate = CHN_PST_SR;
+    start_debt = ref_debt;
+    window(3 * INTERVAL + 10, refs);
+    expect_range("refreshes issued in self-refresh", refs, 0, 0);
+    if (ref_debt > ((start_debt > 3) ? start_debt - 2 : 1)) begin
+      fail($sformatf("debt %0d not paid back in self-refresh (was %0d)", ref_debt, start_debt));
+    end
+    window(20 * INTERVAL, refs);
+    if (ref_debt != 0 || ref_due) fail("self-refresh: debt or due left");
+
+    // Power-down raises ref_due as the debt nears the limit
+    @(negedge clk);
+    pstate = CHN_PST_PD;
+    for (int i = 0; i < 20 * INTERVAL && !ref_due; i++) @(posedge clk);
+    if (!ref_due) fail("power-down: ref_due never raised");
+    else if (ref_debt < LIMIT - 1) fail($sformatf("power-down: ref_due at debt %0d", ref_debt));
+    else $display("[%0d] power-down: ref_due at debt %0d", cyc, ref_debt);
+    @(negedge clk);
+    pstate  = CHN_PST_ACTIVE;
+    q_empty = 1'b1;
+    repeat (200) @(posedge clk);
+
+    // Armed: refresh between drain traffic, nothing after self-refresh until the swap
+    @(negedge clk);
+    q_empty  = 1'b0;
+    traffic  = 1;
+    sw_armed = 1'b1;
+    window(10 * INTERVAL, refs);
+    expect_range("armed: refreshes in 10 intervals with traffic", refs, 6, 8);
+    if (ref_debt > 1) fail("armed: debt postponed during the drain");
+    @(negedge clk);
+    traffic = 0;
+    pstate  = CHN_PST_SR;
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    pstate = CHN_PST_ACTIVE;
+    window(3 * INTERVAL, refs);
+    expect_range("armed: refreshes between exit and swap", refs, 0, 0);
+    @(negedge clk);
+    sw_armed = 1'b0;
+    q_empty  = 1'b1;
+    window(200, refs);
+    if (refs == 0) fail("no refresh after the swap");
+
+    // Per-bank refresh walks the banks in order
+    @(negedge clk);
+    cfg_ref[CHN_CR_PER_BANK] = 1'b1;
+    cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W] = 16'(INTERVAL / 4);
+    q_empty = 1'b0;
+    traffic = 1;
+    $display("[%0d] per-bank: traffic pending", cyc);
+    repeat ((LIMIT + CREDIT + 1) * INTERVAL / 4) @(posedge clk);
+    window(40 * INTERVAL / 4, refs);
+    expect_range("per-bank refreshes in 40 intervals", refs, 39, 41);
+    if (n_ref != 0 && n_refpb == 0) fail("per-bank mode issued no REFPB");
+
+    // RAA counters raise RFM and block ACTs at the maximum
+    @(negedge clk);
+    cfg_ref[CHN_CR_RFM_EN] = 1'b1;
+    hammer_bank = 5;
+    repeat (3000) @(posedge clk);
+    if (rfm_bank_hits[5] == 0) fail("RFM not raised for the hammered bank");
+    else $display("[%0d] RFM: %0d RFMPB to bank 5", cyc, rfm_bank_hits[5]);
+    @(negedge clk);
+    cfg_ref[CHN_CR_PER_BANK] = 1'b0;
+    cfg_ref[CHN_CR_RAA_IMT+:CHN_CR_RAA_W] = 8'd0;
+    stall = 1;
+    block_seen = 0;
+    raa_max = 0;
+    repeat (2000) @(posedge clk);
+    if (!block_seen) fail("ACT to bank 5 not blocked at the RAA maximum");
+    if (raa_max > RAA_MMT || raa_max < RAA_MMT - 1) begin
+      fail($sformatf("RAA of bank 5 peaked at %0d against the maximum %0d", raa_max, RAA_MMT));
+    end else
+      $display(
+          "[%0d] RAA: bank 5 held at most %0d without RFM, %0d ACTs held back",
+          cyc,
+          raa_max,
+          blocked_act
+      );
+    @(negedge clk);
+    stall = 0;
+    hammer_bank = -1;
+    traffic = 0;
+    q_empty = 1'b1;
+    repeat (400) @(posedge clk);
+
+    if (errors == 0) begin
+      $display("PASS tb_refresh");
+    end else begin
+      $display("FAIL tb_refresh: %0d errors", errors);
+      $fatal(1, "tb_refresh failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (300000) @(posedge clk);
+    $display("FAIL tb_refresh: watchdog");
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,794 @@
+// Sequencer unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_switch;
+
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
+
+  localparam integer NC = 2;
+  localparam integer NPROF = 3;
+  localparam integer REF_INTERVAL = 400;
+  localparam integer REF_LIMIT = 4;
+  localparam integer REF_CREDIT = 2;
+  localparam integer MAND_DELAY = 24;
+  localparam integer HS_TIMEOUT = 300;
+  localparam integer TRESET = 50;
+  localparam integer TWAIT = 80;
+  localparam integer BLACKOUT_BASE = 64;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  // Sequencer ports
+  wire [CHN_CI_W-1:0] cfg_init;
+  wire [CHN_CR_W-1:0] cfg_ref;
+  wire [CHN_CY_W-1:0] cfg_phy;
+  reg ctl_init_start = 1'b0;
+  reg ctl_sw_req = 1'b0;
+  reg [CHN_RATE_W-1:0] ctl_sw_target = 2'd0;
+  reg gov_req = 1'b0;
+  reg [CHN_RATE_W-1:0] gov_target = 2'd0;
+  wire [1:0] prof_sel;
+  wire [CHN_TP_IDX_W-1:0] prof_tp_idx;
+  wire [CHN_TP_W-1:0] prof_tp_data;
+  wire [CHN_MR_IDX_W-1:0] prof_mr_idx;
+  wire [16:0] prof_mr_data;
+  reg [CHN_NUM_PROFILES-1:0] prof_committed = 3'b111;
+  wire prof_loading;
+  wire tset_wr_en;
+  wire [CHN_TP_IDX_W-1:0] tset_wr_idx;
+  wire [CHN_TP_W-1:0] tset_wr_data;
+  wire [NC-1:0] seq_cmd_valid;
+  wire [NC*CHN_CD_W-1:0] seq_cmd_cd;
+  wire [NC-1:0] seq_cmd_ready;
+  wire [NC-1:0] ch_active_empty;
+  wire [NC-1:0] ch_banks_closed;
+  wire [NC-1:0] ch_ref_clear;
+  wire [NC*CHN_CR_DEBT_W-1:0] ch_ref_debt;
+  wire [NC*CHN_PST_W-1:0] ch_pstate;
+  wire [NC-1:0] ch_data_busy;
+  wire [NC-1:0] ch_cmd_issued;
+  wire [NC-1:0] ch_mrr_valid = '0;
+  wire [NC*CHN_OP_W-1:0] ch_mrr_data = '0;
+  wire init_done;
+  wire sw_busy;
+  wire sw_armed;
+  wire sw_swap;
+  wire sw_own_power;
+  wire [CHN_RATE_W-1:0] cur_rate;
+  wire sw_done;
+  wire [15:0] sw_blackout;
+  wire hs_timeout;
+  wire [NC-1:0] dfi_reset_n;
+  wire [NC-1:0] dfi_init_start;
+  reg [NC-1:0] dfi_init_complete = '0;
+  wire [NC*CHN_RATE_W-1:0] dfi_frequency;
+
+  chn_switch #(
+      .NUM_CH(NC)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_init(cfg_init),
+      .cfg_ref(cfg_ref),
+      .cfg_phy(cfg_phy),
+      .ctl_init_start(ctl_init_start),
+      .ctl_sw_req(ctl_sw_req),
+      .ctl_sw_target(ctl_sw_target),
+      .gov_req(gov_req),
+      .gov_target(gov_target),
+      .prof_sel(prof_sel),
+      .prof_tp_idx(prof_tp_idx),
+      .prof_tp_data(prof_tp_data),
+      .prof_mr_idx(prof_mr_idx),
+      .prof_mr_data(prof_mr_data),
+      .prof_committed(prof_committed),
+      .prof_loading(prof_loading),
+      .tset_wr_en(tset_wr_en),
+      .tset_wr_idx(tset_wr_idx),
+      .tset_wr_data(tset_wr_data),
+      .seq_cmd_valid(seq_cmd_valid),
+      .seq_cmd_cd(seq_cmd_cd),
+      .seq_cmd_ready(seq_cmd_ready),
+      .ch_active_empty(ch_active_empty),
+      .ch_banks_closed(ch_banks_closed),
+      .ch_ref_clear(ch_ref_clear),
+      .ch_ref_debt(ch_ref_debt),
+      .ch_pstate(ch_pstate),
+      .ch_data_busy(ch_data_busy),
+      .ch_cmd_issued(ch_cmd_issued),
+      .ch_mrr_valid(ch_mrr_valid),
+      .ch_mrr_data(ch_mrr_data),
+      .init_done(init_done),
+      .sw_busy(sw_busy),
+      .sw_armed(sw_armed),
+      .sw_swap(sw_swap),
+      .sw_own_power(sw_own_power),
+      .cur_rate(cur_rate),
+      .sw_done(sw_done),
+      .sw_blackout(sw_blackout),
+      .hs_timeout(hs_timeout),
+      .dfi_reset_n(dfi_reset_n),
+      .dfi_init_start(dfi_init_start),
+      .dfi_init_complete(dfi_init_complete),
+      .dfi_frequency(dfi_frequency)
+  );
+
+  // Test bookkeeping
+  integer errors = 0;
+  integer cyc = 0;
+  integer switches = 0;
+
+  task automatic fail(input string msg);
+    errors = errors + 1;
+    $display("ERROR @%0d: %s", cyc, msg);
+  endtask
+
+  // Configuration
+  reg [1:0] boot_prof = 2'd0;
+  reg [1:0] fsp1_prof = 2'd1;
+  assign cfg_init = {fsp1_prof, boot_prof, 20'(TWAIT), 20'(TRESET)};
+
+  reg [CHN_CR_W-1:0] cfg_ref_r;
+  assign cfg_ref = cfg_ref_r;
+  initial begin
+    cfg_ref_r = '0;
+    cfg_ref_r[CHN_CR_ENABLE] = 1'b1;
+    cfg_ref_r[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W] = 16'(REF_INTERVAL);
+    cfg_ref_r[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W] = 4'(REF_LIMIT);
+    cfg_ref_r[CHN_CR_CREDIT+:CHN_CR_DEBT_W] = 4'(REF_CREDIT);
+  end
+
+  reg [CHN_CY_W-1:0] cfg_phy_r;
+  assign cfg_phy = cfg_phy_r;
+  initial begin
+    cfg_phy_r = '0;
+    cfg_phy_r[CHN_CY_HS_TIMEOUT+:16] = 16'(HS_TIMEOUT);
+  end
+
+  // Profiles
+  reg [CHN_TP_W-1:0] prof_tp[NPROF][CHN_TP_NUM];
+  reg [16:0] prof_mr[NPROF][CHN_MR_ENTRIES];
+  assign prof_tp_data = prof_tp[prof_sel][prof_tp_idx];
+  assign prof_mr_data = prof_mr[prof_sel][prof_mr_idx];
+
+  // Controller cycles of a CK count at a rate
+  function automatic integer cycles(input integer ck, input integer rate);
+    if (rate == 0) return (ck + 1) / 2;
+    if (rate == 1) return ck;
+    return 2 * ck;
+  endfunction
+
+  // CK per nanosecond figure at each rate
+  function automatic integer ck_of(input integer ns, input integer rate);
+    if (rate == 0) return (ns * 8 + 9) / 10;
+    if (rate == 1) return (ns * 4 + 9) / 10;
+    return (ns * 2 + 9) / 10;
+  endfunction
+
+  task automatic fill_profiles();
+    for (int p = 0; p < NPROF; p++) begin
+      for (int i = 0; i < CHN_TP_NUM; i++) begin
+        prof_tp[p][i] = 16'(4 + 7 * i + 3 * p);
+      end
+      prof_tp[p][CHN_TP_TXSR] = 16'(ck_of(290, p));
+      prof_tp[p][CHN_TP_TZQLAT] = 16'(ck_of(30, p));
+      prof_tp[p][CHN_TP_TFC] = 16'(ck_of(250, p));
+      prof_tp[p][CHN_TP_TZQCAL] = 16'(ck_of(1000, p));
+      for (int i = 0; i < CHN_MR_ENTRIES; i++) begin
+        prof_mr[p][i] = 17'd0;
+      end
+      for (int i = 0; i < 7 + p; i++) begin
+        prof_mr[p][i] = {1'b1, 8'(i == 3 ? 0 : (i > 3 ? i + 20 : i + 1)), 8'($urandom)};
+      end
+      // Leave a hole in the list to check that gaps are skipped
+      prof_mr[p][3][16] = 1'b0;
+      prof_mr[p][CHN_MR_ENTRIES-1] = {1'b1, 8'd40 + 8'(p), 8'($urandom)};
+    end
+  endtask
+
+  // Change a profile between uses so that stale copies show
+  task automatic refresh_profile(input integer p);
+    if (prof_loading) fail("profile rewritten while it was loading");
+    for (int i = 0; i < CHN_MR_ENTRIES; i++) begin
+      prof_mr[p][i][7:0] = 8'($urandom);
+    end
+    prof_tp[p][0] = 16'(4 + ($urandom % 50));
+  endtask
+
+  // Timing-set model of the channels
+  reg [CHN_TP_W-1:0] tset[2][CHN_TP_NUM];
+  integer tset_active = 0;
+  integer first_cmd_seen = 0;
+
+  function automatic integer tset_matches(input integer p);
+    for (int i = 0; i < CHN_TP_NUM; i++) begin
+      if (tset[tset_active][i] !== prof_tp[p][i]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Channel models
+  integer pst[NC];
+  integer banks_open[NC];
+  integer act_q[NC];
+  integer sh_q[NC];
+  integer busy_cnt[NC];
+  integer debt[NC];
+  integer tick_cnt[NC];
+  integer mand_wait[NC];
+  integer fsp_wr[NC];
+  integer fsp_op[NC];
+  reg [7:0] sp_mr[NC][2][256];
+  bit sp_written[NC][2][256];
+  reg [NC-1:0] rdy_rand = '0;
+  integer t_zqstart[NC];
+  integer t_complete[NC];
+  integer t_reset[NC];
+  integer t_srx[NC];
+  integer relocked[NC];
+  integer traffic_on = 0;
+  integer arrivals_on = 0;
+
+  // PHY handshake models
+  integer phy_state[NC];
+  integer phy_cnt[NC];
+  integer phy_delay = 0;
+  integer hs_start_cyc = 0;
+  integer hs_end_cyc = 0;
+  integer hs_timeout_seen = 0;
+
+  // Power manager stand-in, which wakes a parked channel when the sequencer claims it
+  integer wake_cnt[NC];
+
+  // Channel status reaches the sequencer through nonblocking updates only, to keep the edge race-free
+  reg [NC-1:0] st_active_empty = '1;
+  reg [NC-1:0] st_banks_closed = '1;
+  reg [NC-1:0] st_ref_clear = '1;
+  reg [NC*CHN_CR_DEBT_W-1:0] st_ref_debt = '0;
+  reg [NC*CHN_PST_W-1:0] st_pstate = {NC{CHN_PST_RESET}};
+  reg [NC-1:0] st_data_busy = '0;
+  assign ch_active_empty = st_active_empty;
+  assign ch_banks_closed = st_banks_closed;
+  assign ch_ref_clear = st_ref_clear;
+  assign ch_ref_debt = st_ref_debt;
+  assign ch_pstate = st_pstate;
+  assign ch_data_busy = st_data_busy;
+  assign ch_cmd_issued = seq_cmd_valid & seq_cmd_ready;
+
+  task automatic publish();
+    for (int c = 0; c < NC; c++) begin
+      st_active_empty[c] <= (act_q[c] == 0);
+      st_banks_closed[c] <= (banks_open[c] == 0);
+      st_ref_clear[c] <= (debt[c] < REF_LIMIT);
+      st_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W] <= 4'(debt[c]);
+      st_pstate[c*CHN_PST_W+:CHN_PST_W] <= 3'(pst[c]);
+      st_data_busy[c] <= (busy_cnt[c] != 0);
+    end
+  endtask
+
+  assign seq_cmd_ready = seq_cmd_valid & rdy_rand;
+
+  // Blackout reference
+  integer arm_cyc = -1;
+  integer last_busy = 0;
+  reg [NC-1:0] mand_pend = '0;
+  reg [NC-1:0] clear_prev = '1;
+  integer exp_blackout = 0;
+  integer swap_cyc = 0;
+  integer armed_fsp[NC];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cyc <= 0;
+    end else begin
+      cyc <= cyc + 1;
+    end
+  end
+
+  // Check and apply one sequencer command
+  task automatic apply_cmd(input integer c, input [CHN_CD_W-1:0] cd);
+    integer cmd;
+    integer ma;
+    integer op;
+    cmd = cd[CHN_CD_CMD+:CHN_CMD_W];
+    ma  = cd[CHN_CD_MA+:CHN_MA_W];
+    op  = cd[CHN_CD_OP+:CHN_OP_W];
+    if (!first_cmd_seen) begin
+      first_cmd_seen = 1;
+      if (!tset_matches(boot_prof)) fail("first command before the boot timing set is active");
+    end
+    if (!dfi_reset_n[c] || t_reset[c] < 0 || cyc - t_reset[c] < TWAIT) begin
+      fail($sformatf("ch%0d command %0d before the DRAM reset wait ended", c, cmd));
+    end
+    case (cmd)
+      CHN_CMD_MRW: begin
+        if (pst[c] != CHN_PST_ACTIVE && pst[c] != CHN_PST_SR) begin
+          fail($sformatf("ch%0d MRW in power state %0d", c, pst[c]));
+        end
+        if (ma == CHN_MR_FSP) begin
+          if (op[3:2] != fsp_op[c] && pst[c] != CHN_PST_SR && init_done) begin
+            fail($sformatf("ch%0d FSP-OP changed outside self-refresh", c));
+          end
+          if (op[1:0] > 1 || op[3:2] > 1) fail("MR16 selects a set point above 1");
+          fsp_wr[c] = op[1:0];
+          fsp_op[c] = op[3:2];
+        end else begin
+          sp_mr[c][fsp_wr[c]][ma] = 8'(op);
+          sp_written[c][fsp_wr[c]][ma] = 1'b1;
+        end
+      end
+      CHN_CMD_PREA: begin
+        if (pst[c] != CHN_PST_ACTIVE) fail($sformatf("ch%0d PREA in power state %0d", c, pst[c]));
+        banks_open[c] = 0;
+      end
+      CHN_CMD_REFAB: begin
+        if (pst[c] != CHN_PST_ACTIVE) fail($sformatf("ch%0d REFAB in power state %0d", c, pst[c]));
+        if (banks_open[c]) fail($sformatf("ch%0d REFAB with banks open", c));
+        if (debt[c] > 0) debt[c] = debt[c] - 1;
+      end
+      CHN_CMD_SRE: begin
+        if (pst[c] != CHN_PST_ACTIVE) fail($sformatf("ch%0d SRE in power state %0d", c, pst[c]));
+        if (banks_open[c]) fail($sformatf("ch%0d SRE with banks open", c));
+        if (act_q[c] != 0) fail($sformatf("ch%0d SRE with the active queue busy", c));
+        if (busy_cnt[c] != 0) fail($sformatf("ch%0d SRE with data in flight", c));
+        if (!sw_armed) fail($sformatf("ch%0d SRE while not armed", c));
+        pst[c] = CHN_PST_SR;
+      end
+      CHN_CMD_SRX: begin
+        if (pst[c] != CHN_PST_SR) fail($sformatf("ch%0d SRX in power state %0d", c, pst[c]));
+        if (!relocked[c]) fail($sformatf("ch%0d SRX before the PHY relocked", c));
+        if (u_dut.target_q == CHN_RATE_1600 && (cyc % 2) != 0) begin
+          fail($sformatf("ch%0d SRX on an odd cycle at 1600", c));
+        end
+        pst[c]   = CHN_PST_ACTIVE;
+        t_srx[c] = cyc;
+      end
+      CHN_CMD_ZQSTART: begin
+        if (pst[c] != CHN_PST_ACTIVE)
+          fail($sformatf("ch%0d ZQSTART in power state %0d", c, pst[c]));
+        t_zqstart[c] = cyc;
+      end
+      CHN_CMD_ZQLATCH: begin
+        if (pst[c] != CHN_PST_ACTIVE)
+          fail($sformatf("ch%0d ZQLATCH in power state %0d", c, pst[c]));
+        if (!init_done) begin
+          if (cyc - t_zqstart[c] < cycles(prof_tp[boot_prof][CHN_TP_TZQCAL], boot_prof)) begin
+            fail($sformatf("ch%0d ZQLATCH before tZQCAL", c));
+          end
+        end else begin
+          if (cyc - t_srx[c] < cycles(prof_tp[u_dut.target_q][CHN_TP_TXSR], u_dut.target_q)) begin
+            fail($sformatf("ch%0d ZQLATCH before tXSR", c));
+          end
+          if (u_dut.target_q == CHN_RATE_1600 && (cyc % 2) != 0) begin
+            fail($sformatf("ch%0d ZQLATCH on an odd cycle at 1600", c));
+          end
+        end
+      end
+      default: fail($sformatf("ch%0d unexpected sequencer command %0d", c, cmd));
+    endcase
+  endtask
+
+  // Channel, PHY and power models
+  always @(posedge clk) begin
+    if (rst_n) begin
+      reg [NC-1:0] busy_seen;
+      reg [NC-1:0] clear_seen;
+      busy_seen  = ch_data_busy;
+      clear_seen = ch_ref_clear;
+      rdy_rand <= NC'($urandom);
+
+      // Timing-set load and swap
+      if (tset_wr_en) tset[1-tset_active][tset_wr_idx] = tset_wr_data;
+      if (sw_swap) begin
+        tset_active = 1 - tset_active;
+        for (int c = 0; c < NC; c++) begin
+          if (act_q[c] != 0) fail($sformatf("ch%0d swap with %0d active entries", c, act_q[c]));
+          act_q[c] = sh_q[c];
+          sh_q[c]  = 0;
+        end
+      end
+
+      for (int c = 0; c < NC; c++) begin
+        // Sequencer commands
+        if (seq_cmd_valid[c] && seq_cmd_ready[c]) begin
+          apply_cmd(c, seq_cmd_cd[c*CHN_CD_W+:CHN_CD_W]);
+        end
+
+        // DRAM reset release after the init handshake and the reset time
+        if (dfi_reset_n[c] && pst[c] == CHN_PST_RESET) begin
+          if (t_complete[c] < 0 || cyc - t_complete[c] < TRESET) begin
+            fail($sformatf(
+                 "ch%0d DRAM reset released %0d cycles after the init handshake",
+                 c,
+                 cyc - t_complete[c]
+                 ));
+          end
+          pst[c] = CHN_PST_ACTIVE;
+          t_reset[c] = cyc;
+        end
+        if (dfi_init_complete[c] && t_complete[c] < 0) t_complete[c] = cyc;
+
+        // Drain the active queue while the device is up
+        if (busy_cnt[c] != 0) busy_cnt[c] = busy_cnt[c] - 1;
+        if (traffic_on && act_q[c] != 0 && pst[c] == CHN_PST_ACTIVE && debt[c] < REF_LIMIT &&
+            !(seq_cmd_valid[c] && seq_cmd_ready[c]) && ($urandom % 3) == 0) begin
+          act_q[c] = act_q[c] - 1;
+          busy_cnt[c] = 4 + ($urandom % 6);
+          banks_open[c] = 1;
+        end
+        if (arrivals_on && ($urandom % 8) == 0) begin
+          if (sw_armed) sh_q[c] = sh_q[c] + 1;
+        end
+
+        // Refresh debt, frozen and paid back in self-refresh
+        if (init_done) begin
+          tick_cnt[c] = tick_cnt[c] + 1;
+          if (tick_cnt[c] >= REF_INTERVAL) begin
+            tick_cnt[c] = 0;
+            if (pst[c] == CHN_PST_SR || pst[c] == CHN_PST_SRPD || pst[c] == CHN_PST_DS) begin
+              if (debt[c] > 0) debt[c] = debt[c] - 1;
+            end else begin
+              if (debt[c] >= REF_LIMIT) begin
+                fail($sformatf("ch%0d refresh debt passes its limit", c));
+              end
+              debt[c] = debt[c] + 1;
+            end
+          end
+        end
+
+        // Mandatory refresh issued by the channel itself after a delay
+        if (debt[c] >= REF_LIMIT && pst[c] == CHN_PST_ACTIVE) begin
+          mand_wait[c] = mand_wait[c] + 1;
+          if (mand_wait[c] >= MAND_DELAY) begin
+            banks_open[c] = 0;
+            debt[c] = debt[c] - 1;
+            mand_wait[c] = 0;
+          end
+        end else begin
+          mand_wait[c] = 0;
+        end
+
+        // Wake a parked channel once the sequencer claims the power state
+        if (sw_own_power && !sw_armed && pst[c] != CHN_PST_ACTIVE && pst[c] != CHN_PST_RESET) begin
+          wake_cnt[c] = wake_cnt[c] + 1;
+          if (wake_cnt[c] >= 12) begin
+            wake_cnt[c] = 0;
+            case (pst[c])
+              CHN_PST_DS: pst[c] = CHN_PST_SR;
+              CHN_PST_SRPD: pst[c] = CHN_PST_SR;
+              default: pst[c] = CHN_PST_ACTIVE;
+            endcase
+          end
+        end
+
+        // PHY init and frequency handshakes
+        case (phy_state[c])
+          0: begin
+            if (dfi_init_start[c] && !init_done) begin
+              phy_state[c] = 1;
+              phy_cnt[c]   = 5 + ($urandom % 30);
+            end else if (dfi_init_start[c] && init_done) begin
+              if (pst[c] != CHN_PST_SR)
+                fail($sformatf("ch%0d frequency change out of self-refresh", c));
+              if (dfi_frequency[c*CHN_RATE_W+:CHN_RATE_W] != u_dut.target_q) begin
+                fail($sformatf("ch%0d frequency change to the wrong rate", c));
+              end
+              if (fsp_op[c] == armed_fsp[c]) begin
+                fail($sformatf("ch%0d frequency change before FSP-OP was switched", c));
+              end
+              if (c == 0) hs_start_cyc = cyc;
+              relocked[c]  = 0;
+              phy_state[c] = 2;
+              phy_cnt[c]   = 2 + ($urandom % 4) + phy_delay;
+            end
+          end
+          1: begin
+            phy_cnt[c] = phy_cnt[c] - 1;
+            if (phy_cnt[c] <= 0) begin
+              dfi_init_complete[c] <= 1'b1;
+              phy_state[c] = 4;
+            end
+          end
+          2: begin
+            phy_cnt[c] = phy_cnt[c] - 1;
+            if (phy_cnt[c] <= 0) begin
+              dfi_init_complete[c] <= 1'b0;
+              phy_state[c] = 3;
+              phy_cnt[c]   = 20 + ($urandom % 181);
+            end
+          end
+          3: begin
+            phy_cnt[c] = phy_cnt[c] - 1;
+            if (phy_cnt[c] <= 0) begin
+              dfi_init_complete[c] <= 1'b1;
+              relocked[c] = 1;
+              if (cyc > hs_end_cyc) hs_end_cyc = cyc;
+              phy_state[c] = 4;
+            end
+          end
+          default: begin
+            if (!dfi_init_start[c]) phy_state[c] = 0;
+          end
+        endcase
+      end
+
+      if (hs_timeout) hs_timeout_seen = 1;
+
+      // Blackout reference, from arming to the swap
+      if (sw_armed && arm_cyc < 0) begin
+        arm_cyc   = cyc - 1;
+        last_busy = arm_cyc;
+        mand_pend = ~clear_prev;
+        for (int c = 0; c < NC; c++) armed_fsp[c] = fsp_op[c];
+      end
+      if (arm_cyc >= 0 && !sw_swap) begin
+        if ((|mand_pend) || (|busy_seen)) last_busy = cyc;
+        mand_pend = mand_pend & ~clear_seen;
+      end
+      if (sw_swap && init_done) begin
+        if (u_dut.target_q == CHN_RATE_1600 && ((cyc + 1) % 2) != 0) begin
+          fail("swap to 1600 leaves the first command cycle off the SRX cycle parity");
+        end
+        exp_blackout = cyc - last_busy;
+        swap_cyc = cyc;
+        arm_cyc = -1;
+      end
+      clear_prev <= clear_seen;
+    end
+    publish();
+  end
+
+  // Wait for a condition with a cycle watchdog
+  task automatic wait_done(input integer limit, output integer seen);
+    seen = 0;
+    for (int i = 0; i < limit; i++) begin
+      @(posedge clk);
+      if (sw_done) begin
+        seen = 1;
+        return;
+      end
+    end
+  endtask
+
+  task automatic request(input integer target, input integer use_gov);
+    @(negedge clk);
+    if (use_gov) begin
+      gov_req = 1'b1;
+      gov_target = 2'(target);
+    end else begin
+      ctl_sw_req = 1'b1;
+      ctl_sw_target = 2'(target);
+    end
+    @(negedge clk);
+    gov_req = 1'b0;
+    ctl_sw_req = 1'b0;
+  endtask
+
+  // Check the state after a switch to a rate
+  task automatic check_switch(input string name, input integer target, input integer relock_cycles);
+    integer budget;
+    if (cur_rate != target) fail($sformatf("%s: rate %0d, expected %0d", name, cur_rate, target));
+    if (!tset_matches(target))
+      fail($sformatf("%s: active timing set is not profile %0d", name, target));
+    for (int c = 0; c < NC; c++) begin
+      if (pst[c] != CHN_PST_ACTIVE) fail($sformatf("%s: ch%0d not active after the swap", name, c));
+      for (int i = 0; i < CHN_MR_ENTRIES; i++) begin
+        if (prof_mr[target][i][16] &&
+            (!sp_written[c][fsp_op[c]][prof_mr[target][i][15:8]] ||
+             sp_mr[c][fsp_op[c]][prof_mr[target][i][15:8]] !== prof_mr[target][i][7:0])) begin
+          fail($sformatf(
+               "%s: ch%0d MR%0d of the operating set point is stale",
+               name,
+               c,
+               prof_mr[target][i][15:8]
+               ));
+        end
+      end
+    end
+    budget = BLACKOUT_BASE + cycles(prof_tp[target][CHN_TP_TXSR], target) + relock_cycles;
+    if (sw_blackout != exp_blackout) begin
+      fail($sformatf("%s: blackout reported %0d, measured %0d", name, sw_blackout, exp_blackout));
+    end
+    if (exp_blackout > budget) begin
+      fail($sformatf("%s: blackout %0d over its budget %0d", name, exp_blackout, budget));
+    end
+    switches = switches + 1;
+    $display("[%0d] %s: done, rate %0d, blackout %0d of %0d cycles (relock %0d)", cyc, name,
+             cur_rate, exp_blackout, budget, relock_cycles);
+  endtask
+
+  task automatic run_switch(input string name, input integer target, input integer use_gov);
+    integer seen;
+    refresh_profile(target);
+    request(target, use_gov);
+    wait_done(20000, seen);
+    if (!seen) begin
+      fail($sformatf("%s: no completion", name));
+    end else begin
+      check_switch(name, target, hs_end_cyc - hs_start_cyc);
+    end
+  endtask
+
+  integer seen;
+  integer own_seen;
+
+  initial begin
+    for (int c = 0; c < NC; c++) begin
+      pst[c] = CHN_PST_RESET;
+      banks_open[c] = 0;
+      act_q[c] = 0;
+      sh_q[c] = 0;
+      busy_cnt[c] = 0;
+      debt[c] = 0;
+      tick_cnt[c] = 0;
+      mand_wait[c] = 0;
+      fsp_wr[c] = 0;
+      fsp_op[c] = 0;
+      t_zqstart[c] = 0;
+      t_complete[c] = -1;
+      t_reset[c] = -1;
+      t_srx[c] = 0;
+      relocked[c] = 0;
+      phy_state[c] = 0;
+      phy_cnt[c] = 0;
+      wake_cnt[c] = 0;
+      armed_fsp[c] = 0;
+      for (int s = 0; s < 2; s++) begin
+        for (int a = 0; a < 256; a++) begin
+          sp_mr[c][s][a] = 8'h00;
+          sp_written[c][s][a] = 1'b0;
+        end
+      end
+    end
+    for (int s = 0; s < 2; s++) for (int i = 0; i < CHN_TP_NUM; i++) tset[s][i] = 'x;
+    fill_profiles();
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Initialization, with a switch requested while it runs
+    $display("[%0d] init: start, boot profile %0d, set point 1 profile %0d", cyc, boot_prof,
+             fsp1_prof);
+    @(negedge clk);
+    ctl_init_start = 1'b1;
+    @(negedge clk);
+    ctl_init_start = 1'b0;
+    repeat (150) @(posedge clk);
+    $display("[%0d] init: request 3200 while initialization runs", cyc);
+    request(CHN_RATE_3200, 0);
+    for (int i = 0; i < 20000 && !init_done; i++) @(posedge clk);
+    if (!init_done) fail("init: init_done never rose");
+    if (sw_own_power) fail("init: switch started before init_done was seen");
+    if (cur_rate != boot_prof) fail("init: boot rate not current");
+    for (int c = 0; c < NC; c++) begin
+      for (int i = 0; i < CHN_MR_ENTRIES; i++) begin
+        if (prof_mr[boot_prof][i][16] &&
+            (!sp_written[c][0][prof_mr[boot_prof][i][15:8]] ||
+             sp_mr[c][0][prof_mr[boot_prof][i][15:8]] !== prof_mr[boot_prof][i][7:0])) begin
+          fail($sformatf("init: ch%0d set point 0 MR%0d wrong", c, prof_mr[boot_prof][i][15:8]));
+        end
+        if (prof_mr[fsp1_prof][i][16] &&
+            (!sp_written[c][1][prof_mr[fsp1_prof][i][15:8]] ||
+             sp_mr[c][1][prof_mr[fsp1_prof][i][15:8]] !== prof_mr[fsp1_prof][i][7:0])) begin
+          fail($sformatf("init: ch%0d set point 1 MR%0d wrong", c, prof_mr[fsp1_prof][i][15:8]));
+        end
+        if (!prof_mr[boot_prof][i][16] && i == 3 && sp_written[c][0][0]) begin
+          fail($sformatf("init: ch%0d invalid list entry was written", c));
+        end
+      end
+      if (fsp_op[c] != 0) fail("init: FSP-OP is not set point 0");
+    end
+    if (!tset_matches(boot_prof)) fail("init: active timing set is not the boot profile");
+    $display("[%0d] init: done", cyc);
+
+    // The held request runs once initialization is over
+    wait_done(20000, seen);
+    if (!seen) fail("held: switch requested during init never completed");
+    else check_switch("held 6400->3200", CHN_RATE_3200, hs_end_cyc - hs_start_cyc);
+
+    // Drain of queued traffic with banks open, new requests into the shadow copies
+    traffic_on  = 1;
+    arrivals_on = 1;
+    for (int c = 0; c < NC; c++) act_q[c] = 10 + c * 3;
+    run_switch("drain 3200->1600", CHN_RATE_1600, 0);
+    run_switch("up 1600->6400", CHN_RATE_6400, 1);
+    for (int c = 0; c < NC; c++) act_q[c] = 0;
+    arrivals_on = 0;
+    repeat (50) @(posedge clk);
+
+    // Requests made during a switch are held, and the latest target is taken afterwards
+    $display("[%0d] latest target: request 3200, then 6400 and 1600 while it runs", cyc);
+    refresh_profile(CHN_RATE_3200);
+    refresh_profile(CHN_RATE_1600);
+    request(CHN_RATE_3200, 0);
+    for (int i = 0; i < 200 && !sw_armed; i++) @(posedge clk);
+    request(CHN_RATE_6400, 1);
+    repeat (30) @(posedge clk);
+    request(CHN_RATE_1600, 0);
+    wait_done(20000, seen);
+    if (!seen) fail("latest: first switch never completed");
+    else check_switch("latest 6400->3200", CHN_RATE_3200, hs_end_cyc - hs_start_cyc);
+    wait_done(20000, seen);
+    if (!seen) fail("latest: held switch never ran");
+    else check_switch("latest 3200->1600", CHN_RATE_1600, hs_end_cyc - hs_start_cyc);
+    repeat (50) @(posedge clk);
+
+    // A request to the current rate completes at once
+    own_seen = 0;
+    request(CHN_RATE_1600, 0);
+    for (int i = 0; i < 10 && !sw_done; i++) begin
+      @(posedge clk);
+      if (sw_own_power) own_seen = 1;
+    end
+    if (!sw_done || own_seen || cur_rate != CHN_RATE_1600) fail("same rate: not completed at once");
+    else $display("[%0d] same rate 1600: completed at once", cyc);
+
+    // Switch requested from deep sleep
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    for (int c = 0; c < NC; c++) pst[c] = CHN_PST_DS;
+    pst[1] = CHN_PST_SRPD;
+    $display("[%0d] deep sleep: channels parked (DS, SRPD), request 3200", cyc);
+    run_switch("deep sleep 1600->3200", CHN_RATE_3200, 0);
+
+    // Switch armed with the refresh debt at its limit and traffic queued
+    @(negedge clk);
+    for (int c = 0; c < NC; c++) begin
+      debt[c] = REF_LIMIT;
+      tick_cnt[c] = 0;
+      act_q[c] = 6;
+    end
+    $display("[%0d] debt at limit: request 1600", cyc);
+    run_switch("debt limit 3200->1600", CHN_RATE_1600, 0);
+    repeat (3000) @(posedge clk);
+
+    // Switch to an uncommitted profile is held until the commit bit is set
+    @(negedge clk);
+    prof_committed[0] = 1'b0;
+    $display("[%0d] uncommitted: request 6400 with profile 0 uncommitted", cyc);
+    request(CHN_RATE_6400, 0);
+    own_seen = 0;
+    for (int i = 0; i < 1500; i++) begin
+      @(posedge clk);
+      if (sw_own_power || sw_done) own_seen = 1;
+    end
+    if (own_seen) fail("uncommitted: switch started before the commit bit was set");
+    refresh_profile(0);
+    @(negedge clk);
+    prof_committed[0] = 1'b1;
+    wait_done(20000, seen);
+    if (!seen) fail("uncommitted: no completion after commit");
+    else check_switch("uncommitted 1600->6400", CHN_RATE_6400, hs_end_cyc - hs_start_cyc);
+
+    // A PHY that answers late raises the timeout and holds the handshake
+    phy_delay = HS_TIMEOUT + 50;
+    hs_timeout_seen = 0;
+    run_switch("slow PHY 6400->3200", CHN_RATE_3200, 0);
+    if (!hs_timeout_seen) fail("slow PHY: handshake timeout not flagged");
+    if (hs_timeout) fail("slow PHY: timeout flag still set after the handshake");
+    phy_delay = 0;
+
+    repeat (100) @(posedge clk);
+    $display("switches completed: %0d", switches);
+    if (errors == 0) begin
+      $display("PASS tb_switch");
+    end else begin
+      $display("FAIL tb_switch: %0d errors", errors);
+      $fatal(1, "tb_switch failed");
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (400000) @(posedge clk);
+    $display("FAIL tb_switch: watchdog");
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,274 @@
+// Power manager
+
+module chn_power #(
+    parameter integer NUM_BANKS  = 16,
+    parameter integer LP_TIMEOUT = 256
+) (
+    clk,
+    rst_n,
+    cfg_pwr,
+    init_done,
+    sw_armed,
+    sw_own_power,
+    q_empty,
+    q_count,
+    q_oldest_age,
+    q_latcrit_pending,
+    ref_due,
+    upd_hold,
+    iss_cd,
+    tm_cmd_ok,
+    tm_bank_open,
+    tm_bus_idle,
+    pwr_cd,
+    pwr_hold,
+    sched_clk_en,
+    shadow_clk_en,
+    pstate,
+    dfi_lp_req,
+    dfi_lp_wakeup,
+    dfi_lp_ack
+);
+
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CHN_CW_W-1:0] cfg_pwr;
+  input wire init_done;
+  input wire sw_armed;
+  input wire sw_own_power;
+  input wire q_empty;
+  input wire [7:0] q_count;
+  input wire [11:0] q_oldest_age;
+  input wire q_latcrit_pending;
+  input wire ref_due;
+  input wire upd_hold;
+  input wire [2*CHN_CD_W-1:0] iss_cd;
+  input wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
+  input wire [NUM_BANKS-1:0] tm_bank_open;
+  input wire tm_bus_idle;
+  output wire [CHN_CD_W-1:0] pwr_cd;
+  output wire pwr_hold;
+  output wire sched_clk_en;
+  output wire shadow_clk_en;
+  output wire [CHN_PST_W-1:0] pstate;
+  output wire dfi_lp_req;
+  output wire [CHN_LP_WAKE_W-1:0] dfi_lp_wakeup;
+  input wire dfi_lp_ack;
+
+  localparam integer LP_TIMER_W = $clog2(LP_TIMEOUT + 1);
+  localparam [LP_TIMER_W-1:0] LP_TIMER_END = LP_TIMEOUT[LP_TIMER_W-1:0];
+
+  // Configuration fields
+  wire cfg_pd_en = cfg_pwr[CHN_CW_PD_EN];
+  wire cfg_sr_en = cfg_pwr[CHN_CW_SR_EN];
+  wire cfg_srpd_en = cfg_pwr[CHN_CW_SRPD_EN];
+  wire cfg_ds_en = cfg_pwr[CHN_CW_DS_EN];
+  wire cfg_cg_en = cfg_pwr[CHN_CW_CG_EN];
+  wire [CHN_CW_IDLE_W-1:0] cfg_pd_idle = {
+    {(CHN_CW_IDLE_W - CHN_CW_PD_IDLE_W) {1'b0}}, cfg_pwr[CHN_CW_PD_IDLE+:CHN_CW_PD_IDLE_W]
+  };
+  wire [CHN_CW_IDLE_W-1:0] cfg_sr_idle = cfg_pwr[CHN_CW_SR_IDLE+:CHN_CW_IDLE_W];
+  wire [CHN_CW_IDLE_W-1:0] cfg_srpd_idle = cfg_pwr[CHN_CW_SRPD_IDLE+:CHN_CW_IDLE_W];
+  wire [CHN_CW_IDLE_W-1:0] cfg_ds_idle = cfg_pwr[CHN_CW_DS_IDLE+:CHN_CW_IDLE_W];
+  wire [CHN_CW_WAKE_AGE_W-1:0] cfg_wake_age = cfg_pwr[CHN_CW_WAKE_AGE+:CHN_CW_WAKE_AGE_W];
+  wire [CHN_CW_WAKE_COUNT_W-1:0] cfg_wake_count = cfg_pwr[CHN_CW_WAKE_COUNT+:CHN_CW_WAKE_COUNT_W];
+
+  // Power state from the issued commands
+  reg [CHN_PST_W-1:0] pstate_q;
+  reg [CHN_PST_W-1:0] pstate_d;
+  integer ph;
+
+  always @(*) begin
+    pstate_d = pstate_q;
+    for (ph = 0; ph < 2; ph = ph + 1) begin
+      if (iss_cd[ph*CHN_CD_W+CHN_CD_V]) begin
+        case (iss_cd[ph*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W])
+          CHN_CMD_PDE: pstate_d = (pstate_d == CHN_PST_SR) ? CHN_PST_SRPD : CHN_PST_PD;
+          CHN_CMD_PDX: pstate_d = (pstate_d == CHN_PST_SRPD) ? CHN_PST_SR : CHN_PST_ACTIVE;
+          CHN_CMD_SRE: pstate_d = CHN_PST_SR;
+          CHN_CMD_SRX: pstate_d = CHN_PST_ACTIVE;
+          CHN_CMD_DSE: pstate_d = CHN_PST_DS;
+          CHN_CMD_DSX: pstate_d = CHN_PST_SR;
+          default: pstate_d = pstate_d;
+        endcase
+      end
+    end
+    if (!init_done) begin
+      pstate_d = CHN_PST_RESET;
+    end else if (pstate_q == CHN_PST_RESET) begin
+      pstate_d = CHN_PST_ACTIVE;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pstate_q <= CHN_PST_RESET;
+    end else begin
+      pstate_q <= pstate_d;
+    end
+  end
+
+  wire st_active = (pstate_q == CHN_PST_ACTIVE);
+  wire st_parked = init_done & ~st_active & (pstate_q != CHN_PST_RESET);
+
+  // Hand the power state to the sequencer once the switch is armed
+  wire passive = ~init_done | sw_armed;
+
+  // Count idle cycles
+  reg [CHN_CW_IDLE_W-1:0] idle_q;
+  wire idle_run = init_done & q_empty & ~ref_due & ~upd_hold & ~sw_own_power & ~sw_armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= {CHN_CW_IDLE_W{1'b0}};
+    end else if (!idle_run) begin
+      idle_q <= {CHN_CW_IDLE_W{1'b0}};
+    end else if (idle_q != {CHN_CW_IDLE_W{1'b1}}) begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  // Pick the deepest state whose idle time has passed
+  reg [CHN_PST_W-1:0] idle_target;
+  always @(*) begin
+    idle_target = CHN_PST_ACTIVE;
+    if (idle_run) begin
+      if (cfg_ds_en && idle_q >= cfg_ds_idle) begin
+        idle_target = CHN_PST_DS;
+      end else if (cfg_srpd_en && idle_q >= cfg_srpd_idle) begin
+        idle_target = CHN_PST_SRPD;
+      end else if (cfg_sr_en && idle_q >= cfg_sr_idle) begin
+        idle_target = CHN_PST_SR;
+      end else if (cfg_pd_en && idle_q >= cfg_pd_idle) begin
+        idle_target = CHN_PST_PD;
+      end
+    end
+  end
+
+  // Keep the device parked until the queued work is worth a wake
+  wire hold_release = q_latcrit_pending |
+      (q_oldest_age >= cfg_wake_age) |
+      (q_count >= {4'd0, cfg_wake_count});
+  wire traffic_wake = ~q_empty & (st_active | hold_release);
+  wire wake = sw_own_power | ref_due | upd_hold | traffic_wake;
+
+  reg [CHN_PST_W-1:0] target;
+  always @(*) begin
+    if (wake) begin
+      target = CHN_PST_ACTIVE;
+    end else if (idle_target > pstate_q) begin
+      target = idle_target;
+    end else begin
+      target = pstate_q;
+    end
+  end
+
+  // Next command on the way to the target
+  reg [CHN_CMD_W-1:0] step_cmd;
+  wire any_open = |tm_bank_open;
+  always @(*) begin
+    step_cmd = CHN_CMD_NOP;
+    if (target != pstate_q) begin
+      case (pstate_q)
+        CHN_PST_ACTIVE:
+        if (target == CHN_PST_PD) begin
+          step_cmd = CHN_CMD_PDE;
+        end else begin
+          step_cmd = any_open ? CHN_CMD_PREA : CHN_CMD_SRE;
+        end
+        CHN_PST_PD: step_cmd = CHN_CMD_PDX;
+        CHN_PST_SR:
+        if (target == CHN_PST_SRPD) begin
+          step_cmd = CHN_CMD_PDE;
+        end else if (target == CHN_PST_DS) begin
+          step_cmd = CHN_CMD_DSE;
+        end else begin
+          step_cmd = CHN_CMD_SRX;
+        end
+        CHN_PST_SRPD: step_cmd = CHN_CMD_PDX;
+        CHN_PST_DS: step_cmd = CHN_CMD_DSX;
+        default: step_cmd = CHN_CMD_NOP;
+      endcase
+    end
+  end
+
+  wire step_entry = (step_cmd == CHN_CMD_PDE) | (step_cmd == CHN_CMD_SRE) |
+      (step_cmd == CHN_CMD_DSE) | (step_cmd == CHN_CMD_PREA);
+  wire want_hold = ~passive & (st_parked | (step_cmd != CHN_CMD_NOP));
+
+  // DFI low-power handshake
+  reg lp_req_q;
+  reg lp_refused_q;
+  reg [LP_TIMER_W-1:0] lp_timer_q;
+  reg [CHN_PST_W-1:0] lp_state_q;
+  wire lp_waiting = (lp_req_q & ~dfi_lp_ack) | (~lp_req_q & dfi_lp_ack);
+  wire lp_expired = lp_waiting & (lp_timer_q == LP_TIMER_END);
+  wire lp_stable = st_parked & ~passive & (target == pstate_q);
+  wire lp_raise = lp_stable & ~lp_req_q & ~dfi_lp_ack & ~lp_refused_q;
+  wire lp_clear = ~lp_req_q & (~dfi_lp_ack | lp_expired);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_req_q <= 1'b0;
+      lp_refused_q <= 1'b0;
+      lp_timer_q <= {LP_TIMER_W{1'b0}};
+      lp_state_q <= CHN_PST_ACTIVE;
+    end else begin
+      if (lp_raise) begin
+        lp_req_q   <= 1'b1;
+        lp_state_q <= pstate_q;
+      end else if (lp_req_q && (!lp_stable || lp_expired)) begin
+        lp_req_q <= 1'b0;
+      end
+
+      // Give up on a PHY that does not answer until the state changes
+      if (lp_req_q && lp_expired) begin
+        lp_refused_q <= 1'b1;
+      end else if (pstate_q != lp_state_q || !st_parked) begin
+        lp_refused_q <= 1'b0;
+      end
+
+      if (!lp_waiting || lp_raise) begin
+        lp_timer_q <= {LP_TIMER_W{1'b0}};
+      end else if (!lp_expired) begin
+        lp_timer_q <= lp_timer_q + 1'b1;
+      end
+    end
+  end
+
+  // Issue power commands while the scheduler is held
+  reg hold_q;
+  wire step_ok = tm_cmd_ok[{1'b0, step_cmd}] & ~upd_hold & lp_clear &
+      (~step_entry | (q_empty & tm_bus_idle & ~sw_own_power));
+  wire issue = hold_q & ~passive & (step_cmd != CHN_CMD_NOP) & step_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= want_hold;
+    end
+  end
+
+  reg [CHN_CD_W-1:0] cd;
+  always @(*) begin
+    cd = {CHN_CD_W{1'b0}};
+    cd[CHN_CD_V] = issue;
+    cd[CHN_CD_CMD+:CHN_CMD_W] = issue ? step_cmd : CHN_CMD_NOP;
+  end
+
+  assign pwr_cd = cd;
+  assign pwr_hold = hold_q & ~passive;
+  assign pstate = pstate_q;
+  assign dfi_lp_req = lp_req_q;
+  assign dfi_lp_wakeup = {{(CHN_LP_WAKE_W - CHN_PST_W) {1'b0}}, lp_state_q};
+
+  // Clock enables
+  assign sched_clk_en = ~cfg_cg_en | ~init_done | sw_own_power | sw_armed |
+      (~st_parked & (~q_empty | ref_due));
+  assign shadow_clk_en = ~cfg_cg_en | sw_armed;
+
+endmodule

@@ -1,0 +1,426 @@
+// Refresh manager
+
+module chn_refresh #(
+    parameter integer NUM_BANKS = 16
+) (
+    clk,
+    rst_n,
+    cfg_ref,
+    init_done,
+    sw_armed,
+    pstate,
+    q_empty,
+    iss_cd,
+    tm_bank_open,
+    mrr_valid,
+    mrr_tag,
+    mrr_data,
+    ref_req_valid,
+    ref_req_cd,
+    ref_req_ready,
+    ref_block_act,
+    ref_due,
+    ref_clear,
+    ref_debt,
+    mr4_alarm
+);
+
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CHN_CR_W-1:0] cfg_ref;
+  input wire init_done;
+  input wire sw_armed;
+  input wire [CHN_PST_W-1:0] pstate;
+  input wire q_empty;
+  input wire [2*CHN_CD_W-1:0] iss_cd;
+  input wire [NUM_BANKS-1:0] tm_bank_open;
+  input wire mrr_valid;
+  input wire [CHN_TAG_W-1:0] mrr_tag;
+  // Only the refresh-rate field of MR4 is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CHN_OP_W-1:0] mrr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire ref_req_valid;
+  output wire [CHN_CD_W-1:0] ref_req_cd;
+  input wire ref_req_ready;
+  output wire [NUM_BANKS-1:0] ref_block_act;
+  output wire ref_due;
+  output wire ref_clear;
+  output wire [CHN_CR_DEBT_W-1:0] ref_debt;
+  output wire mr4_alarm;
+
+  localparam integer NB = NUM_BANKS;
+  localparam integer BI_W = (NB > 1) ? $clog2(NB) : 1;
+  localparam integer DEBT_W = 7;
+  localparam integer PERIOD_W = CHN_CR_INTERVAL_W + 2;
+  localparam integer RAA_SUM_W = CHN_CR_RAA_W + 2;
+  localparam integer LAST = NB - 1;
+  localparam [BI_W-1:0] LAST_BANK = LAST[BI_W-1:0];
+
+  // Job kinds
+  localparam [1:0] JOB_NONE = 2'd0;
+  localparam [1:0] JOB_REF = 2'd1;
+  localparam [1:0] JOB_RFM = 2'd2;
+  localparam [1:0] JOB_MR4 = 2'd3;
+
+  // MR4 refresh-rate codes
+  localparam [2:0] MR4_NOMINAL = 3'b011;
+
+  // Configuration fields
+  wire cfg_enable = cfg_ref[CHN_CR_ENABLE];
+  wire cfg_per_bank = cfg_ref[CHN_CR_PER_BANK];
+  wire cfg_mr4_en = cfg_ref[CHN_CR_MR4_EN];
+  wire cfg_rfm_en = cfg_ref[CHN_CR_RFM_EN];
+  wire [CHN_CR_INTERVAL_W-1:0] cfg_interval = cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W];
+  wire [CHN_CR_DEBT_W-1:0] cfg_limit = cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W];
+  wire [CHN_CR_DEBT_W-1:0] cfg_credit = cfg_ref[CHN_CR_CREDIT+:CHN_CR_DEBT_W];
+  wire [CHN_CR_MR4_INTERVAL_W-1:0] cfg_mr4_interval =
+      cfg_ref[CHN_CR_MR4_INTERVAL+:CHN_CR_MR4_INTERVAL_W];
+  wire [CHN_CR_RAA_W-1:0] cfg_raa_imt = cfg_ref[CHN_CR_RAA_IMT+:CHN_CR_RAA_W];
+  wire [CHN_CR_RAA_W-1:0] cfg_raa_mmt = cfg_ref[CHN_CR_RAA_MMT+:CHN_CR_RAA_W];
+  wire [CHN_CR_RAA_W-1:0] cfg_dec_ref = cfg_ref[CHN_CR_RAA_DEC_REF+:CHN_CR_RAA_W];
+  wire [CHN_CR_RAA_W-1:0] cfg_dec_rfm = cfg_ref[CHN_CR_RAA_DEC_RFM+:CHN_CR_RAA_W];
+
+  // Signed debt bounds
+  wire signed [DEBT_W-1:0] limit_s = $signed({{(DEBT_W - CHN_CR_DEBT_W) {1'b0}}, cfg_limit});
+  wire signed [DEBT_W-1:0] credit_s = -$signed({{(DEBT_W - CHN_CR_DEBT_W) {1'b0}}, cfg_credit});
+
+  // Device state views
+  wire st_active = (pstate == CHN_PST_ACTIVE);
+  wire st_pd = (pstate == CHN_PST_PD);
+  wire st_self = (pstate == CHN_PST_SR) | (pstate == CHN_PST_SRPD) | (pstate == CHN_PST_DS);
+
+  // Decode both issue phases
+  wire [NB-1:0] act_hit;
+  wire [NB-1:0] refpb_hit;
+  wire [NB-1:0] rfm_hit;
+  wire refab_seen;
+  wire [1:0] refpb_count;
+
+  genvar ph;
+  genvar b;
+  wire [NB-1:0] act_ph[0:1];
+  wire [NB-1:0] refpb_ph[0:1];
+  wire [NB-1:0] rfm_ph[0:1];
+  wire [1:0] refab_ph;
+  wire [1:0] refpb_any_ph;
+  generate
+    for (ph = 0; ph < 2; ph = ph + 1) begin : g_phase
+      wire valid = iss_cd[ph*CHN_CD_W+CHN_CD_V];
+      wire [CHN_CMD_W-1:0] cmd = iss_cd[ph*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W];
+      wire [CHN_BANK_W-1:0] bank = iss_cd[ph*CHN_CD_W+CHN_CD_BANK+:CHN_BANK_W];
+      for (b = 0; b < NB; b = b + 1) begin : g_bank
+        wire hit = valid & (bank[BI_W-1:0] == b[BI_W-1:0]);
+        assign act_ph[ph][b]   = hit & (cmd == CHN_CMD_ACT);
+        assign refpb_ph[ph][b] = hit & (cmd == CHN_CMD_REFPB);
+        assign rfm_ph[ph][b]   = hit & (cmd == CHN_CMD_RFMPB);
+      end
+      assign refab_ph[ph] = valid & (cmd == CHN_CMD_REFAB);
+      assign refpb_any_ph[ph] = valid & (cmd == CHN_CMD_REFPB);
+    end
+  endgenerate
+
+  assign act_hit = act_ph[0] | act_ph[1];
+  assign refpb_hit = refpb_ph[0] | refpb_ph[1];
+  assign rfm_hit = rfm_ph[0] | rfm_ph[1];
+  assign refab_seen = |refab_ph;
+  assign refpb_count = {1'b0, refpb_any_ph[0]} + {1'b0, refpb_any_ph[1]};
+
+  // Scale the interval by the MR4 rate
+  reg [2:0] mr4_code_q;
+  reg [PERIOD_W-1:0] period_q;
+  wire [PERIOD_W-1:0] interval_ext = {2'b00, cfg_interval};
+  reg [PERIOD_W-1:0] period_d;
+
+  always @(*) begin
+    case (mr4_code_q)
+      3'b000, 3'b001: period_d = interval_ext << 2;
+      3'b010: period_d = interval_ext << 1;
+      3'b011: period_d = interval_ext;
+      3'b100: period_d = interval_ext >> 1;
+      default: period_d = interval_ext >> 2;
+    endcase
+  end
+
+  // Count the refresh interval
+  reg [PERIOD_W-1:0] tick_count_q;
+  wire tick_run = cfg_enable & init_done & (period_q != {PERIOD_W{1'b0}});
+  wire tick = tick_run & (tick_count_q >= period_q - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_q <= {PERIOD_W{1'b0}};
+      tick_count_q <= {PERIOD_W{1'b0}};
+    end else begin
+      period_q <= period_d;
+      if (!tick_run || tick) begin
+        tick_count_q <= {PERIOD_W{1'b0}};
+      end else begin
+        tick_count_q <= tick_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Track the refresh debt
+  reg signed  [DEBT_W-1:0] debt_q;
+  reg signed  [DEBT_W-1:0] debt_d;
+  reg signed  [DEBT_W-1:0] pay;
+  wire signed [DEBT_W-1:0] nb_s = NB[DEBT_W-1:0];
+
+  always @(*) begin
+    pay = $signed({{(DEBT_W - 2) {1'b0}}, refpb_count});
+    if (refab_seen) begin
+      pay = pay + (cfg_per_bank ? nb_s : 7'sd1);
+    end
+    debt_d = debt_q - pay;
+    if (tick) begin
+      if (!st_self) begin
+        debt_d = debt_d + 7'sd1;
+      end else if (debt_q > 7'sd0) begin
+        debt_d = debt_d - 7'sd1;
+      end
+    end
+    if (!cfg_enable || !init_done) begin
+      debt_d = 7'sd0;
+    end else if (debt_d < credit_s) begin
+      debt_d = credit_s;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      debt_q <= 7'sd0;
+    end else begin
+      debt_q <= debt_d;
+    end
+  end
+
+  wire mandatory = cfg_enable & init_done & (debt_q >= limit_s);
+  wire debt_pos = debt_q > 7'sd0;
+  wire wake_debt = debt_pos & (debt_q >= limit_s - 7'sd1);
+
+  // Read MR4 periodically
+  reg [CHN_CR_MR4_INTERVAL_W-1:0] mr4_count_q;
+  reg mr4_due_q;
+  wire mr4_run = cfg_mr4_en & init_done & (cfg_mr4_interval != {CHN_CR_MR4_INTERVAL_W{1'b0}});
+  wire mr4_expire = mr4_run & ~mr4_due_q & (mr4_count_q >= cfg_mr4_interval - 1'b1);
+  wire mr4_data_in = mrr_valid & (mrr_tag == CHN_MRR_DST_REFRESH);
+
+  // RAA counters
+  reg [CHN_CR_RAA_W-1:0] raa_q[0:NB-1];
+  reg [NB-1:0] rfm_need_q;
+  reg [NB-1:0] raa_block_q;
+
+  // Job state
+  reg [1:0] job_q;
+  reg [BI_W-1:0] job_bank_q;
+  reg job_all_q;
+  reg [BI_W-1:0] rr_bank_q;
+  reg armed_self_q;
+
+  wire job_issue = ref_req_valid & ref_req_ready;
+  wire job_done;
+
+  // Pick the lowest bank that needs RFM
+  reg [BI_W-1:0] rfm_pick;
+  integer k;
+  always @(*) begin
+    rfm_pick = {BI_W{1'b0}};
+    for (k = NB - 1; k >= 0; k = k - 1) begin
+      if (rfm_need_q[k]) begin
+        rfm_pick = k[BI_W-1:0];
+      end
+    end
+  end
+
+  // Choose the next job
+  wire can_start = init_done & st_active & ~armed_self_q;
+  wire want_rfm = cfg_rfm_en & (|rfm_need_q);
+  wire want_mr4 = cfg_mr4_en & mr4_due_q;
+  wire want_armed = cfg_enable & sw_armed & debt_pos;
+  wire want_pull = cfg_enable & init_done & ~sw_armed & q_empty & (debt_q > credit_s);
+  wire job_cancel;
+
+  reg [1:0] job_d;
+  reg [BI_W-1:0] job_bank_d;
+  reg job_all_d;
+
+  always @(*) begin
+    job_d = job_q;
+    job_bank_d = job_bank_q;
+    job_all_d = job_all_q;
+    if (!can_start || job_done || job_cancel) begin
+      job_d = JOB_NONE;
+    end else if (job_q == JOB_NONE) begin
+      if (mandatory) begin
+        job_d = JOB_REF;
+        job_bank_d = rr_bank_q;
+        job_all_d = ~cfg_per_bank;
+      end else if (want_rfm) begin
+        job_d = JOB_RFM;
+        job_bank_d = rfm_pick;
+        job_all_d = 1'b0;
+      end else if (want_mr4) begin
+        job_d = JOB_MR4;
+      end else if (want_armed || want_pull) begin
+        job_d = JOB_REF;
+        job_bank_d = rr_bank_q;
+        job_all_d = ~cfg_per_bank;
+      end
+    end
+  end
+
+  // Form the request
+  wire job_bank_open = tm_bank_open[job_bank_q];
+  wire any_open = |tm_bank_open;
+  reg [CHN_CMD_W-1:0] req_cmd;
+  reg [CHN_CD_W-1:0] req_cd;
+
+  always @(*) begin
+    case (job_q)
+      JOB_REF:
+      if (job_all_q) begin
+        req_cmd = any_open ? CHN_CMD_PREA : CHN_CMD_REFAB;
+      end else begin
+        req_cmd = job_bank_open ? CHN_CMD_PRE : CHN_CMD_REFPB;
+      end
+      JOB_RFM: req_cmd = job_bank_open ? CHN_CMD_PRE : CHN_CMD_RFMPB;
+      JOB_MR4: req_cmd = CHN_CMD_MRR;
+      default: req_cmd = CHN_CMD_NOP;
+    endcase
+    req_cd = {CHN_CD_W{1'b0}};
+    req_cd[CHN_CD_V] = 1'b1;
+    req_cd[CHN_CD_CMD+:CHN_CMD_W] = req_cmd;
+    req_cd[CHN_CD_BANK+:CHN_BANK_W] = {{(CHN_BANK_W - BI_W) {1'b0}}, job_bank_q};
+    if (job_q == JOB_MR4) begin
+      req_cd[CHN_CD_BANK+:CHN_BANK_W] = {CHN_BANK_W{1'b0}};
+      req_cd[CHN_CD_BL16] = 1'b1;
+      req_cd[CHN_CD_MA+:CHN_MA_W] = CHN_MR_REFRESH;
+      req_cd[CHN_CD_TAG+:CHN_TAG_W] = CHN_MRR_DST_REFRESH;
+    end
+  end
+
+  assign job_done = job_issue & (req_cmd != CHN_CMD_PRE) & (req_cmd != CHN_CMD_PREA);
+
+  // Drop a refresh job once no more can be paid, an RFM job once its bank was relieved, and
+  // any other job when refresh turns mandatory so that the debt cannot pass its limit
+  assign job_cancel = ((job_q == JOB_REF) & (debt_q <= credit_s)) |
+      ((job_q == JOB_RFM) & ~rfm_need_q[job_bank_q]) |
+      ((job_q != JOB_REF) & (job_q != JOB_NONE) & mandatory);
+
+  assign ref_req_valid = (job_q != JOB_NONE) & can_start;
+  assign ref_req_cd = req_cd;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_q <= JOB_NONE;
+      job_bank_q <= {BI_W{1'b0}};
+      job_all_q <= 1'b0;
+      rr_bank_q <= {BI_W{1'b0}};
+      armed_self_q <= 1'b0;
+      mr4_code_q <= MR4_NOMINAL;
+      mr4_count_q <= {CHN_CR_MR4_INTERVAL_W{1'b0}};
+      mr4_due_q <= 1'b0;
+    end else begin
+      job_q <= job_d;
+      job_bank_q <= job_bank_d;
+      job_all_q <= job_all_d;
+
+      // Advance the per-bank pointer past the bank just refreshed
+      if (refpb_hit[rr_bank_q]) begin
+        rr_bank_q <= (rr_bank_q == LAST_BANK) ? {BI_W{1'b0}} : rr_bank_q + 1'b1;
+      end
+
+      // Stay off the bus from self-refresh entry to the swap
+      if (!sw_armed) begin
+        armed_self_q <= 1'b0;
+      end else if (st_self) begin
+        armed_self_q <= 1'b1;
+      end
+
+      // Run the MR4 timer
+      if (!mr4_run) begin
+        mr4_count_q <= {CHN_CR_MR4_INTERVAL_W{1'b0}};
+        mr4_due_q   <= 1'b0;
+      end else if (mr4_expire) begin
+        mr4_count_q <= {CHN_CR_MR4_INTERVAL_W{1'b0}};
+        mr4_due_q   <= 1'b1;
+      end else if (!mr4_due_q) begin
+        mr4_count_q <= mr4_count_q + 1'b1;
+      end
+      if (job_done && job_q == JOB_MR4) begin
+        mr4_due_q <= 1'b0;
+      end
+      if (mr4_data_in) begin
+        mr4_code_q <= mrr_data[2:0];
+      end
+    end
+  end
+
+  // Update the RAA counters
+  generate
+    for (b = 0; b < NB; b = b + 1) begin : g_raa
+      wire [RAA_SUM_W-1:0] dec_sum =
+          ((refab_seen | refpb_hit[b]) ? {2'b00, cfg_dec_ref} : {RAA_SUM_W{1'b0}}) +
+          (rfm_hit[b] ? {2'b00, cfg_dec_rfm} : {RAA_SUM_W{1'b0}});
+      wire [RAA_SUM_W-1:0] inc_sum = {2'b00, raa_q[b]} + {{(RAA_SUM_W - 1) {1'b0}}, act_hit[b]};
+      wire [RAA_SUM_W-1:0] raa_sub = (inc_sum > dec_sum) ? inc_sum - dec_sum : {RAA_SUM_W{1'b0}};
+      wire raa_sat = |raa_sub[RAA_SUM_W-1:CHN_CR_RAA_W];
+      wire [CHN_CR_RAA_W-1:0] raa_d = raa_sat ? {CHN_CR_RAA_W{1'b1}} : raa_sub[CHN_CR_RAA_W-1:0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          raa_q[b] <= {CHN_CR_RAA_W{1'b0}};
+          rfm_need_q[b] <= 1'b0;
+          raa_block_q[b] <= 1'b0;
+        end else begin
+          raa_q[b] <= init_done ? raa_d : {CHN_CR_RAA_W{1'b0}};
+          rfm_need_q[b] <= cfg_rfm_en & (cfg_raa_imt != {CHN_CR_RAA_W{1'b0}}) & (raa_d >= cfg_raa_imt);
+          raa_block_q[b] <= cfg_rfm_en & (cfg_raa_mmt != {CHN_CR_RAA_W{1'b0}}) & (raa_d >= cfg_raa_mmt);
+        end
+      end
+    end
+  endgenerate
+
+  // Block ACTs to banks being refreshed or at the RAA maximum
+  // An RFM bank is held closed only once precharged, so its ACTs go on up to the RAA maximum.
+  reg [NB-1:0] job_banks;
+  integer j;
+  always @(*) begin
+    job_banks = {NB{1'b0}};
+    if (job_q == JOB_REF) begin
+      for (j = 0; j < NB; j = j + 1) begin
+        job_banks[j] = job_all_q | (job_bank_q == j[BI_W-1:0]);
+      end
+    end else if (job_q == JOB_RFM) begin
+      for (j = 0; j < NB; j = j + 1) begin
+        job_banks[j] = (job_bank_q == j[BI_W-1:0]) & ~tm_bank_open[j];
+      end
+    end
+  end
+
+  reg [NB-1:0] mand_banks;
+  integer m;
+  always @(*) begin
+    mand_banks = {NB{1'b0}};
+    if (mandatory) begin
+      for (m = 0; m < NB; m = m + 1) begin
+        mand_banks[m] = ~cfg_per_bank | (rr_bank_q == m[BI_W-1:0]);
+      end
+    end
+  end
+
+  assign ref_block_act = job_banks | mand_banks | raa_block_q;
+
+  // Status
+  wire need_wake = mandatory | (cfg_enable & wake_debt) | want_mr4 | want_rfm;
+  assign ref_due = init_done & (st_active | st_pd) & ((job_q != JOB_NONE) | need_wake);
+  assign ref_clear = ~mandatory;
+  assign ref_debt = ~debt_pos ? {CHN_CR_DEBT_W{1'b0}} :
+      (debt_q > 7'sd15) ? {CHN_CR_DEBT_W{1'b1}} : debt_q[CHN_CR_DEBT_W-1:0];
+  assign mr4_alarm = cfg_mr4_en & ((mr4_code_q == 3'b000) | (mr4_code_q == 3'b111));
+
+endmodule

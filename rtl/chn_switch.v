@@ -1,0 +1,764 @@
+// Frequency switch and initialization sequencer
+
+module chn_switch #(
+    parameter integer NUM_CH = 2
+) (
+    clk,
+    rst_n,
+    cfg_init,
+    cfg_ref,
+    cfg_phy,
+    ctl_init_start,
+    ctl_sw_req,
+    ctl_sw_target,
+    gov_req,
+    gov_target,
+    prof_sel,
+    prof_tp_idx,
+    prof_tp_data,
+    prof_mr_idx,
+    prof_mr_data,
+    prof_committed,
+    prof_loading,
+    tset_wr_en,
+    tset_wr_idx,
+    tset_wr_data,
+    seq_cmd_valid,
+    seq_cmd_cd,
+    seq_cmd_ready,
+    ch_active_empty,
+    ch_banks_closed,
+    ch_ref_clear,
+    ch_ref_debt,
+    ch_pstate,
+    ch_data_busy,
+    ch_cmd_issued,
+    ch_mrr_valid,
+    ch_mrr_data,
+    init_done,
+    sw_busy,
+    sw_armed,
+    sw_swap,
+    sw_own_power,
+    cur_rate,
+    sw_done,
+    sw_blackout,
+    hs_timeout,
+    sw_pending,
+    sw_pending_target,
+    dfi_reset_n,
+    dfi_init_start,
+    dfi_init_complete,
+    dfi_frequency
+);
+
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CHN_CI_W-1:0] cfg_init;
+  // Only the refresh interval, limit and handshake timeout are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CHN_CR_W-1:0] cfg_ref;
+  input wire [CHN_CY_W-1:0] cfg_phy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire ctl_init_start;
+  input wire ctl_sw_req;
+  input wire [CHN_RATE_W-1:0] ctl_sw_target;
+  input wire gov_req;
+  input wire [CHN_RATE_W-1:0] gov_target;
+  output wire [1:0] prof_sel;
+  output wire [CHN_TP_IDX_W-1:0] prof_tp_idx;
+  input wire [CHN_TP_W-1:0] prof_tp_data;
+  output wire [CHN_MR_IDX_W-1:0] prof_mr_idx;
+  input wire [16:0] prof_mr_data;
+  input wire [CHN_NUM_PROFILES-1:0] prof_committed;
+  output wire prof_loading;
+  output wire tset_wr_en;
+  output wire [CHN_TP_IDX_W-1:0] tset_wr_idx;
+  output wire [CHN_TP_W-1:0] tset_wr_data;
+  output wire [NUM_CH-1:0] seq_cmd_valid;
+  output wire [NUM_CH*CHN_CD_W-1:0] seq_cmd_cd;
+  input wire [NUM_CH-1:0] seq_cmd_ready;
+  input wire [NUM_CH-1:0] ch_active_empty;
+  input wire [NUM_CH-1:0] ch_banks_closed;
+  input wire [NUM_CH-1:0] ch_ref_clear;
+  input wire [NUM_CH*CHN_CR_DEBT_W-1:0] ch_ref_debt;
+  input wire [NUM_CH*CHN_PST_W-1:0] ch_pstate;
+  input wire [NUM_CH-1:0] ch_data_busy;
+  // Issue and MRR views are not needed by this sequence
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NUM_CH-1:0] ch_cmd_issued;
+  input wire [NUM_CH-1:0] ch_mrr_valid;
+  input wire [NUM_CH*CHN_OP_W-1:0] ch_mrr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire init_done;
+  output wire sw_busy;
+  output wire sw_armed;
+  output wire sw_swap;
+  output wire sw_own_power;
+  output wire [CHN_RATE_W-1:0] cur_rate;
+  output wire sw_done;
+  output wire [15:0] sw_blackout;
+  output wire hs_timeout;
+  output wire sw_pending;
+  output wire [CHN_RATE_W-1:0] sw_pending_target;
+  output wire [NUM_CH-1:0] dfi_reset_n;
+  output wire [NUM_CH-1:0] dfi_init_start;
+  input wire [NUM_CH-1:0] dfi_init_complete;
+  output wire [NUM_CH*CHN_RATE_W-1:0] dfi_frequency;
+
+  localparam integer NC = NUM_CH;
+  localparam integer WAIT_W = 20;
+  localparam integer CYC_W = CHN_TP_W + 2;
+  localparam integer MARGIN_W = CHN_CR_DEBT_W;
+
+  // Cycles allowed after self-refresh exit for the swap and the first refresh, beyond tXSR and tZQLAT
+  localparam [CYC_W-1:0] EXIT_SLACK = 64;
+
+  // Sequencer states
+  localparam integer ST_W = 5;
+  localparam [ST_W-1:0] ST_OFF = 5'd0;
+  localparam [ST_W-1:0] ST_INIT_DFI = 5'd1;
+  localparam [ST_W-1:0] ST_INIT_RESET = 5'd2;
+  localparam [ST_W-1:0] ST_INIT_WAIT = 5'd3;
+  localparam [ST_W-1:0] ST_LOAD = 5'd4;
+  localparam [ST_W-1:0] ST_INIT_SWAP = 5'd5;
+  localparam [ST_W-1:0] ST_MR16 = 5'd6;
+  localparam [ST_W-1:0] ST_MR_FETCH = 5'd7;
+  localparam [ST_W-1:0] ST_MR_WRITE = 5'd8;
+  localparam [ST_W-1:0] ST_ZQSTART = 5'd9;
+  localparam [ST_W-1:0] ST_ZQCAL = 5'd10;
+  localparam [ST_W-1:0] ST_INIT_ZQLATCH = 5'd11;
+  localparam [ST_W-1:0] ST_IDLE = 5'd12;
+  localparam [ST_W-1:0] ST_WAKE = 5'd13;
+  localparam [ST_W-1:0] ST_MARGIN = 5'd14;
+  localparam [ST_W-1:0] ST_PAY = 5'd15;
+  localparam [ST_W-1:0] ST_ARM = 5'd16;
+  localparam [ST_W-1:0] ST_DRAIN = 5'd17;
+  localparam [ST_W-1:0] ST_FSP = 5'd18;
+  localparam [ST_W-1:0] ST_FREQ = 5'd19;
+  localparam [ST_W-1:0] ST_SRX = 5'd20;
+  localparam [ST_W-1:0] ST_XSR = 5'd21;
+  localparam [ST_W-1:0] ST_ZQLATCH = 5'd22;
+  localparam [ST_W-1:0] ST_ZQLAT = 5'd23;
+  localparam [ST_W-1:0] ST_SWAP = 5'd24;
+
+  localparam integer TP_LAST_NUM = CHN_TP_NUM - 1;
+  localparam [CHN_TP_IDX_W-1:0] TP_LAST = TP_LAST_NUM[CHN_TP_IDX_W-1:0];
+
+  // Configuration fields
+  wire [WAIT_W-1:0] cfg_treset = cfg_init[CHN_CI_TRESET+:WAIT_W];
+  wire [WAIT_W-1:0] cfg_twait = cfg_init[CHN_CI_TWAIT+:WAIT_W];
+  wire [1:0] cfg_boot_prof = cfg_init[CHN_CI_BOOT_PROF+:2];
+  wire [1:0] cfg_fsp1_prof = cfg_init[CHN_CI_FSP1_PROF+:2];
+  wire [CHN_CR_INTERVAL_W-1:0] cfg_interval = cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W];
+  wire [CHN_CR_DEBT_W-1:0] cfg_limit = cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W];
+  wire cfg_ref_enable = cfg_ref[CHN_CR_ENABLE];
+  wire [15:0] cfg_hs_timeout = cfg_phy[CHN_CY_HS_TIMEOUT+:16];
+
+  // Convert a CK count of a rate into controller cycles
+  function automatic [CYC_W-1:0] ck_to_cycles;
+    input [CHN_TP_W-1:0] ck;
+    input [CHN_RATE_W-1:0] rate;
+    begin
+      case (rate)
+        CHN_RATE_6400: ck_to_cycles = ({2'b00, ck} + 1'b1) >> 1;
+        CHN_RATE_3200: ck_to_cycles = {2'b00, ck};
+        default: ck_to_cycles = {1'b0, ck, 1'b0};
+      endcase
+    end
+  endfunction
+
+  reg [ST_W-1:0] state_q;
+  reg init_mode_q;
+  reg mr_pass_q;
+  reg [1:0] prof_q;
+  reg [CHN_RATE_W-1:0] rate_q;
+  reg [CHN_RATE_W-1:0] target_q;
+  reg fsp_q;
+  reg init_done_q;
+  reg reset_n_q;
+  reg init_start_q;
+  reg [CHN_RATE_W-1:0] freq_q;
+  reg [WAIT_W-1:0] wait_q;
+  reg [CHN_TP_IDX_W-1:0] tp_idx_q;
+  reg [CHN_MR_IDX_W-1:0] mr_idx_q;
+  reg [16:0] mr_entry_q;
+  reg [NC-1:0] cmd_done_q;
+  reg [NC-1:0] settle_q;
+  reg [NC-1:0] hs_low_q;
+  reg [15:0] hs_timer_q;
+  reg hs_timeout_q;
+  reg parity_q;
+
+  // Captured timing parameters of the profile being loaded
+  reg [CHN_TP_W-1:0] tp_xsr_q;
+  reg [CHN_TP_W-1:0] tp_zqlat_q;
+  reg [CHN_TP_W-1:0] tp_fc_q;
+  reg [CHN_TP_W-1:0] tp_zqcal_q;
+
+  // Timing-set write stage
+  reg tset_en_q;
+  reg [CHN_TP_IDX_W-1:0] tset_idx_q;
+  reg [CHN_TP_W-1:0] tset_data_q;
+
+  // Refresh margin for the switch
+  reg [CYC_W-1:0] margin_rem_q;
+  reg [MARGIN_W-1:0] margin_q;
+  reg [CHN_CR_DEBT_W-1:0] debt_thr_q;
+
+  // Switch requests
+  reg req_pend_q;
+  reg [CHN_RATE_W-1:0] req_target_q;
+
+  // Blackout meter
+  reg armed_q;
+  reg own_q;
+  reg bo_run_q;
+  reg [15:0] bo_count_q;
+  reg [NC-1:0] bo_mand_q;
+  reg done_q;
+  reg [15:0] blackout_q;
+
+  // Per-channel views
+  wire [NC-1:0] ch_active;
+  wire [NC-1:0] ch_sr;
+  wire [NC-1:0] ch_debt_zero;
+  wire [NC-1:0] ch_debt_ok;
+  genvar c;
+  generate
+    for (c = 0; c < NC; c = c + 1) begin : g_view
+      wire [CHN_PST_W-1:0] pst = ch_pstate[c*CHN_PST_W+:CHN_PST_W];
+      wire [CHN_CR_DEBT_W-1:0] debt = ch_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W];
+      assign ch_active[c] = (pst == CHN_PST_ACTIVE);
+      assign ch_sr[c] = (pst == CHN_PST_SR);
+      assign ch_debt_zero[c] = (debt == {CHN_CR_DEBT_W{1'b0}});
+      assign ch_debt_ok[c] = (debt <= debt_thr_q);
+    end
+  endgenerate
+
+  // Post-relock commands go only on cycles that carry a command at 1600
+  wire slot_ok = (target_q != CHN_RATE_1600) | ~parity_q;
+
+  // Command of the current step, per channel
+  reg [NC*CHN_CMD_W-1:0] step_cmd;
+  reg [NC-1:0] step_need;
+  reg [CHN_MA_W-1:0] step_ma;
+  reg [CHN_OP_W-1:0] step_op;
+  integer i;
+
+  always @(*) begin
+    step_cmd  = {NC * CHN_CMD_W{1'b0}};
+    step_need = {NC{1'b0}};
+    step_ma   = {CHN_MA_W{1'b0}};
+    step_op   = {CHN_OP_W{1'b0}};
+    for (i = 0; i < NC; i = i + 1) begin
+      case (state_q)
+        ST_MR16: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
+          step_need[i] = 1'b1;
+        end
+        ST_MR_WRITE: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
+          step_need[i] = mr_entry_q[16];
+        end
+        ST_ZQSTART: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_ZQSTART;
+          step_need[i] = 1'b1;
+        end
+        ST_INIT_ZQLATCH, ST_ZQLATCH: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_ZQLATCH;
+          step_need[i] = 1'b1;
+        end
+        ST_PAY: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = ch_banks_closed[i] ? CHN_CMD_REFAB : CHN_CMD_PREA;
+          step_need[i] = ~ch_debt_zero[i];
+        end
+        ST_DRAIN: begin
+          if (!ch_banks_closed[i]) begin
+            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_PREA;
+          end else if (!ch_debt_ok[i]) begin
+            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_REFAB;
+          end else begin
+            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_SRE;
+          end
+          step_need[i] = ~ch_sr[i] & ch_active_empty[i] & ch_ref_clear[i];
+          if (step_cmd[i*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_SRE) begin
+            step_need[i] = step_need[i] & ~ch_data_busy[i];
+          end
+        end
+        ST_FSP: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
+          step_need[i] = 1'b1;
+        end
+        ST_SRX: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_SRX;
+          step_need[i] = 1'b1;
+        end
+        default: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_NOP;
+          step_need[i] = 1'b0;
+        end
+      endcase
+    end
+
+    // Mode-register address and value
+    case (state_q)
+      ST_MR16: begin
+        step_ma = CHN_MR_FSP;
+        if (init_mode_q) begin
+          step_op = {6'd0, 1'b0, mr_pass_q};
+        end else begin
+          step_op = {4'd0, 1'b0, fsp_q, 1'b0, ~fsp_q};
+        end
+      end
+      ST_MR_WRITE: begin
+        step_ma = mr_entry_q[15:8];
+        step_op = mr_entry_q[7:0];
+      end
+      ST_FSP: begin
+        step_ma = CHN_MR_FSP;
+        step_op = {4'd0, 1'b0, ~fsp_q, 1'b0, fsp_q};
+      end
+      default: begin
+        step_ma = {CHN_MA_W{1'b0}};
+        step_op = {CHN_OP_W{1'b0}};
+      end
+    endcase
+  end
+
+  // Present the step on every channel that still owes it
+  wire step_gate = ((state_q != ST_SRX) && (state_q != ST_ZQLATCH)) || slot_ok;
+  wire multi_issue = (state_q == ST_PAY) || (state_q == ST_DRAIN);
+  wire [NC-1:0] cmd_valid = step_need & ~cmd_done_q & ~settle_q & {NC{step_gate}};
+  wire [NC-1:0] cmd_fire = cmd_valid & seq_cmd_ready;
+  wire step_done = &(cmd_done_q | cmd_fire | ~step_need);
+
+  reg [NC*CHN_CD_W-1:0] cmd_cd;
+  always @(*) begin
+    cmd_cd = {NC * CHN_CD_W{1'b0}};
+    for (i = 0; i < NC; i = i + 1) begin
+      cmd_cd[i*CHN_CD_W+CHN_CD_V] = cmd_valid[i];
+      cmd_cd[i*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] = step_cmd[i*CHN_CMD_W+:CHN_CMD_W];
+      cmd_cd[i*CHN_CD_W+CHN_CD_MA+:CHN_MA_W] = step_ma;
+      cmd_cd[i*CHN_CD_W+CHN_CD_OP+:CHN_OP_W] = step_op;
+      cmd_cd[i*CHN_CD_W+CHN_CD_TAG+:CHN_TAG_W] = CHN_MRR_DST_SEQ;
+    end
+  end
+
+  // DFI handshake progress
+  wire [NC-1:0] hs_done = hs_low_q & dfi_init_complete;
+  wire hs_wait = (state_q == ST_INIT_DFI) || (state_q == ST_FREQ);
+
+  // Margin arithmetic
+  wire [CYC_W-1:0] interval_min = {2'b00, cfg_interval} >> 2;
+  wire [CYC_W-1:0] exit_window = ck_to_cycles(
+      tp_xsr_q, target_q
+  ) + ck_to_cycles(
+      tp_zqlat_q, target_q
+  ) + EXIT_SLACK;
+  wire margin_full = (margin_q == {MARGIN_W{1'b1}});
+  wire margin_end = (margin_rem_q == {CYC_W{1'b0}}) | margin_full;
+
+  // Pending request, latest target wins
+  wire req_in = ctl_sw_req | gov_req;
+  wire [CHN_RATE_W-1:0] req_in_target = ctl_sw_req ? ctl_sw_target : gov_target;
+  wire req_in_ok = (req_in_target != 2'd3);
+  wire req_noop = (req_target_q == rate_q);
+  wire [3:0] committed = {1'b0, prof_committed};
+  wire req_ready = committed[req_target_q];
+
+  // Sequencer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_OFF;
+      init_mode_q <= 1'b1;
+      mr_pass_q <= 1'b0;
+      prof_q <= 2'd0;
+      rate_q <= CHN_RATE_6400;
+      target_q <= CHN_RATE_6400;
+      fsp_q <= 1'b0;
+      init_done_q <= 1'b0;
+      reset_n_q <= 1'b0;
+      init_start_q <= 1'b0;
+      freq_q <= CHN_RATE_6400;
+      wait_q <= {WAIT_W{1'b0}};
+      tp_idx_q <= {CHN_TP_IDX_W{1'b0}};
+      mr_idx_q <= {CHN_MR_IDX_W{1'b0}};
+      mr_entry_q <= 17'd0;
+      cmd_done_q <= {NC{1'b0}};
+      settle_q <= {NC{1'b0}};
+      hs_low_q <= {NC{1'b0}};
+      tp_xsr_q <= {CHN_TP_W{1'b0}};
+      tp_zqlat_q <= {CHN_TP_W{1'b0}};
+      tp_fc_q <= {CHN_TP_W{1'b0}};
+      tp_zqcal_q <= {CHN_TP_W{1'b0}};
+      tset_en_q <= 1'b0;
+      tset_idx_q <= {CHN_TP_IDX_W{1'b0}};
+      tset_data_q <= {CHN_TP_W{1'b0}};
+      margin_rem_q <= {CYC_W{1'b0}};
+      margin_q <= {MARGIN_W{1'b0}};
+      debt_thr_q <= {CHN_CR_DEBT_W{1'b0}};
+      req_pend_q <= 1'b0;
+      req_target_q <= CHN_RATE_6400;
+      armed_q <= 1'b0;
+      own_q <= 1'b0;
+      done_q <= 1'b0;
+      blackout_q <= 16'd0;
+    end else begin
+      done_q <= 1'b0;
+      tset_en_q <= 1'b0;
+
+      // Collect step completions
+      if (step_done) begin
+        cmd_done_q <= {NC{1'b0}};
+      end else begin
+        cmd_done_q <= cmd_done_q | (cmd_fire & ~{NC{multi_issue}});
+      end
+
+      // Let channel status catch up after each issue
+      settle_q <= cmd_fire & {NC{multi_issue}};
+
+      // Record handshake progress
+      if (!hs_wait || !init_start_q) begin
+        hs_low_q <= {NC{1'b0}};
+      end else begin
+        hs_low_q <= hs_low_q | ~dfi_init_complete;
+      end
+
+      // Count down waits
+      if (wait_q != {WAIT_W{1'b0}}) begin
+        wait_q <= wait_q - 1'b1;
+      end
+
+      // Capture requests
+      if (req_in && req_in_ok) begin
+        req_pend_q   <= 1'b1;
+        req_target_q <= req_in_target;
+      end
+
+      case (state_q)
+        ST_OFF: begin
+          if (ctl_init_start) begin
+            state_q <= ST_INIT_DFI;
+            freq_q <= cfg_boot_prof;
+            init_mode_q <= 1'b1;
+          end
+        end
+
+        // The init handshake takes the complete level directly
+        ST_INIT_DFI: begin
+          init_start_q <= 1'b1;
+          if (init_start_q && (&dfi_init_complete)) begin
+            init_start_q <= 1'b0;
+            wait_q <= cfg_treset;
+            state_q <= ST_INIT_RESET;
+          end
+        end
+
+        ST_INIT_RESET: begin
+          if (wait_q == {WAIT_W{1'b0}}) begin
+            reset_n_q <= 1'b1;
+            wait_q <= cfg_twait;
+            state_q <= ST_INIT_WAIT;
+          end
+        end
+
+        ST_INIT_WAIT: begin
+          if (wait_q == {WAIT_W{1'b0}}) begin
+            prof_q   <= cfg_boot_prof;
+            target_q <= cfg_boot_prof;
+            tp_idx_q <= {CHN_TP_IDX_W{1'b0}};
+            state_q  <= ST_LOAD;
+          end
+        end
+
+        // Copy one timing parameter per cycle into the free set
+        ST_LOAD: begin
+          tset_en_q   <= 1'b1;
+          tset_idx_q  <= tp_idx_q;
+          tset_data_q <= prof_tp_data;
+          case (tp_idx_q)
+            CHN_TP_TXSR[CHN_TP_IDX_W-1:0]: tp_xsr_q <= prof_tp_data;
+            CHN_TP_TZQLAT[CHN_TP_IDX_W-1:0]: tp_zqlat_q <= prof_tp_data;
+            CHN_TP_TFC[CHN_TP_IDX_W-1:0]: tp_fc_q <= prof_tp_data;
+            CHN_TP_TZQCAL[CHN_TP_IDX_W-1:0]: tp_zqcal_q <= prof_tp_data;
+            default: ;
+          endcase
+          tp_idx_q <= tp_idx_q + 1'b1;
+          if (tp_idx_q == TP_LAST) begin
+            if (init_mode_q) begin
+              state_q <= ST_INIT_SWAP;
+            end else begin
+              margin_rem_q <= {CYC_W{1'b0}};
+              margin_q <= {MARGIN_W{1'b0}};
+              state_q <= ST_MARGIN;
+            end
+          end
+        end
+
+        // Swap only after the last parameter write has landed
+        ST_INIT_SWAP: begin
+          if (!tset_en_q) begin
+            rate_q <= target_q;
+            mr_pass_q <= 1'b0;
+            state_q <= ST_MR16;
+          end
+        end
+
+        // Select the set point that the list writes
+        ST_MR16: begin
+          if (step_done) begin
+            mr_idx_q <= {CHN_MR_IDX_W{1'b0}};
+            state_q  <= ST_MR_FETCH;
+          end
+        end
+
+        ST_MR_FETCH: begin
+          mr_entry_q <= prof_mr_data;
+          if (prof_mr_data[16] && (prof_mr_data[15:8] != CHN_MR_FSP)) begin
+            state_q <= ST_MR_WRITE;
+          end else if (mr_idx_q == {CHN_MR_IDX_W{1'b1}}) begin
+            state_q <= ST_MR_WRITE;
+            mr_entry_q <= 17'd0;
+          end else begin
+            mr_idx_q <= mr_idx_q + 1'b1;
+          end
+        end
+
+        // An invalid entry reaching this state closes the list
+        ST_MR_WRITE: begin
+          if (step_done || !mr_entry_q[16]) begin
+            if (mr_idx_q != {CHN_MR_IDX_W{1'b1}}) begin
+              mr_idx_q <= mr_idx_q + 1'b1;
+              state_q  <= ST_MR_FETCH;
+            end else if (init_mode_q && !mr_pass_q) begin
+              mr_pass_q <= 1'b1;
+              prof_q <= cfg_fsp1_prof;
+              state_q <= ST_MR16;
+            end else if (init_mode_q) begin
+              state_q <= ST_ZQSTART;
+            end else begin
+              state_q <= ST_PAY;
+            end
+          end
+        end
+
+        ST_ZQSTART: begin
+          if (step_done) begin
+            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, ck_to_cycles(tp_zqcal_q, rate_q)};
+            state_q <= ST_ZQCAL;
+          end
+        end
+
+        ST_ZQCAL: begin
+          if (wait_q == {WAIT_W{1'b0}}) begin
+            state_q <= ST_INIT_ZQLATCH;
+          end
+        end
+
+        ST_INIT_ZQLATCH: begin
+          if (step_done) begin
+            init_done_q <= 1'b1;
+            init_mode_q <= 1'b0;
+            fsp_q <= 1'b0;
+            state_q <= ST_IDLE;
+          end
+        end
+
+        // Take the latest request, at once if it names the current rate
+        ST_IDLE: begin
+          if (req_pend_q && !(req_in && req_in_ok)) begin
+            if (req_noop) begin
+              req_pend_q <= 1'b0;
+              done_q <= 1'b1;
+              blackout_q <= 16'd0;
+            end else if (req_ready) begin
+              req_pend_q <= 1'b0;
+              target_q <= req_target_q;
+              prof_q <= req_target_q;
+              own_q <= 1'b1;
+              state_q <= ST_WAKE;
+            end
+          end
+        end
+
+        // Wait for the power managers to wake parked channels
+        ST_WAKE: begin
+          tp_idx_q <= {CHN_TP_IDX_W{1'b0}};
+          if ((&ch_active) && committed[target_q]) begin
+            state_q <= ST_LOAD;
+          end
+        end
+
+        // Count refresh intervals that fit in the exit window, at the fastest MR4 rate
+        ST_MARGIN: begin
+          if (margin_q == {MARGIN_W{1'b0}} && margin_rem_q == {CYC_W{1'b0}}) begin
+            margin_rem_q <= exit_window;
+            margin_q <= {{(MARGIN_W - 1) {1'b0}}, 1'b1};
+            if (interval_min == {CYC_W{1'b0}}) begin
+              margin_q <= {MARGIN_W{1'b1}};
+            end
+          end else if (margin_end) begin
+            debt_thr_q <= (cfg_limit > margin_q) ? cfg_limit - margin_q : {CHN_CR_DEBT_W{1'b0}};
+            if (!cfg_ref_enable) begin
+              debt_thr_q <= {CHN_CR_DEBT_W{1'b1}};
+            end
+            state_q <= ST_MR16;
+          end else if (margin_rem_q > interval_min) begin
+            margin_rem_q <= margin_rem_q - interval_min;
+            margin_q <= margin_q + 1'b1;
+          end else begin
+            margin_rem_q <= {CYC_W{1'b0}};
+          end
+        end
+
+        // Pay the refresh debt off before admission moves
+        ST_PAY: begin
+          if ((&ch_debt_zero) && !(|settle_q)) begin
+            state_q <= ST_ARM;
+          end
+        end
+
+        ST_ARM: begin
+          armed_q <= 1'b1;
+          state_q <= ST_DRAIN;
+        end
+
+        ST_DRAIN: begin
+          if ((&ch_sr) && !(|settle_q)) begin
+            freq_q  <= target_q;
+            state_q <= ST_FSP;
+          end
+        end
+
+        ST_FSP: begin
+          if (step_done) begin
+            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, ck_to_cycles(tp_fc_q, target_q)};
+            state_q <= ST_FREQ;
+          end
+        end
+
+        ST_FREQ: begin
+          init_start_q <= 1'b1;
+          if (init_start_q && (&hs_done) && wait_q == {WAIT_W{1'b0}}) begin
+            init_start_q <= 1'b0;
+            state_q <= ST_SRX;
+          end
+        end
+
+        ST_SRX: begin
+          if (step_done) begin
+            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, ck_to_cycles(tp_xsr_q, target_q)};
+            state_q <= ST_XSR;
+          end
+        end
+
+        ST_XSR: begin
+          if (wait_q == {WAIT_W{1'b0}}) begin
+            state_q <= ST_ZQLATCH;
+          end
+        end
+
+        ST_ZQLATCH: begin
+          if (step_done) begin
+            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, ck_to_cycles(tp_zqlat_q, target_q)};
+            state_q <= ST_ZQLAT;
+          end
+        end
+
+        // At 1600 the timing engine counts command cycles from the one after the swap
+        ST_ZQLAT: begin
+          if (wait_q == {WAIT_W{1'b0}} && slot_ok) begin
+            state_q <= ST_SWAP;
+          end
+        end
+
+        ST_SWAP: begin
+          rate_q <= target_q;
+          fsp_q <= ~fsp_q;
+          armed_q <= 1'b0;
+          own_q <= 1'b0;
+          done_q <= 1'b1;
+          blackout_q <= bo_count_q + {15'd0, bo_count_q != 16'hFFFF};
+          state_q <= ST_IDLE;
+        end
+
+        default: state_q <= ST_OFF;
+      endcase
+    end
+  end
+
+  // Measure the blackout from the last old-rate transfer or mandatory refresh to the swap
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bo_run_q   <= 1'b0;
+      bo_count_q <= 16'd0;
+      bo_mand_q  <= {NC{1'b0}};
+    end else begin
+      if (state_q == ST_ARM) begin
+        bo_run_q   <= 1'b1;
+        bo_count_q <= 16'd0;
+        bo_mand_q  <= ~ch_ref_clear;
+      end else if (state_q == ST_SWAP) begin
+        bo_run_q <= 1'b0;
+      end else if (bo_run_q) begin
+        bo_mand_q <= bo_mand_q & ~ch_ref_clear;
+        if ((|ch_data_busy) || (|bo_mand_q)) begin
+          bo_count_q <= 16'd0;
+        end else if (bo_count_q != 16'hFFFF) begin
+          bo_count_q <= bo_count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Flag a PHY handshake that does not answer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hs_timer_q <= 16'd0;
+      hs_timeout_q <= 1'b0;
+      parity_q <= 1'b0;
+    end else begin
+      parity_q <= ~parity_q;
+      if (!hs_wait) begin
+        hs_timer_q   <= 16'd0;
+        hs_timeout_q <= 1'b0;
+      end else if (hs_timer_q != 16'hFFFF) begin
+        hs_timer_q <= hs_timer_q + 1'b1;
+      end
+      if (hs_wait && cfg_hs_timeout != 16'd0 && hs_timer_q >= cfg_hs_timeout) begin
+        hs_timeout_q <= 1'b1;
+      end
+    end
+  end
+
+  // Outputs
+  assign prof_sel = prof_q;
+  assign prof_tp_idx = tp_idx_q;
+  assign prof_mr_idx = mr_idx_q;
+  assign prof_loading = (state_q == ST_LOAD) || (state_q == ST_MR16) ||
+      (state_q == ST_MR_FETCH) || (state_q == ST_MR_WRITE) || (state_q == ST_MARGIN);
+  assign tset_wr_en = tset_en_q;
+  assign tset_wr_idx = tset_idx_q;
+  assign tset_wr_data = tset_data_q;
+  assign seq_cmd_valid = cmd_valid;
+  assign seq_cmd_cd = cmd_cd;
+  assign init_done = init_done_q;
+  assign sw_busy = own_q;
+  assign sw_armed = armed_q;
+  assign sw_swap = (state_q == ST_SWAP) || ((state_q == ST_INIT_SWAP) && !tset_en_q);
+  assign sw_own_power = own_q;
+  assign cur_rate = rate_q;
+  assign sw_done = done_q;
+  assign sw_blackout = blackout_q;
+  assign hs_timeout = hs_timeout_q;
+  assign sw_pending = req_pend_q;
+  assign sw_pending_target = req_target_q;
+  assign dfi_reset_n = {NC{reset_n_q}};
+  assign dfi_init_start = {NC{init_start_q}};
+  assign dfi_frequency = {NC{freq_q}};
+
+endmodule
