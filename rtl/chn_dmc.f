@@ -4,9 +4,18 @@ rtl/chn_sync.v
 rtl/chn_clock_gate.v
 rtl/chn_ram_1r1w.v
 rtl/chn_apb_bridge.v
+rtl/chn_regfile_prof.v
+rtl/chn_regfile_cnt.v
 rtl/chn_regfile.v
 rtl/chn_regulator.v
 rtl/chn_governor.v
+rtl/chn_port_skid.v
+rtl/chn_port_fifo.v
+rtl/chn_addr_map.v
+rtl/chn_port_dec.v
+rtl/chn_port_rd.v
+rtl/chn_rob.v
+rtl/chn_port_wr.v
 rtl/chn_port.v
 rtl/chn_return_xbar.v
 rtl/chn_cmdq.v

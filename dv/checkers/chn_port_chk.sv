@@ -1,0 +1,236 @@
+// Port front end assertions
+
+module chn_port_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // AXI outputs
+    input logic s_axi_awready,
+    input logic s_axi_arready,
+    input logic s_axi_wvalid,
+    input logic s_axi_wready,
+    input logic s_axi_wlast,
+    input logic [7:0] s_axi_bid,
+    input logic [1:0] s_axi_bresp,
+    input logic s_axi_bvalid,
+    input logic s_axi_bready,
+    input logic [7:0] s_axi_rid,
+    input logic [255:0] s_axi_rdata,
+    input logic [1:0] s_axi_rresp,
+    input logic s_axi_rlast,
+    input logic s_axi_rvalid,
+    input logic s_axi_rready,
+
+    // Line requests
+    input logic rd_req_valid,
+    input logic rd_req_ready,
+    input logic rd_req_ch,
+    input logic [29:0] rd_req_lr,
+    input logic [6:0] rd_req_slot,
+    input logic wr_req_valid,
+    input logic wr_req_ready,
+    input logic wr_req_ch,
+    input logic [29:0] wr_req_lr,
+    input logic [511:0] wr_req_data,
+    input logic [63:0] wr_req_be,
+    input logic rob_wr_valid,
+    input logic [6:0] rob_wr_slot,
+
+    // Reorder buffer
+    input logic [7:0] rsv_avail,
+    input logic rsv_valid,
+    input logic [6:0] rsv_lines,
+    input logic free_pop,
+    input logic [6:0] free_slot,
+    input logic free_a_v,
+    input logic [6:0] free_a,
+    input logic free_b_v,
+    input logic [6:0] free_b,
+    input logic beat_issue,
+    input logic beat_err,
+    input logic [6:0] beat_slot,
+    input logic [127:0] slot_ready,
+    input logic out_push,
+    input logic out_room,
+
+    // Write buffer
+    input logic b_push,
+    input logic line_admit,
+    input logic marker_pop,
+    input logic head_last
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Failures, read by the testbench for its verdict
+  int failures = 0;
+  function automatic void flag(input string name);
+    failures++;
+    $error("chn_port_chk: %s failed", name);
+  endfunction
+
+  // AXI outputs hold until taken
+  a_b_stable :
+  assert property (s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      {s_axi_bid, s_axi_bresp}
+  ))
+  else flag("a_b_stable");
+  a_r_stable :
+  assert property (s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
+  ))
+  else flag("a_r_stable");
+
+  // Line requests hold until admitted
+  a_rd_req_stable :
+  assert property (rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      {rd_req_ch, rd_req_lr, rd_req_slot}
+  ))
+  else flag("a_rd_req_stable");
+  a_wr_req_stable :
+  assert property (wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
+      {wr_req_ch, wr_req_lr, wr_req_data, wr_req_be}
+  ))
+  else flag("a_wr_req_stable");
+
+  // BL16 writes keep their enables in the selected half
+  a_wr_bl16 :
+  assert property (wr_req_valid && wr_req_lr[1] |->
+                   (wr_req_lr[0] ? (wr_req_be[31:0] == '0) : (wr_req_be[63:32] == '0)))
+  else flag("a_wr_bl16");
+
+  // No acceptance before initialization
+  a_ready_init :
+  assert property (!$past(init_done) |-> !s_axi_awready && !s_axi_arready)
+  else flag("a_ready_init");
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_ready_reset :
+      assert (!s_axi_awready && !s_axi_arready)
+      else flag("a_ready_reset");
+    end
+  end
+
+  // Reservation never exceeds the buffer
+  a_rsv_bound :
+  assert property (rsv_avail <= 8'd128)
+  else flag("a_rsv_bound");
+  a_rsv_enough :
+  assert property (rsv_valid |-> rsv_avail >= {1'b0, rsv_lines})
+  else flag("a_rsv_enough");
+
+  // Shadow of the allocated slots
+  logic [127:0] allocated;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated <= '0;
+    end else begin
+      if (free_pop) allocated[free_slot] <= 1'b1;
+      if (free_a_v) allocated[free_a] <= 1'b0;
+      if (free_b_v) allocated[free_b] <= 1'b0;
+    end
+  end
+
+  a_pop_free :
+  assert property (free_pop |-> !allocated[free_slot])
+  else flag("a_pop_free");
+  a_release_allocated :
+  assert property ((free_a_v |-> allocated[free_a]) and(free_b_v |-> allocated[free_b]))
+  else flag("a_release_allocated");
+  a_release_pair :
+  assert property (free_a_v && free_b_v |-> free_a != free_b)
+  else flag("a_release_pair");
+  a_line_into_reserved :
+  assert property (rob_wr_valid |-> allocated[rob_wr_slot])
+  else flag("a_line_into_reserved");
+  a_rd_req_reserved :
+  assert property (rd_req_valid |-> allocated[rd_req_slot])
+  else flag("a_rd_req_reserved");
+
+  // R beats only from a reserved slot holding its line
+  a_beat_reserved :
+  assert property (beat_issue && !beat_err |-> allocated[beat_slot] && slot_ready[beat_slot])
+  else flag("a_beat_reserved");
+  a_out_room :
+  assert property (out_push |-> out_room)
+  else flag("a_out_room");
+
+  // B only after the last line of its burst is admitted, or for an error burst
+  a_b_after_lines :
+  assert property (b_push |-> head_last && (line_admit || marker_pop))
+  else flag("a_b_after_lines");
+
+  // B never outruns the W bursts accepted
+  int w_bursts;
+  int b_sent;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_bursts <= 0;
+      b_sent   <= 0;
+    end else begin
+      w_bursts <= w_bursts + int'(s_axi_wvalid && s_axi_wready && s_axi_wlast);
+      b_sent   <= b_sent + int'(s_axi_bvalid && s_axi_bready);
+    end
+  end
+  a_b_after_w :
+  assert property (s_axi_bvalid |-> b_sent < w_bursts)
+  else flag("a_b_after_w");
+
+endmodule
+
+bind chn_port chn_port_chk u_port_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_wvalid(s_axi_wvalid),
+    .s_axi_wready(s_axi_wready),
+    .s_axi_wlast(s_axi_wlast),
+    .s_axi_bid(s_axi_bid),
+    .s_axi_bresp(s_axi_bresp),
+    .s_axi_bvalid(s_axi_bvalid),
+    .s_axi_bready(s_axi_bready),
+    .s_axi_rid(s_axi_rid),
+    .s_axi_rdata(s_axi_rdata),
+    .s_axi_rresp(s_axi_rresp),
+    .s_axi_rlast(s_axi_rlast),
+    .s_axi_rvalid(s_axi_rvalid),
+    .s_axi_rready(s_axi_rready),
+    .rd_req_valid(rd_req_valid),
+    .rd_req_ready(rd_req_ready),
+    .rd_req_ch(rd_req_ch),
+    .rd_req_lr(rd_req_lr),
+    .rd_req_slot(rd_req_slot),
+    .wr_req_valid(wr_req_valid),
+    .wr_req_ready(wr_req_ready),
+    .wr_req_ch(wr_req_ch),
+    .wr_req_lr(wr_req_lr),
+    .wr_req_data(wr_req_data),
+    .wr_req_be(wr_req_be),
+    .rob_wr_valid(rob_wr_valid),
+    .rob_wr_slot(rob_wr_slot),
+    .rsv_avail(rsv_avail),
+    .rsv_valid(rsv_valid),
+    .rsv_lines(rsv_lines),
+    .free_pop(free_pop),
+    .free_slot(free_slot),
+    .free_a_v(u_rob.free_a_v),
+    .free_a(u_rob.free_a),
+    .free_b_v(u_rob.free_b_v),
+    .free_b(u_rob.free_b),
+    .beat_issue(u_rob.issue),
+    .beat_err(u_rob.cur_err),
+    .beat_slot(u_rob.cur_slot_q),
+    .slot_ready(u_rob.ready_q),
+    .out_push(u_rob.beat_v_q),
+    .out_room(u_rob.out_in_ready),
+    .b_push(u_wr.b_push),
+    .line_admit(wr_req_valid && wr_req_ready),
+    .marker_pop(u_wr.marker_pop),
+    .head_last(u_wr.hd_last)
+);
