@@ -19,7 +19,15 @@ rtl/chn_port_wr.v
 rtl/chn_port.v
 rtl/chn_return_xbar.v
 rtl/chn_cmdq.v
+rtl/chn_timing_cnt.v
+rtl/chn_timing_bus.v
+rtl/chn_timing_bank.v
+rtl/chn_timing_glob.v
 rtl/chn_timing.v
+rtl/chn_rrb.v
+rtl/chn_phy_wr.v
+rtl/chn_phy_rd.v
+rtl/chn_phy_upd.v
 rtl/chn_phy_if.v
 rtl/chn_refresh.v
 rtl/chn_power.v

@@ -113,7 +113,11 @@ module chn_ram_1r1w #(
         end
       end
 
-      assign rd_data = rd_rows[rd_row_q*PAD_W+:WIDTH];
+      if (ROWS == 1) begin : g_one_row
+        assign rd_data = rd_rows[WIDTH-1:0];
+      end else begin : g_rows
+        assign rd_data = rd_rows[rd_row_q*PAD_W+:WIDTH];
+      end
     end
   endgenerate
 

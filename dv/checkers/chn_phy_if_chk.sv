@@ -1,0 +1,180 @@
+// PHY interface checker
+
+module chn_phy_if_chk #(
+    parameter integer RRB_LINES = 32
+) (
+    clk,
+    rst_n,
+    iss_cd,
+    upd_hold,
+    tm_wr_lat,
+    pos,
+    rate_mask,
+    dfi_wrdata_en,
+    dfi_rddata_en,
+    dfi_rddata_valid,
+    dfi_phyupd_req,
+    dfi_phyupd_ack,
+    dfi_ctrlupd_req,
+    dfi_ctrlupd_ack,
+    rrb_alloc,
+    rrb_avail,
+    rrb_overflow,
+    rd_error,
+    wr_late,
+    beat_fifo_count
+);
+
+  `include "chn_defs.vh"
+
+  localparam integer RETURN_LIMIT = 20;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2*CHN_CD_W-1:0] iss_cd;
+  input wire upd_hold;
+  input wire [CHN_TP_W-1:0] tm_wr_lat;
+  input wire [7:0] pos;
+  input wire [1:0] rate_mask;
+  input wire [1:0] dfi_wrdata_en;
+  input wire [1:0] dfi_rddata_en;
+  input wire [1:0] dfi_rddata_valid;
+  input wire dfi_phyupd_req;
+  input wire dfi_phyupd_ack;
+  input wire dfi_ctrlupd_req;
+  input wire dfi_ctrlupd_ack;
+  input wire rrb_alloc;
+  input wire rrb_avail;
+  input wire rrb_overflow;
+  input wire rd_error;
+  input wire wr_late;
+  input wire [6:0] beat_fifo_count;
+
+  wire any_cmd = iss_cd[CHN_CD_V] | iss_cd[CHN_CD_W+CHN_CD_V];
+
+  // No command inside an update window
+  a_no_cmd_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_hold |-> !any_cmd)
+  else $error("phy_if: command issued while upd_hold");
+
+  // A read is issued only with a free return line, and the buffer never overflows
+  a_rrb_space :
+  assert property (@(posedge clk) disable iff (!rst_n) rrb_alloc |-> rrb_avail)
+  else $error("phy_if: read issued without a free return line");
+
+  a_rrb_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !rrb_overflow)
+  else $error("phy_if: read return buffer overflow");
+
+  // Every returned beat belongs to an enabled slot
+  a_beat_matched :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_error)
+  else $error("phy_if: read beat without an enabled slot");
+
+  // Every enabled slot gets its beat within the PHY's return limit
+  int unsigned wait_cycles;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_cycles <= 0;
+    end else if (beat_fifo_count == 0 || |dfi_rddata_valid) begin
+      wait_cycles <= 0;
+    end else begin
+      wait_cycles <= wait_cycles + 1;
+    end
+  end
+
+  a_beat_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles <= RETURN_LIMIT)
+  else $error("phy_if: enabled read slot without a beat");
+
+  // Write data on exactly the slots PHYWRDATA after each WR
+  bit expect_slot[int];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_slot.delete();
+    end else begin
+      for (int q = 0; q < 2; q++) begin
+        logic [CHN_CD_W-1:0] cd;
+        int first;
+        cd = iss_cd[q*CHN_CD_W+:CHN_CD_W];
+        if (cd[CHN_CD_V] && cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_WR) begin
+          first = pos + q + tm_wr_lat;
+          expect_slot[first%256] = 1;
+          expect_slot[(first+1)%256] = 1;
+          if (!cd[CHN_CD_BL16]) begin
+            expect_slot[(first+4)%256] = 1;
+            expect_slot[(first+5)%256] = 1;
+          end
+        end
+      end
+    end
+  end
+
+  // DFI data of a cycle belongs to the previous cycle's position
+  logic [7:0] pos_q;
+  logic [1:0] mask_q;
+  always @(posedge clk) begin
+    pos_q  <= pos;
+    mask_q <= rate_mask;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int q = 0; q < 2; q++) begin
+        int slot;
+        slot = (pos_q + q) % 256;
+        if (mask_q[q]) begin
+          if (dfi_wrdata_en[q] !== expect_slot.exists(slot)) begin
+            $error("phy_if: write data enable %0b on slot %0d, expected %0b", dfi_wrdata_en[q],
+                   slot, expect_slot.exists(slot));
+          end
+          expect_slot.delete(slot);
+        end
+      end
+    end
+  end
+
+  a_wr_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_late)
+  else $error("phy_if: write data fetched too late for its slot");
+
+  // Update handshakes
+  a_phyupd_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_phyupd_ack |-> upd_hold)
+  else $error("phy_if: PHY update acknowledged outside a window");
+
+  a_ctrlupd_req :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_ctrlupd_req |-> upd_hold)
+  else $error("phy_if: controller update requested outside a window");
+
+  a_ctrlupd_hold_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_ctrlupd_req && !dfi_ctrlupd_ack |=> dfi_ctrlupd_req)
+  else $error("phy_if: controller update request dropped before the acknowledge");
+
+endmodule
+
+bind chn_phy_if chn_phy_if_chk #(
+    .RRB_LINES(RRB_LINES)
+) u_phy_if_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .iss_cd(iss_cd),
+    .upd_hold(upd_hold),
+    .tm_wr_lat(tm_wr_lat),
+    .pos(pos),
+    .rate_mask(rate_mask),
+    .dfi_wrdata_en(dfi_wrdata_en),
+    .dfi_rddata_en(dfi_rddata_en),
+    .dfi_rddata_valid(dfi_rddata_valid),
+    .dfi_phyupd_req(dfi_phyupd_req),
+    .dfi_phyupd_ack(dfi_phyupd_ack),
+    .dfi_ctrlupd_req(dfi_ctrlupd_req),
+    .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+    .rrb_alloc(rd_issue),
+    .rrb_avail(rrb_avail),
+    .rrb_overflow(rrb_overflow),
+    .rd_error(rd_error),
+    .wr_late(wr_late),
+    .beat_fifo_count(u_rd.fifo_count)
+);

@@ -1,0 +1,130 @@
+// Timing engine checker
+
+module chn_timing_chk #(
+    parameter integer NUM_BANKS = 16
+) (
+    clk,
+    rst_n,
+    cur_rate,
+    iss_cd,
+    tm_act_ok,
+    tm_rd_ok,
+    tm_wr_ok,
+    tm_pre_ok,
+    tm_refpb_ok,
+    tm_rfm_ok,
+    tm_cmd_ok,
+    tm_phase_mask,
+    bus_busy,
+    bus_new,
+    dfi_busy,
+    dfi_new
+);
+
+  `include "chn_defs.vh"
+
+  localparam integer NB = NUM_BANKS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CHN_RATE_W-1:0] cur_rate;
+  input wire [2*CHN_CD_W-1:0] iss_cd;
+  input wire [2*NB-1:0] tm_act_ok;
+  input wire [2*NB-1:0] tm_rd_ok;
+  input wire [2*NB-1:0] tm_wr_ok;
+  input wire [2*NB-1:0] tm_pre_ok;
+  input wire [2*NB-1:0] tm_refpb_ok;
+  input wire [2*NB-1:0] tm_rfm_ok;
+  input wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
+  input wire [1:0] tm_phase_mask;
+  input wire [63:0] bus_busy;
+  input wire [63:0] bus_new;
+  input wire [63:0] dfi_busy;
+  input wire [63:0] dfi_new;
+
+  // Cleared by a testbench that issues illegal commands on purpose
+  bit issue_check_en = 1'b1;
+
+  function automatic bit cmd_ready(input int q);
+    logic [CHN_CD_W-1:0] cd;
+    int bank;
+    int code;
+    cd   = iss_cd[q*CHN_CD_W+:CHN_CD_W];
+    bank = cd[CHN_CD_BANK+:CHN_BANK_W];
+    code = cd[CHN_CD_CMD+:CHN_CMD_W];
+    if (!cd[CHN_CD_V] || code == CHN_CMD_NOP) return 1'b1;
+    if (bank >= NB && (code == CHN_CMD_ACT || code == CHN_CMD_RD || code == CHN_CMD_WR ||
+                       code == CHN_CMD_PRE || code == CHN_CMD_REFPB || code == CHN_CMD_RFMPB))
+      return 1'b0;
+    case (code)
+      CHN_CMD_ACT: return tm_act_ok[q*NB+bank];
+      CHN_CMD_RD: return tm_rd_ok[q*NB+bank];
+      CHN_CMD_WR: return tm_wr_ok[q*NB+bank];
+      CHN_CMD_PRE: return tm_pre_ok[q*NB+bank];
+      CHN_CMD_REFPB: return tm_refpb_ok[q*NB+bank];
+      CHN_CMD_RFMPB: return tm_rfm_ok[q*NB+bank];
+      default: return tm_cmd_ok[q*CHN_NUM_CMDS+code];
+    endcase
+  endfunction
+
+  function automatic bit is_code(input int q, input int code);
+    logic [CHN_CD_W-1:0] cd;
+    cd = iss_cd[q*CHN_CD_W+:CHN_CD_W];
+    return cd[CHN_CD_V] && (cd[CHN_CD_CMD+:CHN_CMD_W] == code);
+  endfunction
+
+  wire ready0 = cmd_ready(0);
+  wire ready1 = cmd_ready(1);
+  wire act_pair_ok = !(is_code(0, CHN_CMD_ACT) && iss_cd[CHN_CD_W+CHN_CD_V]);
+
+  // Every issued command was ready for its phase
+  a_phase0_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !issue_check_en) ready0)
+  else $error("timing: command on phase 0 issued while not ready");
+
+  a_phase1_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !issue_check_en) ready1)
+  else $error("timing: command on phase 1 issued while not ready");
+
+  // Nothing on a phase the rate does not carry
+  a_phase_mask :
+  assert property (@(posedge clk) disable iff (!rst_n || !issue_check_en)
+      !(iss_cd[CHN_CD_V] && !tm_phase_mask[0]) && !(iss_cd[CHN_CD_W+CHN_CD_V] && !tm_phase_mask[1]))
+  else $error("timing: command on a masked phase");
+
+  // An ACT on phase 0 at 6400 takes phase 1 as well
+  a_act_pair :
+  assert property (@(posedge clk) disable iff (!rst_n || !issue_check_en) act_pair_ok)
+  else $error("timing: command on the second phase of an ACT");
+
+  // No two bursts on one data slot
+  a_slot_collision :
+  assert property (@(posedge clk) disable iff (!rst_n || !issue_check_en) (bus_busy & bus_new) == 64'd0)
+  else $error("timing: data-slot collision");
+
+  a_dfi_slot_collision :
+  assert property (@(posedge clk) disable iff (!rst_n || !issue_check_en) (dfi_busy & dfi_new) == 64'd0)
+  else $error("timing: DFI data-slot collision");
+
+endmodule
+
+bind chn_timing chn_timing_chk #(
+    .NUM_BANKS(NUM_BANKS)
+) u_timing_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cur_rate(cur_rate),
+    .iss_cd(iss_cd),
+    .tm_act_ok(tm_act_ok),
+    .tm_rd_ok(tm_rd_ok),
+    .tm_wr_ok(tm_wr_ok),
+    .tm_pre_ok(tm_pre_ok),
+    .tm_refpb_ok(tm_refpb_ok),
+    .tm_rfm_ok(tm_rfm_ok),
+    .tm_cmd_ok(tm_cmd_ok),
+    .tm_phase_mask(tm_phase_mask),
+    .bus_busy(u_bus.busy_q),
+    .bus_new(u_bus.mask_new),
+    .dfi_busy(u_dfi_bus.busy_q),
+    .dfi_new(u_dfi_bus.mask_new)
+);

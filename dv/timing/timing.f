@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/chn_timing_cnt.v
+rtl/chn_timing_bus.v
+rtl/chn_timing_bank.v
+rtl/chn_timing_glob.v
+rtl/chn_timing.v
+dv/checkers/chn_timing_chk.sv
+dv/timing/tb_timing.sv

@@ -1,0 +1,795 @@
+// Timing engine
+
+module chn_timing #(
+    parameter integer NUM_BANKS = 16
+) (
+    clk,
+    rst_n,
+    cur_rate,
+    tset_wr_en,
+    tset_wr_idx,
+    tset_wr_data,
+    sw_swap,
+    cfg_pwr,
+    iss_cd,
+    tm_act_ok,
+    tm_rd_ok,
+    tm_wr_ok,
+    tm_pre_ok,
+    tm_refpb_ok,
+    tm_rfm_ok,
+    tm_cmd_ok,
+    tm_bank_open,
+    tm_bank_row,
+    tm_phase_mask,
+    tm_wck_on,
+    tm_wck_synced,
+    tm_bus_idle,
+    tm_data_slots,
+    tm_rd_lat,
+    tm_wr_lat,
+    banks_closed
+);
+
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
+
+  localparam integer NB = NUM_BANKS;
+  localparam integer NBG = (NB > 4) ? (NB / 4) : 1;
+  localparam integer W = CHN_TP_W + 1;
+  localparam integer WL_ANY = CHN_TP_W + 5;
+  localparam integer TP_RDSPAN = CHN_TP_NUM;
+  localparam integer TP_WRSPAN = CHN_TP_NUM + 1;
+  localparam integer NV = CHN_TP_NUM + 2;
+  localparam integer NBS = 10;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CHN_RATE_W-1:0] cur_rate;
+  input wire tset_wr_en;
+  input wire [CHN_TP_IDX_W-1:0] tset_wr_idx;
+  input wire [CHN_TP_W-1:0] tset_wr_data;
+  input wire sw_swap;
+  // Only the WCK idle time of the power bus is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CHN_CW_W-1:0] cfg_pwr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [2*CHN_CD_W-1:0] iss_cd;
+  output wire [2*NB-1:0] tm_act_ok;
+  output wire [2*NB-1:0] tm_rd_ok;
+  output wire [2*NB-1:0] tm_wr_ok;
+  output wire [2*NB-1:0] tm_pre_ok;
+  output wire [2*NB-1:0] tm_refpb_ok;
+  output wire [2*NB-1:0] tm_rfm_ok;
+  output wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
+  output wire [NB-1:0] tm_bank_open;
+  output wire [NB*CHN_ROW_W-1:0] tm_bank_row;
+  output wire [1:0] tm_phase_mask;
+  output reg tm_wck_on;
+  output reg tm_wck_synced;
+  output reg tm_bus_idle;
+  output reg [1:0] tm_data_slots;
+  output wire [CHN_TP_W-1:0] tm_rd_lat;
+  output wire [CHN_TP_W-1:0] tm_wr_lat;
+  output reg banks_closed;
+
+  // Timing sets
+  reg [CHN_TP_W-1:0] tset0[0:CHN_TP_NUM-1];
+  reg [CHN_TP_W-1:0] tset1[0:CHN_TP_NUM-1];
+  reg active_set;
+  wire [CHN_TP_W-1:0] tp[0:NV-1];
+
+  // Rate stepping
+  wire rate_6400;
+  wire rate_1600;
+  reg odd_q;
+  wire odd_next;
+  wire cmd_cycle;
+  wire [1:0] step;
+  wire [1:0] rate_mask;
+  wire [1:0] base_mask_next;
+  reg spill_q;
+  wire spill_next;
+  wire [1:0] mask_next;
+
+  // Adjusted parameter values; latencies and tXDSM are used in other forms
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NV*W-1:0] val0;
+  wire [NV*W-1:0] val1;
+  wire [2*NV-1:0] le0;
+  wire [2*NV-1:0] le1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WL_ANY-1:0] xdsm_val0;
+  wire [WL_ANY-1:0] xdsm_val1;
+  wire [1:0] xdsm_le0;
+  wire [1:0] xdsm_le1;
+
+  // Decoded commands per phase
+  wire [1:0] cmd_v;
+  wire [2*CHN_CMD_W-1:0] cmd_code;
+  wire [2*CHN_BANK_W-1:0] cmd_bank;
+  wire [2*CHN_ROW_W-1:0] cmd_row;
+  wire [1:0] cmd_ap;
+  wire [1:0] cmd_bl16;
+  wire [2*CHN_MA_W-1:0] cmd_ma;
+  reg [CHN_NUM_CMDS-1:0] is_cmd[0:1];
+  wire [1:0] hit_act;
+  wire [1:0] hit_rd;
+  wire [1:0] hit_wr;
+  wire [1:0] hit_mrr;
+  wire [1:0] hit_mrw;
+  wire [1:0] hit_any;
+
+  // Power state
+  reg [CHN_PST_W-1:0] pst_q;
+  reg [CHN_PST_W-1:0] pst_next;
+  wire st_active;
+  wire st_pd;
+  wire st_sr;
+  wire st_ds;
+
+  // Counter readiness of the next cycle, bit 0 phase 0 and bit 1 phase 1
+  wire [1:0] any_rdy;
+  wire [1:0] mrd_rdy;
+  wire [1:0] mrw_rdy;
+  wire [1:0] zq_rdy;
+  wire [1:0] cke_rdy;
+  wire [1:0] sr_rdy;
+  wire [1:0] fc_rdy;
+  wire [1:0] cmdpd_rdy;
+  wire [1:0] rrd_rdy;
+  wire [1:0] pbr_rdy;
+  wire [1:0] wck_rdy;
+  wire [1:0] span_rdy;
+  wire [1:0] faw_rdy;
+  wire [1:0] bus_rd_rdy;
+  wire [1:0] bus_wr_rdy;
+  wire [1:0] bus_mrr_rdy;
+  wire bus_empty_next;
+  wire bus_lost;
+  wire [1:0] bus_slots;
+  wire [2*NBG-1:0] rdbg_rdy;
+  wire [2*NBG-1:0] wrbg_rdy;
+
+  // Bank state
+  // Auto-precharge pending, kept for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NB-1:0] bank_closing;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NB-1:0] open_next;
+  wire [NB-1:0] idle_next;
+  wire [NB-1:0] closing_next;
+  wire [2*NB-1:0] act_rdy;
+  wire [2*NB-1:0] prech_rdy;
+  wire [2*NB-1:0] busy_rdy;
+  wire [2*NB-1:0] rcd_rdy;
+  wire [2*NB-1:0] pre_rdy;
+
+  // WCK
+  reg wck_on_q;
+  wire wck_on_next;
+  reg [CHN_CW_WCK_IDLE_W-1:0] wck_idle_q;
+  wire wck_stop;
+
+
+  integer i;
+  genvar g;
+  genvar b;
+
+  // Write the free set, swap on request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_set <= 1'b0;
+      for (i = 0; i < CHN_TP_NUM; i = i + 1) begin
+        tset0[i] <= {CHN_TP_W{1'b0}};
+        tset1[i] <= {CHN_TP_W{1'b0}};
+      end
+    end else begin
+      if (tset_wr_en && (tset_wr_idx < CHN_TP_NUM[CHN_TP_IDX_W-1:0])) begin
+        if (active_set) begin
+          tset0[tset_wr_idx] <= tset_wr_data;
+        end else begin
+          tset1[tset_wr_idx] <= tset_wr_data;
+        end
+      end
+      if (sw_swap) begin
+        active_set <= ~active_set;
+      end
+    end
+  end
+
+  generate
+    for (g = 0; g < CHN_TP_NUM; g = g + 1) begin : g_tp
+      assign tp[g] = active_set ? tset1[g] : tset0[g];
+    end
+  endgenerate
+
+  // Data spans from a column command to the end of its DFI and device transfers
+  function automatic [CHN_TP_W-1:0] span;
+    input [CHN_TP_W-1:0] a;
+    input [CHN_TP_W-1:0] c;
+    reg [CHN_TP_W:0] sum;
+    begin
+      sum  = ((a > c) ? {1'b0, a} : {1'b0, c}) + {{(CHN_TP_W - 2) {1'b0}}, 3'd6};
+      span = sum[CHN_TP_W] ? {CHN_TP_W{1'b1}} : sum[CHN_TP_W-1:0];
+    end
+  endfunction
+
+  assign tp[TP_RDSPAN] = span(tp[CHN_TP_RL], tp[CHN_TP_PHYRDEN]);
+  assign tp[TP_WRSPAN] = span(tp[CHN_TP_WL], tp[CHN_TP_PHYWRDATA]);
+  assign tm_rd_lat = tp[CHN_TP_PHYRDEN];
+  assign tm_wr_lat = tp[CHN_TP_PHYWRDATA];
+
+  // Controller-cycle to CK stepping
+  assign rate_6400 = (cur_rate == CHN_RATE_6400);
+  assign rate_1600 = (cur_rate == CHN_RATE_1600);
+  assign cmd_cycle = ~rate_1600 | ~odd_q;
+  assign odd_next = rate_1600 & ~odd_q;
+  assign step = rate_6400 ? 2'd2 : (cmd_cycle ? 2'd1 : 2'd0);
+  assign rate_mask = {rate_6400, cmd_cycle};
+  assign base_mask_next = {rate_6400, ~odd_next};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      odd_q <= 1'b0;
+    end else begin
+      odd_q <= odd_next;
+    end
+  end
+
+  // Remaining CK from the start of the next cycle, per phase of issue
+  generate
+    for (g = 0; g < NV; g = g + 1) begin : g_adj
+      wire [W-1:0] sum0 = {1'b0, tp[g]};
+      wire [W-1:0] sum1 = {1'b0, tp[g]} + 1'b1;
+      wire [W-1:0] step_w = {{(W - 2) {1'b0}}, step};
+      assign val0[g*W+:W] = (sum0 > step_w) ? (sum0 - step_w) : {W{1'b0}};
+      assign val1[g*W+:W] = (sum1 > step_w) ? (sum1 - step_w) : {W{1'b0}};
+      assign le0[2*g+:2]  = {sum1 <= step_w, sum0 <= step_w};
+      assign le1[2*g+:2]  = {sum1 <= step_w + 1'b1, sum0 <= step_w + 1'b1};
+    end
+  endgenerate
+
+  // Deep-sleep exit counts in units of 16 CK
+  wire [WL_ANY-1:0] xdsm_sum0 = {1'b0, tp[CHN_TP_TXDSM], 4'b0000};
+  wire [WL_ANY-1:0] xdsm_sum1 = {1'b0, tp[CHN_TP_TXDSM], 4'b0001};
+  wire [WL_ANY-1:0] step_any = {{(WL_ANY - 2) {1'b0}}, step};
+  assign xdsm_val0 = (xdsm_sum0 > step_any) ? (xdsm_sum0 - step_any) : {WL_ANY{1'b0}};
+  assign xdsm_val1 = (xdsm_sum1 > step_any) ? (xdsm_sum1 - step_any) : {WL_ANY{1'b0}};
+  assign xdsm_le0  = {xdsm_sum1 <= step_any, xdsm_sum0 <= step_any};
+  assign xdsm_le1  = {xdsm_sum1 <= step_any + 1'b1, xdsm_sum0 <= step_any + 1'b1};
+
+  // Decode the issued commands
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_dec
+      wire [CHN_CD_W-1:0] cd = iss_cd[g*CHN_CD_W+:CHN_CD_W];
+      assign cmd_v[g] = cd[CHN_CD_V];
+      assign cmd_code[g*CHN_CMD_W+:CHN_CMD_W] = cd[CHN_CD_CMD+:CHN_CMD_W];
+      assign cmd_bank[g*CHN_BANK_W+:CHN_BANK_W] = cd[CHN_CD_BANK+:CHN_BANK_W];
+      assign cmd_row[g*CHN_ROW_W+:CHN_ROW_W] = cd[CHN_CD_ROW+:CHN_ROW_W];
+      assign cmd_ap[g] = cd[CHN_CD_AP];
+      assign cmd_bl16[g] = cd[CHN_CD_BL16];
+      assign cmd_ma[g*CHN_MA_W+:CHN_MA_W] = cd[CHN_CD_MA+:CHN_MA_W];
+      always @(*) begin
+        for (i = 0; i < CHN_NUM_CMDS; i = i + 1) begin
+          is_cmd[g][i] = cd[CHN_CD_V] & (cd[CHN_CD_CMD+:CHN_CMD_W] == i[CHN_CMD_W-1:0]);
+        end
+      end
+      assign hit_act[g] = is_cmd[g][CHN_CMD_ACT];
+      assign hit_rd[g]  = is_cmd[g][CHN_CMD_RD];
+      assign hit_wr[g]  = is_cmd[g][CHN_CMD_WR];
+      assign hit_mrr[g] = is_cmd[g][CHN_CMD_MRR];
+      assign hit_mrw[g] = is_cmd[g][CHN_CMD_MRW] | is_cmd[g][CHN_CMD_OSCSTART];
+      assign hit_any[g] = cd[CHN_CD_V] & (cd[CHN_CD_CMD+:CHN_CMD_W] != CHN_CMD_NOP);
+    end
+  endgenerate
+
+  // Phase 1 of the next command cycle is lost to the second half of an ACT
+  assign spill_next = (rate_6400 ? hit_act[1] : hit_act[0]) | (spill_q & ~cmd_cycle);
+  assign mask_next  = {base_mask_next[1], base_mask_next[0] & ~spill_next};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_q <= 1'b0;
+    end else begin
+      spill_q <= spill_next;
+    end
+  end
+
+  // Power state follows the issued commands, phase 0 first
+  function automatic [CHN_PST_W-1:0] pst_step;
+    input [CHN_PST_W-1:0] state;
+    input [CHN_NUM_CMDS-1:0] cmd;
+    begin
+      pst_step = state;
+      case (state)
+        CHN_PST_ACTIVE: begin
+          if (cmd[CHN_CMD_PDE]) pst_step = CHN_PST_PD;
+          else if (cmd[CHN_CMD_SRE]) pst_step = CHN_PST_SR;
+        end
+        CHN_PST_PD: begin
+          if (cmd[CHN_CMD_PDX]) pst_step = CHN_PST_ACTIVE;
+        end
+        CHN_PST_SR: begin
+          if (cmd[CHN_CMD_SRX]) pst_step = CHN_PST_ACTIVE;
+          else if (cmd[CHN_CMD_PDE]) pst_step = CHN_PST_SRPD;
+          else if (cmd[CHN_CMD_DSE]) pst_step = CHN_PST_DS;
+        end
+        CHN_PST_SRPD: begin
+          if (cmd[CHN_CMD_PDX]) pst_step = CHN_PST_SR;
+        end
+        CHN_PST_DS: begin
+          if (cmd[CHN_CMD_DSX]) pst_step = CHN_PST_SR;
+        end
+        default: pst_step = state;
+      endcase
+    end
+  endfunction
+
+  always @(*) begin
+    pst_next = pst_step(pst_step(pst_q, is_cmd[0]), is_cmd[1]);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pst_q <= CHN_PST_ACTIVE;
+    end else begin
+      pst_q <= pst_next;
+    end
+  end
+
+  assign st_active = (pst_next == CHN_PST_ACTIVE);
+  assign st_pd = (pst_next == CHN_PST_PD) | (pst_next == CHN_PST_SRPD);
+  assign st_sr = (pst_next == CHN_PST_SR);
+  assign st_ds = (pst_next == CHN_PST_DS);
+
+  // Set-point change in self-refresh
+  wire [1:0] hit_fc;
+  assign hit_fc[0] = is_cmd[0][CHN_CMD_MRW] & (pst_q == CHN_PST_SR) &
+      (cmd_ma[0+:CHN_MA_W] == CHN_MR_FSP);
+  assign hit_fc[1] = is_cmd[1][CHN_CMD_MRW] & (pst_q == CHN_PST_SR) &
+      (cmd_ma[CHN_MA_W+:CHN_MA_W] == CHN_MR_FSP);
+
+  // Channel-wide counters
+  chn_timing_glob #(
+      .NV(NV),
+      .W(W),
+      .WL_ANY(WL_ANY),
+      .TP_RDSPAN(TP_RDSPAN),
+      .TP_WRSPAN(TP_WRSPAN)
+  ) u_glob (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .val0(val0),
+      .val1(val1),
+      .le0(le0),
+      .le1(le1),
+      .xdsm_val0(xdsm_val0),
+      .xdsm_val1(xdsm_val1),
+      .xdsm_le0(xdsm_le0),
+      .xdsm_le1(xdsm_le1),
+      .cmd_flat({is_cmd[1], is_cmd[0]}),
+      .hit_act(hit_act),
+      .hit_rd(hit_rd),
+      .hit_wr(hit_wr),
+      .hit_mrr(hit_mrr),
+      .hit_mrw(hit_mrw),
+      .hit_any(hit_any),
+      .hit_fc(hit_fc),
+      .any_rdy(any_rdy),
+      .mrd_rdy(mrd_rdy),
+      .mrw_rdy(mrw_rdy),
+      .zq_rdy(zq_rdy),
+      .cke_rdy(cke_rdy),
+      .sr_rdy(sr_rdy),
+      .fc_rdy(fc_rdy),
+      .cmdpd_rdy(cmdpd_rdy),
+      .rrd_rdy(rrd_rdy),
+      .pbr_rdy(pbr_rdy),
+      .wck_rdy(wck_rdy),
+      .span_rdy(span_rdy),
+      .faw_rdy(faw_rdy)
+  );
+
+  // Space column commands per bank group
+  generate
+    for (g = 0; g < NBG; g = g + 1) begin : g_bg
+      wire [1:0] same;
+      assign same[0] = (cmd_bank[CHN_BA_W+:CHN_BG_W] == g[CHN_BG_W-1:0]);
+      assign same[1] = (cmd_bank[CHN_BANK_W+CHN_BA_W+:CHN_BG_W] == g[CHN_BG_W-1:0]);
+
+      chn_timing_cnt #(
+          .NSRC(4),
+          .W(W)
+      ) u_rdbg (
+          .clk(clk),
+          .rst_n(rst_n),
+          .step(step),
+          .src_val0({
+            val0[CHN_TP_TWTRS*W+:W],
+            val0[CHN_TP_TWTRL*W+:W],
+            val0[CHN_TP_TCCDS*W+:W],
+            val0[CHN_TP_TCCDL*W+:W]
+          }),
+          .src_val1({
+            val1[CHN_TP_TWTRS*W+:W],
+            val1[CHN_TP_TWTRL*W+:W],
+            val1[CHN_TP_TCCDS*W+:W],
+            val1[CHN_TP_TCCDL*W+:W]
+          }),
+          .src_le0({
+            le0[2*CHN_TP_TWTRS+:2],
+            le0[2*CHN_TP_TWTRL+:2],
+            le0[2*CHN_TP_TCCDS+:2],
+            le0[2*CHN_TP_TCCDL+:2]
+          }),
+          .src_le1({
+            le1[2*CHN_TP_TWTRS+:2],
+            le1[2*CHN_TP_TWTRL+:2],
+            le1[2*CHN_TP_TCCDS+:2],
+            le1[2*CHN_TP_TCCDL+:2]
+          }),
+          .src_hit0({
+            hit_wr[0] & ~same[0], hit_wr[0] & same[0], hit_rd[0] & ~same[0], hit_rd[0] & same[0]
+          }),
+          .src_hit1({
+            hit_wr[1] & ~same[1], hit_wr[1] & same[1], hit_rd[1] & ~same[1], hit_rd[1] & same[1]
+          }),
+          .rdy_next(rdbg_rdy[2*g+:2])
+      );
+
+      chn_timing_cnt #(
+          .NSRC(3),
+          .W(W)
+      ) u_wrbg (
+          .clk(clk),
+          .rst_n(rst_n),
+          .step(step),
+          .src_val0({val0[CHN_TP_TRTW*W+:W], val0[CHN_TP_TCCDS*W+:W], val0[CHN_TP_TCCDL*W+:W]}),
+          .src_val1({val1[CHN_TP_TRTW*W+:W], val1[CHN_TP_TCCDS*W+:W], val1[CHN_TP_TCCDL*W+:W]}),
+          .src_le0({le0[2*CHN_TP_TRTW+:2], le0[2*CHN_TP_TCCDS+:2], le0[2*CHN_TP_TCCDL+:2]}),
+          .src_le1({le1[2*CHN_TP_TRTW+:2], le1[2*CHN_TP_TCCDS+:2], le1[2*CHN_TP_TCCDL+:2]}),
+          .src_hit0({hit_rd[0] | hit_mrr[0], hit_wr[0] & ~same[0], hit_wr[0] & same[0]}),
+          .src_hit1({hit_rd[1] | hit_mrr[1], hit_wr[1] & ~same[1], hit_wr[1] & same[1]}),
+          .rdy_next(wrbg_rdy[2*g+:2])
+      );
+    end
+  endgenerate
+
+  // Data-bus slot maps at the device and at the DFI
+  wire [1:0] dev_rd_rdy;
+  wire [1:0] dev_wr_rdy;
+  wire [1:0] dev_mrr_rdy;
+  wire [1:0] dfi_rd_rdy;
+  wire [1:0] dfi_wr_rdy;
+  wire [1:0] dfi_mrr_rdy;
+  wire dev_lost;
+  wire dfi_lost;
+  // Only the readiness of the DFI map is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire dfi_empty_next;
+  wire [1:0] dfi_slots;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  chn_timing_bus u_bus (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .rl(tp[CHN_TP_RL]),
+      .wl(tp[CHN_TP_WL]),
+      .hit_rd(hit_rd),
+      .hit_wr(hit_wr),
+      .hit_mrr(hit_mrr),
+      .hit_bl16(cmd_bl16),
+      .rd_rdy(dev_rd_rdy),
+      .wr_rdy(dev_wr_rdy),
+      .mrr_rdy(dev_mrr_rdy),
+      .empty_next(bus_empty_next),
+      .slots(bus_slots),
+      .lost(dev_lost)
+  );
+
+  chn_timing_bus u_dfi_bus (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .rl(tp[CHN_TP_PHYRDEN]),
+      .wl(tp[CHN_TP_PHYWRDATA]),
+      .hit_rd(hit_rd),
+      .hit_wr(hit_wr),
+      .hit_mrr(hit_mrr),
+      .hit_bl16(cmd_bl16),
+      .rd_rdy(dfi_rd_rdy),
+      .wr_rdy(dfi_wr_rdy),
+      .mrr_rdy(dfi_mrr_rdy),
+      .empty_next(dfi_empty_next),
+      .slots(dfi_slots),
+      .lost(dfi_lost)
+  );
+
+  assign bus_rd_rdy = dev_rd_rdy & dfi_rd_rdy;
+  assign bus_wr_rdy = dev_wr_rdy & dfi_wr_rdy;
+  assign bus_mrr_rdy = dev_mrr_rdy & dfi_mrr_rdy;
+  assign bus_lost = dev_lost | dfi_lost;
+
+  // Block column commands until a burst missing from the map has passed
+  reg  bus_lost_q;
+  wire bus_lost_next = bus_lost | (bus_lost_q & ~span_rdy[0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_lost_q <= 1'b0;
+    end else begin
+      bus_lost_q <= bus_lost_next;
+    end
+  end
+
+  // Per-bank state and counters
+  wire [NBS*W-1:0] bank_val0 = {
+    val0[CHN_TP_TWRPRE*W+:W],
+    val0[CHN_TP_TRTP*W+:W],
+    val0[CHN_TP_TRAS*W+:W],
+    val0[CHN_TP_TRCD*W+:W],
+    val0[CHN_TP_TRFMPB*W+:W],
+    val0[CHN_TP_TRFCPB*W+:W],
+    val0[CHN_TP_TRPAB*W+:W],
+    val0[CHN_TP_TRPPB*W+:W],
+    val0[CHN_TP_TPBR2ACT*W+:W],
+    val0[CHN_TP_TRC*W+:W]
+  };
+  wire [NBS*W-1:0] bank_val1 = {
+    val1[CHN_TP_TWRPRE*W+:W],
+    val1[CHN_TP_TRTP*W+:W],
+    val1[CHN_TP_TRAS*W+:W],
+    val1[CHN_TP_TRCD*W+:W],
+    val1[CHN_TP_TRFMPB*W+:W],
+    val1[CHN_TP_TRFCPB*W+:W],
+    val1[CHN_TP_TRPAB*W+:W],
+    val1[CHN_TP_TRPPB*W+:W],
+    val1[CHN_TP_TPBR2ACT*W+:W],
+    val1[CHN_TP_TRC*W+:W]
+  };
+  wire [2*NBS-1:0] bank_le0 = {
+    le0[2*CHN_TP_TWRPRE+:2],
+    le0[2*CHN_TP_TRTP+:2],
+    le0[2*CHN_TP_TRAS+:2],
+    le0[2*CHN_TP_TRCD+:2],
+    le0[2*CHN_TP_TRFMPB+:2],
+    le0[2*CHN_TP_TRFCPB+:2],
+    le0[2*CHN_TP_TRPAB+:2],
+    le0[2*CHN_TP_TRPPB+:2],
+    le0[2*CHN_TP_TPBR2ACT+:2],
+    le0[2*CHN_TP_TRC+:2]
+  };
+  wire [2*NBS-1:0] bank_le1 = {
+    le1[2*CHN_TP_TWRPRE+:2],
+    le1[2*CHN_TP_TRTP+:2],
+    le1[2*CHN_TP_TRAS+:2],
+    le1[2*CHN_TP_TRCD+:2],
+    le1[2*CHN_TP_TRFMPB+:2],
+    le1[2*CHN_TP_TRFCPB+:2],
+    le1[2*CHN_TP_TRPAB+:2],
+    le1[2*CHN_TP_TRPPB+:2],
+    le1[2*CHN_TP_TPBR2ACT+:2],
+    le1[2*CHN_TP_TRC+:2]
+  };
+
+  // PREA against an internal precharge, by phase of each: {PREA phase, precharge phase}
+  wire [3:0] prea_wins = {
+    val1[CHN_TP_TRPAB*W+:W] >= val1[CHN_TP_TRPPB*W+:W],
+    val1[CHN_TP_TRPAB*W+:W] >= val0[CHN_TP_TRPPB*W+:W],
+    val0[CHN_TP_TRPAB*W+:W] >= val1[CHN_TP_TRPPB*W+:W],
+    val0[CHN_TP_TRPAB*W+:W] >= val0[CHN_TP_TRPPB*W+:W]
+  };
+
+  generate
+    for (b = 0; b < NB; b = b + 1) begin : g_bank
+      wire [1:0] a_rdy;
+      wire [1:0] pc_rdy;
+      wire [1:0] bz_rdy;
+      wire [1:0] rc_rdy;
+      wire [1:0] pr_rdy;
+
+      chn_timing_bank #(
+          .BANK_ID(b),
+          .W(W)
+      ) u_bank (
+          .clk(clk),
+          .rst_n(rst_n),
+          .step(step),
+          .rate_mask(rate_mask),
+          .cmd_v(cmd_v),
+          .cmd_code(cmd_code),
+          .cmd_bank(cmd_bank),
+          .cmd_row(cmd_row),
+          .cmd_ap(cmd_ap),
+          .val0(bank_val0),
+          .val1(bank_val1),
+          .le0(bank_le0),
+          .le1(bank_le1),
+          .prea_wins(prea_wins),
+          .bank_open(tm_bank_open[b]),
+          .bank_row(tm_bank_row[b*CHN_ROW_W+:CHN_ROW_W]),
+          .bank_closing(bank_closing[b]),
+          .open_next(open_next[b]),
+          .idle_next(idle_next[b]),
+          .closing_next(closing_next[b]),
+          .act_rdy(a_rdy),
+          .prech_rdy(pc_rdy),
+          .busy_rdy(bz_rdy),
+          .rcd_rdy(rc_rdy),
+          .pre_rdy(pr_rdy)
+      );
+
+      assign act_rdy[b] = a_rdy[0];
+      assign act_rdy[NB+b] = a_rdy[1];
+      assign prech_rdy[b] = pc_rdy[0];
+      assign prech_rdy[NB+b] = pc_rdy[1];
+      assign busy_rdy[b] = bz_rdy[0];
+      assign busy_rdy[NB+b] = bz_rdy[1];
+      assign rcd_rdy[b] = rc_rdy[0];
+      assign rcd_rdy[NB+b] = rc_rdy[1];
+      assign pre_rdy[b] = pr_rdy[0];
+      assign pre_rdy[NB+b] = pr_rdy[1];
+    end
+  endgenerate
+
+  // WCK runs from CAS-WS until the idle time passes without data
+  assign wck_stop = wck_on_q & tm_wck_synced & bus_empty_next & ~bus_lost_next & ~|hit_rd & ~|hit_wr &
+      (wck_idle_q >= cfg_pwr[CHN_CW_WCK_IDLE+:CHN_CW_WCK_IDLE_W]);
+  assign wck_on_next = ~(|(is_cmd[0][CHN_CMD_PDE] | is_cmd[0][CHN_CMD_SRE] | is_cmd[0][CHN_CMD_DSE]) |
+                         |(is_cmd[1][CHN_CMD_PDE] | is_cmd[1][CHN_CMD_SRE] | is_cmd[1][CHN_CMD_DSE])) &
+      ((is_cmd[0][CHN_CMD_CASWS] | is_cmd[1][CHN_CMD_CASWS]) | (wck_on_q & ~wck_stop));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wck_on_q   <= 1'b0;
+      wck_idle_q <= {CHN_CW_WCK_IDLE_W{1'b0}};
+    end else begin
+      wck_on_q <= wck_on_next;
+      if (!tm_wck_synced || !bus_empty_next || bus_lost_next || (|hit_rd) || (|hit_wr) ||
+          is_cmd[0][CHN_CMD_CASWS] || is_cmd[1][CHN_CMD_CASWS]) begin
+        wck_idle_q <= {CHN_CW_WCK_IDLE_W{1'b0}};
+      end else if (wck_idle_q != {CHN_CW_WCK_IDLE_W{1'b1}}) begin
+        wck_idle_q <= wck_idle_q + 1'b1;
+      end
+    end
+  end
+
+  // Readiness registers; the first cycle at a new rate was computed for the old one
+  reg [2*NB-1:0] tm_act_ok_q;
+  reg [2*NB-1:0] tm_rd_ok_q;
+  reg [2*NB-1:0] tm_wr_ok_q;
+  reg [2*NB-1:0] tm_pre_ok_q;
+  reg [2*NB-1:0] tm_refpb_ok_q;
+  reg [2*NB-1:0] tm_rfm_ok_q;
+  reg [2*CHN_NUM_CMDS-1:0] tm_cmd_ok_q;
+  reg [1:0] tm_phase_mask_q;
+  reg [CHN_RATE_W-1:0] rate_q;
+  wire rate_changed = (cur_rate != rate_q);
+
+  // Block every command in the first cycle after a rate change
+  assign tm_act_ok = tm_act_ok_q & {2 * NB{~rate_changed}};
+  assign tm_rd_ok = tm_rd_ok_q & {2 * NB{~rate_changed}};
+  assign tm_wr_ok = tm_wr_ok_q & {2 * NB{~rate_changed}};
+  assign tm_pre_ok = tm_pre_ok_q & {2 * NB{~rate_changed}};
+  assign tm_refpb_ok = tm_refpb_ok_q & {2 * NB{~rate_changed}};
+  assign tm_rfm_ok = tm_rfm_ok_q & {2 * NB{~rate_changed}};
+  assign tm_cmd_ok = tm_cmd_ok_q & {2 * CHN_NUM_CMDS{~rate_changed}};
+  assign tm_phase_mask = tm_phase_mask_q & {2{~rate_changed}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_q <= CHN_RATE_6400;
+    end else begin
+      rate_q <= cur_rate;
+    end
+  end
+
+  // Register next-cycle readiness
+  reg [2*NB-1:0] act_ok_next;
+  reg [2*NB-1:0] rd_ok_next;
+  reg [2*NB-1:0] wr_ok_next;
+  reg [2*NB-1:0] pre_ok_next;
+  reg [2*NB-1:0] refpb_ok_next;
+  reg [2*NB-1:0] rfm_ok_next;
+  reg [2*CHN_NUM_CMDS-1:0] cmd_ok_next;
+  reg [CHN_NUM_CMDS-1:0] cmd_ok_ph[0:1];
+  reg [1:0] common;
+  reg [1:0] all_idle;
+  reg [1:0] prea_fit;
+  reg [1:0] rdbg_all;
+  reg [1:0] bus_idle_next;
+  reg [1:0] wck_ready;
+  integer q;
+  integer bg;
+
+  always @(*) begin
+    act_ok_next = {2 * NB{1'b0}};
+    rd_ok_next = {2 * NB{1'b0}};
+    wr_ok_next = {2 * NB{1'b0}};
+    pre_ok_next = {2 * NB{1'b0}};
+    refpb_ok_next = {2 * NB{1'b0}};
+    rfm_ok_next = {2 * NB{1'b0}};
+    for (q = 0; q < 2; q = q + 1) begin
+      cmd_ok_ph[q] = {CHN_NUM_CMDS{1'b0}};
+      common[q] = mask_next[q] & any_rdy[q] & mrd_rdy[q];
+      wck_ready[q] = wck_on_next & wck_rdy[q] & ~bus_lost_next;
+      bus_idle_next[q] = span_rdy[q];
+      all_idle[q] = 1'b1;
+      prea_fit[q] = 1'b1;
+      rdbg_all[q] = 1'b1;
+      for (i = 0; i < NB; i = i + 1) begin
+        bg = (NBG > 1) ? (i / 4) : 0;
+        all_idle[q] = all_idle[q] & idle_next[i] & prech_rdy[q*NB+i] & busy_rdy[q*NB+i];
+        prea_fit[q] = prea_fit[q] & (~(open_next[i] | closing_next[i]) | pre_rdy[q*NB+i]);
+        act_ok_next[q*NB+i] = common[q] & st_active & idle_next[i] & act_rdy[q*NB+i] &
+            prech_rdy[q*NB+i] & busy_rdy[q*NB+i] & rrd_rdy[q] & faw_rdy[q];
+        rd_ok_next[q*NB+i] = common[q] & st_active & open_next[i] & rcd_rdy[q*NB+i] &
+            rdbg_rdy[2*bg+q] & bus_rd_rdy[q] & wck_ready[q];
+        wr_ok_next[q*NB+i] = common[q] & st_active & open_next[i] & rcd_rdy[q*NB+i] &
+            wrbg_rdy[2*bg+q] & bus_wr_rdy[q] & wck_ready[q];
+        pre_ok_next[q*NB+i] = common[q] & st_active & open_next[i] & pre_rdy[q*NB+i];
+        rfm_ok_next[q*NB+i] = common[q] & st_active & idle_next[i] & prech_rdy[q*NB+i] &
+            busy_rdy[q*NB+i];
+        refpb_ok_next[q*NB+i] = rfm_ok_next[q*NB+i] & pbr_rdy[q];
+      end
+      for (i = 0; i < NBG; i = i + 1) begin
+        rdbg_all[q] = rdbg_all[q] & rdbg_rdy[2*i+q];
+      end
+      cmd_ok_ph[q][CHN_CMD_NOP] = mask_next[q];
+      cmd_ok_ph[q][CHN_CMD_PREA] = common[q] & st_active & prea_fit[q];
+      cmd_ok_ph[q][CHN_CMD_REFAB] = common[q] & st_active & all_idle[q];
+      cmd_ok_ph[q][CHN_CMD_MRW] = mask_next[q] & any_rdy[q] & mrw_rdy[q] & (st_active | st_sr);
+      cmd_ok_ph[q][CHN_CMD_MRR] = common[q] & (st_active | st_sr) & rdbg_all[q] &
+          bus_mrr_rdy[q] & ~bus_lost_next;
+      cmd_ok_ph[q][CHN_CMD_CASWS] = common[q] & st_active & ~wck_on_next;
+      cmd_ok_ph[q][CHN_CMD_PDE] = common[q] & cmdpd_rdy[q] & bus_idle_next[q] &
+          (st_active | (st_sr & sr_rdy[q]));
+      cmd_ok_ph[q][CHN_CMD_PDX] = common[q] & st_pd & cke_rdy[q];
+      cmd_ok_ph[q][CHN_CMD_SRE] = common[q] & st_active & all_idle[q] &
+          cmdpd_rdy[q] & bus_idle_next[q];
+      cmd_ok_ph[q][CHN_CMD_SRX] = common[q] & st_sr & sr_rdy[q] & fc_rdy[q];
+      cmd_ok_ph[q][CHN_CMD_DSE] = common[q] & st_sr & sr_rdy[q] & cmdpd_rdy[q];
+      cmd_ok_ph[q][CHN_CMD_DSX] = common[q] & st_ds;
+      cmd_ok_ph[q][CHN_CMD_ZQSTART] = common[q] & st_active;
+      cmd_ok_ph[q][CHN_CMD_ZQLATCH] = common[q] & st_active & zq_rdy[q];
+      cmd_ok_ph[q][CHN_CMD_OSCSTART] = common[q] & st_active & mrw_rdy[q];
+    end
+    cmd_ok_next = {cmd_ok_ph[1], cmd_ok_ph[0]};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tm_act_ok_q <= {2 * NB{1'b0}};
+      tm_rd_ok_q <= {2 * NB{1'b0}};
+      tm_wr_ok_q <= {2 * NB{1'b0}};
+      tm_pre_ok_q <= {2 * NB{1'b0}};
+      tm_refpb_ok_q <= {2 * NB{1'b0}};
+      tm_rfm_ok_q <= {2 * NB{1'b0}};
+      tm_cmd_ok_q <= {2 * CHN_NUM_CMDS{1'b0}};
+      tm_phase_mask_q <= 2'b00;
+      tm_wck_on <= 1'b0;
+      tm_wck_synced <= 1'b0;
+      tm_bus_idle <= 1'b1;
+      tm_data_slots <= 2'b00;
+      banks_closed <= 1'b1;
+    end else begin
+      tm_act_ok_q <= act_ok_next;
+      tm_rd_ok_q <= rd_ok_next;
+      tm_wr_ok_q <= wr_ok_next;
+      tm_pre_ok_q <= pre_ok_next;
+      tm_refpb_ok_q <= refpb_ok_next;
+      tm_rfm_ok_q <= rfm_ok_next;
+      tm_cmd_ok_q <= cmd_ok_next;
+      tm_phase_mask_q <= mask_next;
+      tm_wck_on <= wck_on_next;
+      tm_wck_synced <= wck_on_next & wck_rdy[0];
+      tm_bus_idle <= bus_idle_next[0];
+      tm_data_slots <= {bus_slots[1] & rate_6400, bus_slots[0] & ~odd_next};
+      banks_closed <= ~|(open_next | closing_next);
+    end
+  end
+
+endmodule

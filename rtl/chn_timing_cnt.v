@@ -1,0 +1,99 @@
+// Timing constraint counter
+
+module chn_timing_cnt #(
+    parameter integer NSRC = 2,
+    parameter integer W = 17
+) (
+    clk,
+    rst_n,
+    step,
+    src_val0,
+    src_val1,
+    src_le0,
+    src_le1,
+    src_hit0,
+    src_hit1,
+    rdy_next
+);
+
+  input wire clk;
+  input wire rst_n;
+  input wire [1:0] step;
+  input wire [NSRC*W-1:0] src_val0;
+  input wire [NSRC*W-1:0] src_val1;
+  input wire [2*NSRC-1:0] src_le0;
+  input wire [2*NSRC-1:0] src_le1;
+  input wire [NSRC-1:0] src_hit0;
+  input wire [NSRC-1:0] src_hit1;
+  output wire [1:0] rdy_next;
+
+  reg [W-1:0] remain_q;
+  reg [W-1:0] remain_next;
+  reg [W-1:0] dec;
+  reg [W-1:0] hit_or;
+  reg [W-1:0] win_or;
+  reg [NSRC-1:0] hit_any;
+  reg [NSRC-1:0] hit_gt;
+  reg block0;
+  reg block1;
+  reg multi;
+  reg one_seen;
+  integer i;
+
+  // Age the remaining time by this cycle's CK
+  always @(*) begin
+    if (remain_q > {{(W - 2) {1'b0}}, step}) begin
+      dec = remain_q - {{(W - 2) {1'b0}}, step};
+    end else begin
+      dec = {W{1'b0}};
+    end
+  end
+
+  // Merge the sources hit this cycle
+  always @(*) begin
+    hit_or = {W{1'b0}};
+    win_or = {W{1'b0}};
+    multi = 1'b0;
+    one_seen = 1'b0;
+    block0 = 1'b0;
+    block1 = 1'b0;
+    for (i = 0; i < NSRC; i = i + 1) begin
+      hit_any[i] = src_hit0[i] | src_hit1[i];
+      hit_gt[i]  = src_hit1[i] ? (src_val1[i*W+:W] > dec) : src_hit0[i] & (src_val0[i*W+:W] > dec);
+      if (hit_any[i]) begin
+        multi = multi | one_seen;
+        one_seen = 1'b1;
+        hit_or = hit_or | (src_hit1[i] ? src_val1[i*W+:W] : src_val0[i*W+:W]);
+      end
+      if (hit_gt[i]) begin
+        win_or = win_or | (src_hit1[i] ? src_val1[i*W+:W] : src_val0[i*W+:W]);
+      end
+      block0 = block0 | (src_hit0[i] & ~src_le0[2*i]) | (src_hit1[i] & ~src_le0[2*i+1]);
+      block1 = block1 | (src_hit0[i] & ~src_le1[2*i]) | (src_hit1[i] & ~src_le1[2*i+1]);
+    end
+  end
+
+  // Keep the later deadline; two sources at once take a safe upper bound
+  always @(*) begin
+    if (multi) begin
+      remain_next = dec | hit_or;
+    end else if (|hit_gt) begin
+      remain_next = win_or;
+    end else begin
+      remain_next = dec;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remain_q <= {W{1'b0}};
+    end else begin
+      remain_q <= remain_next;
+    end
+  end
+
+  // Readiness of the next cycle's phases
+  assign rdy_next[0] = (remain_q <= {{(W - 2) {1'b0}}, step}) & ~block0;
+  assign rdy_next[1] = (remain_q <= {{(W - 2) {1'b0}}, step} + 1'b1) & ~block1;
+
+endmodule

@@ -1,0 +1,372 @@
+// Timing engine channel-wide counters
+
+module chn_timing_glob #(
+    parameter integer NV = 38,
+    parameter integer W = 17,
+    parameter integer WL_ANY = 21,
+    parameter integer TP_RDSPAN = 36,
+    parameter integer TP_WRSPAN = 37
+) (
+    clk,
+    rst_n,
+    step,
+    val0,
+    val1,
+    le0,
+    le1,
+    xdsm_val0,
+    xdsm_val1,
+    xdsm_le0,
+    xdsm_le1,
+    cmd_flat,
+    hit_act,
+    hit_rd,
+    hit_wr,
+    hit_mrr,
+    hit_mrw,
+    hit_any,
+    hit_fc,
+    any_rdy,
+    mrd_rdy,
+    mrw_rdy,
+    zq_rdy,
+    cke_rdy,
+    sr_rdy,
+    fc_rdy,
+    cmdpd_rdy,
+    rrd_rdy,
+    pbr_rdy,
+    wck_rdy,
+    span_rdy,
+    faw_rdy
+);
+
+  `include "chn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [1:0] step;
+  // Latencies, spans of other units and per-bank parameters are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NV*W-1:0] val0;
+  input wire [NV*W-1:0] val1;
+  input wire [2*NV-1:0] le0;
+  input wire [2*NV-1:0] le1;
+  input wire [2*CHN_NUM_CMDS-1:0] cmd_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [WL_ANY-1:0] xdsm_val0;
+  input wire [WL_ANY-1:0] xdsm_val1;
+  input wire [1:0] xdsm_le0;
+  input wire [1:0] xdsm_le1;
+  input wire [1:0] hit_act;
+  input wire [1:0] hit_rd;
+  input wire [1:0] hit_wr;
+  input wire [1:0] hit_mrr;
+  input wire [1:0] hit_mrw;
+  input wire [1:0] hit_any;
+  input wire [1:0] hit_fc;
+  output wire [1:0] any_rdy;
+  output wire [1:0] mrd_rdy;
+  output wire [1:0] mrw_rdy;
+  output wire [1:0] zq_rdy;
+  output wire [1:0] cke_rdy;
+  output wire [1:0] sr_rdy;
+  output wire [1:0] fc_rdy;
+  output wire [1:0] cmdpd_rdy;
+  output wire [1:0] rrd_rdy;
+  output wire [1:0] pbr_rdy;
+  output wire [1:0] wck_rdy;
+  output wire [1:0] span_rdy;
+  output wire [1:0] faw_rdy;
+
+  wire [CHN_NUM_CMDS-1:0] cmd0 = cmd_flat[0+:CHN_NUM_CMDS];
+  wire [CHN_NUM_CMDS-1:0] cmd1 = cmd_flat[CHN_NUM_CMDS+:CHN_NUM_CMDS];
+
+  // Four-activate window
+  reg [1:0] faw_ptr;
+  wire [1:0] faw_ptr_next;
+  wire [7:0] faw_slot_rdy;
+  genvar g;
+
+  // Space every command after REFAB, MRR, ZQ latch and exits
+  chn_timing_cnt #(
+      .NSRC(6),
+      .W(WL_ANY)
+  ) u_any (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .src_val0({
+        xdsm_val0,
+        4'd0,
+        val0[CHN_TP_TXSR*W+:W],
+        4'd0,
+        val0[CHN_TP_TXP*W+:W],
+        4'd0,
+        val0[CHN_TP_TZQLAT*W+:W],
+        4'd0,
+        val0[CHN_TP_TMRR*W+:W],
+        4'd0,
+        val0[CHN_TP_TRFCAB*W+:W]
+      }),
+      .src_val1({
+        xdsm_val1,
+        4'd0,
+        val1[CHN_TP_TXSR*W+:W],
+        4'd0,
+        val1[CHN_TP_TXP*W+:W],
+        4'd0,
+        val1[CHN_TP_TZQLAT*W+:W],
+        4'd0,
+        val1[CHN_TP_TMRR*W+:W],
+        4'd0,
+        val1[CHN_TP_TRFCAB*W+:W]
+      }),
+      .src_le0({
+        xdsm_le0,
+        le0[2*CHN_TP_TXSR+:2],
+        le0[2*CHN_TP_TXP+:2],
+        le0[2*CHN_TP_TZQLAT+:2],
+        le0[2*CHN_TP_TMRR+:2],
+        le0[2*CHN_TP_TRFCAB+:2]
+      }),
+      .src_le1({
+        xdsm_le1,
+        le1[2*CHN_TP_TXSR+:2],
+        le1[2*CHN_TP_TXP+:2],
+        le1[2*CHN_TP_TZQLAT+:2],
+        le1[2*CHN_TP_TMRR+:2],
+        le1[2*CHN_TP_TRFCAB+:2]
+      }),
+      .src_hit0({
+        cmd0[CHN_CMD_DSX],
+        cmd0[CHN_CMD_SRX],
+        cmd0[CHN_CMD_PDX],
+        cmd0[CHN_CMD_ZQLATCH],
+        cmd0[CHN_CMD_MRR],
+        cmd0[CHN_CMD_REFAB]
+      }),
+      .src_hit1({
+        cmd1[CHN_CMD_DSX],
+        cmd1[CHN_CMD_SRX],
+        cmd1[CHN_CMD_PDX],
+        cmd1[CHN_CMD_ZQLATCH],
+        cmd1[CHN_CMD_MRR],
+        cmd1[CHN_CMD_REFAB]
+      }),
+      .rdy_next(any_rdy)
+  );
+
+  // Single-source counters
+  chn_timing_cnt #(
+      .NSRC(1),
+      .W(W)
+  ) u_mrd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .src_val0(val0[CHN_TP_TMRD*W+:W]),
+      .src_val1(val1[CHN_TP_TMRD*W+:W]),
+      .src_le0(le0[2*CHN_TP_TMRD+:2]),
+      .src_le1(le1[2*CHN_TP_TMRD+:2]),
+      .src_hit0(hit_mrw[0]),
+      .src_hit1(hit_mrw[1]),
+      .rdy_next(mrd_rdy)
+  );
+
+  chn_timing_cnt #(
+      .NSRC(1),
+      .W(W)
+  ) u_mrw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .src_val0(val0[CHN_TP_TMRW*W+:W]),
+      .src_val1(val1[CHN_TP_TMRW*W+:W]),
+      .src_le0(le0[2*CHN_TP_TMRW+:2]),
+      .src_le1(le1[2*CHN_TP_TMRW+:2]),
+      .src_hit0(hit_mrw[0]),
+      .src_hit1(hit_mrw[1]),
+      .rdy_next(mrw_rdy)
+  );
+
+  chn_timing_cnt #(
+      .NSRC(1),
+      .W(W)
+  ) u_zq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .src_val0(val0[CHN_TP_TZQCAL*W+:W]),
+      .src_val1(val1[CHN_TP_TZQCAL*W+:W]),
+      .src_le0(le0[2*CHN_TP_TZQCAL+:2]),
+      .src_le1(le1[2*CHN_TP_TZQCAL+:2]),
+      .src_hit0(cmd0[CHN_CMD_ZQSTART]),
+      .src_hit1(cmd1[CHN_CMD_ZQSTART]),
+      .rdy_next(zq_rdy)
+  );
+
+  chn_timing_cnt #(
+      .NSRC(1),
+      .W(W)
+  ) u_cke (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .src_val0(val0[CHN_TP_TCKE*W+:W]),
+      .src_val1(val1[CHN_TP_TCKE*W+:W]),
+      .src_le0(le0[2*CHN_TP_TCKE+:2]),
+      .src_le1(le1[2*CHN_TP_TCKE+:2]),
+      .src_hit0(cmd0[CHN_CMD_PDE]),
+      .src_hit1(cmd1[CHN_CMD_PDE]),
+      .rdy_next(cke_rdy)
+  );
+
+  chn_timing_cnt #(
+      .NSRC(1),
+      .W(W)
+  ) u_sr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .src_val0(val0[CHN_TP_TSR*W+:W]),
+      .src_val1(val1[CHN_TP_TSR*W+:W]),
+      .src_le0(le0[2*CHN_TP_TSR+:2]),
+      .src_le1(le1[2*CHN_TP_TSR+:2]),
+      .src_hit0(cmd0[CHN_CMD_SRE]),
+      .src_hit1(cmd1[CHN_CMD_SRE]),
+      .rdy_next(sr_rdy)
+  );
+
+  chn_timing_cnt #(
+      .NSRC(1),
+      .W(W)
+  ) u_fc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .src_val0(val0[CHN_TP_TFC*W+:W]),
+      .src_val1(val1[CHN_TP_TFC*W+:W]),
+      .src_le0(le0[2*CHN_TP_TFC+:2]),
+      .src_le1(le1[2*CHN_TP_TFC+:2]),
+      .src_hit0(hit_fc[0]),
+      .src_hit1(hit_fc[1]),
+      .rdy_next(fc_rdy)
+  );
+
+  chn_timing_cnt #(
+      .NSRC(1),
+      .W(W)
+  ) u_cmdpd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .src_val0(val0[CHN_TP_TCMDPD*W+:W]),
+      .src_val1(val1[CHN_TP_TCMDPD*W+:W]),
+      .src_le0(le0[2*CHN_TP_TCMDPD+:2]),
+      .src_le1(le1[2*CHN_TP_TCMDPD+:2]),
+      .src_hit0(hit_any[0] & ~hit_any[1]),
+      .src_hit1(hit_any[1]),
+      .rdy_next(cmdpd_rdy)
+  );
+
+  chn_timing_cnt #(
+      .NSRC(1),
+      .W(W)
+  ) u_rrd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .src_val0(val0[CHN_TP_TRRD*W+:W]),
+      .src_val1(val1[CHN_TP_TRRD*W+:W]),
+      .src_le0(le0[2*CHN_TP_TRRD+:2]),
+      .src_le1(le1[2*CHN_TP_TRRD+:2]),
+      .src_hit0(hit_act[0]),
+      .src_hit1(hit_act[1]),
+      .rdy_next(rrd_rdy)
+  );
+
+  chn_timing_cnt #(
+      .NSRC(1),
+      .W(W)
+  ) u_pbr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .src_val0(val0[CHN_TP_TPBR2PBR*W+:W]),
+      .src_val1(val1[CHN_TP_TPBR2PBR*W+:W]),
+      .src_le0(le0[2*CHN_TP_TPBR2PBR+:2]),
+      .src_le1(le1[2*CHN_TP_TPBR2PBR+:2]),
+      .src_hit0(cmd0[CHN_CMD_REFPB]),
+      .src_hit1(cmd1[CHN_CMD_REFPB]),
+      .rdy_next(pbr_rdy)
+  );
+
+  chn_timing_cnt #(
+      .NSRC(1),
+      .W(W)
+  ) u_wck (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .src_val0(val0[CHN_TP_TWCKENL*W+:W]),
+      .src_val1(val1[CHN_TP_TWCKENL*W+:W]),
+      .src_le0(le0[2*CHN_TP_TWCKENL+:2]),
+      .src_le1(le1[2*CHN_TP_TWCKENL+:2]),
+      .src_hit0(cmd0[CHN_CMD_CASWS]),
+      .src_hit1(cmd1[CHN_CMD_CASWS]),
+      .rdy_next(wck_rdy)
+  );
+
+  // Track data in flight at the device or the DFI
+  chn_timing_cnt #(
+      .NSRC(2),
+      .W(W)
+  ) u_span (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .src_val0({val0[TP_WRSPAN*W+:W], val0[TP_RDSPAN*W+:W]}),
+      .src_val1({val1[TP_WRSPAN*W+:W], val1[TP_RDSPAN*W+:W]}),
+      .src_le0({le0[2*TP_WRSPAN+:2], le0[2*TP_RDSPAN+:2]}),
+      .src_le1({le1[2*TP_WRSPAN+:2], le1[2*TP_RDSPAN+:2]}),
+      .src_hit0({hit_wr[0], hit_rd[0] | hit_mrr[0]}),
+      .src_hit1({hit_wr[1], hit_rd[1] | hit_mrr[1]}),
+      .rdy_next(span_rdy)
+  );
+
+  // Four-activate window, one counter per remembered ACT
+  assign faw_ptr_next = faw_ptr + {1'b0, |hit_act};
+
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_faw
+      wire mine = (faw_ptr == g[1:0]);
+      chn_timing_cnt #(
+          .NSRC(1),
+          .W(W)
+      ) u_faw (
+          .clk(clk),
+          .rst_n(rst_n),
+          .step(step),
+          .src_val0(val0[CHN_TP_TFAW*W+:W]),
+          .src_val1(val1[CHN_TP_TFAW*W+:W]),
+          .src_le0(le0[2*CHN_TP_TFAW+:2]),
+          .src_le1(le1[2*CHN_TP_TFAW+:2]),
+          .src_hit0(hit_act[0] & ~hit_act[1] & mine),
+          .src_hit1(hit_act[1] & mine),
+          .rdy_next(faw_slot_rdy[2*g+:2])
+      );
+    end
+  endgenerate
+
+  assign faw_rdy = faw_slot_rdy[2*faw_ptr_next+:2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      faw_ptr <= 2'd0;
+    end else begin
+      faw_ptr <= faw_ptr_next;
+    end
+  end
+
+endmodule
