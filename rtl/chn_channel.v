@@ -1,7 +1,6 @@
 // Chinon-DMC channel
 
 module chn_channel #(
-    parameter integer CH_ID = 0,
     parameter integer NUM_PORTS = 6,
     parameter integer RQ_DEPTH = 64,
     parameter integer WQ_DEPTH = 32,

@@ -558,12 +558,14 @@ module chn_dmc #(
         assign rd_sel = port_rd_valid & (c == 1 ? port_rd_ch : ~port_rd_ch);
         assign wr_sel = port_wr_valid & (c == 1 ? port_wr_ch : ~port_wr_ch);
       end else begin : g_route1
+        // The channel bit has no meaning with one channel
+        wire unused_channel_bits = &{1'b0, port_rd_ch, port_wr_ch};
+
         assign rd_sel = port_rd_valid;
         assign wr_sel = port_wr_valid;
       end
 
       chn_channel #(
-          .CH_ID(c),
           .NUM_PORTS(NP),
           .RQ_DEPTH(RQ_DEPTH),
           .WQ_DEPTH(WQ_DEPTH),

@@ -57,16 +57,8 @@ module chn_ram_1r1w #(
     end else begin : g_macro
       wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
       wire [ROWS*PAD_W-1:0] rd_rows;
-      reg [ROW_W-1:0] rd_row_q;
       genvar r;
       genvar k;
-
-      // Remember which depth slice was read
-      always @(posedge clk) begin
-        if (rd_en) begin
-          rd_row_q <= (ROWS > 1) ? rd_addr[ADDR_W-1:ADDR_W-ROW_W] : {ROW_W{1'b0}};
-        end
-      end
 
       for (r = 0; r < ROWS; r = r + 1) begin : g_row
         wire row_wr = wr_en & ((ROWS == 1) || (wr_addr[ADDR_W-1:ADDR_W-ROW_W] == r));
@@ -114,8 +106,23 @@ module chn_ram_1r1w #(
       end
 
       if (ROWS == 1) begin : g_one_row
+        // Pad bits of the last macro column are never read
+        wire unused_pad_bits = &{1'b0, rd_rows};
+
         assign rd_data = rd_rows[WIDTH-1:0];
       end else begin : g_rows
+        reg [ROW_W-1:0] rd_row_q;
+
+        // Remember which depth slice was read
+        always @(posedge clk) begin
+          if (rd_en) begin
+            rd_row_q <= rd_addr[ADDR_W-1:ADDR_W-ROW_W];
+          end
+        end
+
+        // Pad bits of the last macro column are never read
+        wire unused_pad_bits = &{1'b0, rd_rows};
+
         assign rd_data = rd_rows[rd_row_q*PAD_W+:WIDTH];
       end
     end

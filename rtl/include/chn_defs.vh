@@ -1,5 +1,8 @@
 // Chinon-DMC shared definitions
 
+// Not every module that includes this file uses every constant
+// verilator lint_off UNUSEDPARAM
+
 // AXI widths
 localparam integer CHN_AXI_ID_W = 8;
 localparam integer CHN_AXI_ADDR_W = 36;
@@ -161,3 +164,5 @@ localparam [7:0] CHN_MR_FSP = 8'd16;
 // Mode-register list per profile
 localparam integer CHN_MR_ENTRIES = 16;
 localparam integer CHN_MR_IDX_W = 4;
+
+// verilator lint_on UNUSEDPARAM

@@ -1,5 +1,8 @@
 // Chinon-DMC register map and configuration buses
 
+// Not every module that includes this file uses every constant
+// verilator lint_off UNUSEDPARAM
+
 // Global registers
 localparam [15:0] CHN_REG_ID = 16'h0000;
 localparam [15:0] CHN_REG_CTRL = 16'h0004;
@@ -222,3 +225,5 @@ localparam integer CHN_CI_TWAIT = 20;
 localparam integer CHN_CI_BOOT_PROF = 40;
 localparam integer CHN_CI_FSP1_PROF = 42;
 localparam integer CHN_CI_W = 44;
+
+// verilator lint_on UNUSEDPARAM
