@@ -1,0 +1,172 @@
+// Scheduler checker
+
+module chn_sched_chk #(
+    parameter integer NUM_PORTS = 6,
+    parameter integer RQ_DEPTH  = 64,
+    parameter integer WQ_DEPTH  = 32
+) (
+    clk,
+    rst_n,
+    sch_cd,
+    pwr_hold,
+    upd_hold,
+    tm_phase_mask,
+    tm_wck_synced,
+    rrb_avail,
+    active_sel,
+    sch_iss_rd_en,
+    sch_iss_rd_slot,
+    sch_iss_wr_en,
+    sch_iss_wr_slot,
+    copy_rd_valid,
+    copy_wr_valid,
+    rd_issue,
+    wr_issue
+);
+
+  `include "chn_defs.vh"
+
+  localparam integer RQ = RQ_DEPTH;
+  localparam integer WQ = WQ_DEPTH;
+  localparam integer RQ_IDX_W = $clog2(RQ);
+  localparam integer WQ_IDX_W = $clog2(WQ);
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2*CHN_CD_W-1:0] sch_cd;
+  input wire pwr_hold;
+  input wire upd_hold;
+  input wire [1:0] tm_phase_mask;
+  input wire tm_wck_synced;
+  input wire rrb_avail;
+  input wire active_sel;
+  input wire sch_iss_rd_en;
+  input wire [RQ_IDX_W-1:0] sch_iss_rd_slot;
+  input wire sch_iss_wr_en;
+  input wire [WQ_IDX_W-1:0] sch_iss_wr_slot;
+  input wire [2*RQ-1:0] copy_rd_valid;
+  input wire [2*WQ-1:0] copy_wr_valid;
+  input wire [NUM_PORTS-1:0] rd_issue;
+  input wire [NUM_PORTS-1:0] wr_issue;
+
+  // Classify each phase
+  wire [CHN_CD_W-1:0] cd0 = sch_cd[0+:CHN_CD_W];
+  wire [CHN_CD_W-1:0] cd1 = sch_cd[CHN_CD_W+:CHN_CD_W];
+  wire [1:0] valid = {cd1[CHN_CD_V], cd0[CHN_CD_V]};
+  wire [CHN_CMD_W-1:0] cmd0 = cd0[CHN_CD_CMD+:CHN_CMD_W];
+  wire [CHN_CMD_W-1:0] cmd1 = cd1[CHN_CD_CMD+:CHN_CMD_W];
+  wire [CHN_BANK_W-1:0] bank0 = cd0[CHN_CD_BANK+:CHN_BANK_W];
+  wire [CHN_BANK_W-1:0] bank1 = cd1[CHN_CD_BANK+:CHN_BANK_W];
+
+  function automatic is_column(input [CHN_CMD_W-1:0] cmd);
+    is_column = (cmd == CHN_CMD_RD) || (cmd == CHN_CMD_WR) || (cmd == CHN_CMD_CASWS);
+  endfunction
+
+  function automatic is_bank_row(input [CHN_CMD_W-1:0] cmd);
+    is_bank_row = (cmd == CHN_CMD_ACT) || (cmd == CHN_CMD_PRE) || (cmd == CHN_CMD_REFPB) ||
+        (cmd == CHN_CMD_RFMPB);
+  endfunction
+
+  wire [1:0] col = {valid[1] & is_column(cmd1), valid[0] & is_column(cmd0)};
+  wire [1:0] rdwr = {
+    valid[1] & (cmd1 == CHN_CMD_RD || cmd1 == CHN_CMD_WR),
+    valid[0] & (cmd0 == CHN_CMD_RD || cmd0 == CHN_CMD_WR)
+  };
+  wire [1:0] row = valid & ~col;
+  wire [1:0] bank_row = {valid[1] & is_bank_row(cmd1), valid[0] & is_bank_row(cmd0)};
+  wire [1:0] alone = row & ~bank_row;
+  wire [1:0] act = {valid[1] & (cmd1 == CHN_CMD_ACT), valid[0] & (cmd0 == CHN_CMD_ACT)};
+  wire [1:0] rd = {valid[1] & (cmd1 == CHN_CMD_RD), valid[0] & (cmd0 == CHN_CMD_RD)};
+
+  // Track the second half of an ACT spilled into the next command slot
+  reg spill_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_q <= 1'b0;
+    end else begin
+      spill_q <= (act[1] | (act[0] & ~tm_phase_mask[1])) | (spill_q & ~tm_phase_mask[0]);
+    end
+  end
+
+  a_one_column :
+  assert property (@(posedge clk) disable iff (!rst_n) col != 2'b11)
+  else $error("sched: two column commands in one cycle");
+
+  a_one_row :
+  assert property (@(posedge clk) disable iff (!rst_n) row != 2'b11)
+  else $error("sched: two row or maintenance commands in one cycle");
+
+  a_pair_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rdwr[0] && bank_row[1]) || (rdwr[1] && bank_row[0]) |-> bank0 != bank1)
+  else $error("sched: row command to the column command's bank %0d", bank0);
+
+  a_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) alone != 2'b00 |-> col == 2'b00)
+  else $error("sched: all-bank or mode-register command with a column command");
+
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) (pwr_hold || upd_hold) |-> valid == 2'b00)
+  else $error("sched: command issued under a hold");
+
+  a_phase_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid & ~tm_phase_mask) == 2'b00)
+  else $error("sched: command on a phase the rate does not allow");
+
+  a_act_two_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) (act[0] && tm_phase_mask[1]) |-> !valid[1])
+  else $error("sched: command on the second phase of an ACT");
+
+  a_act_spill :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_q |-> !valid[0])
+  else $error("sched: command on the slot of a spilled ACT");
+
+  a_rd_rrb :
+  assert property (@(posedge clk) disable iff (!rst_n) rd != 2'b00 |-> rrb_avail)
+  else $error("sched: read issued without read return space");
+
+  a_wck_synced :
+  assert property (@(posedge clk) disable iff (!rst_n) rdwr != 2'b00 |-> tm_wck_synced)
+  else $error("sched: RD or WR issued before WCK sync");
+
+  a_active_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_iss_rd_en |-> copy_rd_valid[active_sel*RQ+sch_iss_rd_slot])
+  else $error("sched: read issued that is not in the active copy");
+
+  a_active_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_iss_wr_en |-> copy_wr_valid[active_sel*WQ+sch_iss_wr_slot])
+  else $error("sched: write issued that is not in the active copy");
+
+  a_take_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {rd_issue, wr_issue}
+  ) && ((rd_issue != '0) == sch_iss_rd_en) && ((wr_issue != '0) == sch_iss_wr_en))
+  else $error("sched: token takes do not match the issued command");
+
+endmodule
+
+bind chn_cmdq chn_sched_chk #(
+    .NUM_PORTS(NUM_PORTS),
+    .RQ_DEPTH (RQ_DEPTH),
+    .WQ_DEPTH (WQ_DEPTH)
+) u_sched_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .sch_cd(sch_cd),
+    .pwr_hold(pwr_hold),
+    .upd_hold(upd_hold),
+    .tm_phase_mask(tm_phase_mask),
+    .tm_wck_synced(tm_wck_synced),
+    .rrb_avail(rrb_avail),
+    .active_sel(active_sel_q),
+    .sch_iss_rd_en(sch_iss_rd_en),
+    .sch_iss_rd_slot(sch_iss_rd_slot),
+    .sch_iss_wr_en(sch_iss_wr_en),
+    .sch_iss_wr_slot(sch_iss_wr_slot),
+    .copy_rd_valid(copy_rd_valid),
+    .copy_wr_valid(copy_wr_valid),
+    .rd_issue(rd_issue),
+    .wr_issue(wr_issue)
+);

@@ -1,0 +1,537 @@
+// Scheduler stage 2, global pick
+
+module chn_sched #(
+    parameter integer NUM_PORTS = 6,
+    parameter integer RQ_DEPTH  = 64,
+    parameter integer WQ_DEPTH  = 32,
+    parameter integer NUM_BANKS = 16
+) (
+    clk,
+    rst_n,
+    cfg_sched,
+    sw_armed,
+    active_sel,
+    sched_en,
+    s1_fresh,
+    s1_rd_v,
+    s1_rd_slot,
+    s1_rd_key,
+    s1_rd_open,
+    s1_rd_row,
+    s1_rd_col,
+    s1_rd_bl16,
+    s1_rd_half,
+    s1_rd_port,
+    s1_rd_tag,
+    s1_rd_rank,
+    s1_wr_v,
+    s1_wr_slot,
+    s1_wr_key,
+    s1_wr_open,
+    s1_wr_row,
+    s1_wr_col,
+    s1_wr_bl16,
+    s1_wr_half,
+    s1_wr_port,
+    s1_wr_rank,
+    s1_multi_hit,
+    s1_bank_busy,
+    s1_rd_elig,
+    s1_wr_elig,
+    s1_rd_pri,
+    s1_wr_pri,
+    seq_req_valid,
+    seq_req_cd,
+    seq_req_ready,
+    ref_req_valid,
+    ref_req_cd,
+    ref_req_ready,
+    osc_req_valid,
+    osc_req_cd,
+    osc_req_ready,
+    ref_block_act,
+    pwr_hold,
+    upd_hold,
+    tm_act_ok,
+    tm_rd_ok,
+    tm_wr_ok,
+    tm_pre_ok,
+    tm_refpb_ok,
+    tm_rfm_ok,
+    tm_cmd_ok,
+    tm_bank_open,
+    tm_phase_mask,
+    tm_wck_synced,
+    rrb_avail,
+    iss_cd,
+    sch_cd,
+    iss_rd_en,
+    iss_rd_slot,
+    iss_wr_en,
+    iss_wr_slot,
+    rd_issue,
+    wr_issue
+);
+
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
+
+  localparam integer NB = NUM_BANKS;
+  localparam integer NB_IDX_W = (NB > 1) ? $clog2(NB) : 1;
+  localparam integer RQ_IDX_W = $clog2(RQ_DEPTH);
+  localparam integer WQ_IDX_W = $clog2(WQ_DEPTH);
+  localparam integer AGE_W = CHN_CP_AGE_W;
+  localparam integer KEY_W = AGE_W + 4;
+  localparam integer K_HIT = AGE_W;
+  localparam integer BUCKET_W = 4;
+  localparam integer RANK_W = 3 + BUCKET_W;
+  localparam integer PKEY_W = RANK_W + 1;
+  localparam integer RCNT_W = $clog2(RQ_DEPTH + 1);
+  localparam integer WCNT_W = CHN_CS_WM_W + 1;
+  localparam integer LEN_W = CHN_CS_BATCH_W;
+  localparam [LEN_W-1:0] LEN_MAX = {LEN_W{1'b1}};
+  localparam integer STALL_W = 5;
+  localparam [STALL_W-1:0] STALL_MAX = {STALL_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CHN_CS_W-1:0] cfg_sched;
+  input wire sw_armed;
+  input wire active_sel;
+  input wire sched_en;
+  input wire s1_fresh;
+  input wire [NB-1:0] s1_rd_v;
+  input wire [NB*RQ_IDX_W-1:0] s1_rd_slot;
+  input wire [NB*KEY_W-1:0] s1_rd_key;
+  input wire [NB-1:0] s1_rd_open;
+  input wire [NB*CHN_ROW_W-1:0] s1_rd_row;
+  input wire [NB*CHN_COL_W-1:0] s1_rd_col;
+  input wire [NB-1:0] s1_rd_bl16;
+  input wire [NB-1:0] s1_rd_half;
+  input wire [NB*CHN_PORT_W-1:0] s1_rd_port;
+  input wire [NB*CHN_ROB_SLOT_W-1:0] s1_rd_tag;
+  input wire [NB*RANK_W-1:0] s1_rd_rank;
+  input wire [NB-1:0] s1_wr_v;
+  input wire [NB*WQ_IDX_W-1:0] s1_wr_slot;
+  input wire [NB*KEY_W-1:0] s1_wr_key;
+  input wire [NB-1:0] s1_wr_open;
+  input wire [NB*CHN_ROW_W-1:0] s1_wr_row;
+  input wire [NB*CHN_COL_W-1:0] s1_wr_col;
+  input wire [NB-1:0] s1_wr_bl16;
+  input wire [NB-1:0] s1_wr_half;
+  input wire [NB*CHN_PORT_W-1:0] s1_wr_port;
+  input wire [NB*RANK_W-1:0] s1_wr_rank;
+  input wire [NB-1:0] s1_multi_hit;
+  input wire [NB-1:0] s1_bank_busy;
+  input wire [RCNT_W-1:0] s1_rd_elig;
+  input wire [WCNT_W-1:0] s1_wr_elig;
+  input wire s1_rd_pri;
+  input wire s1_wr_pri;
+  input wire seq_req_valid;
+  input wire [CHN_CD_W-1:0] seq_req_cd;
+  output wire seq_req_ready;
+  input wire ref_req_valid;
+  input wire [CHN_CD_W-1:0] ref_req_cd;
+  output wire ref_req_ready;
+  input wire osc_req_valid;
+  input wire [CHN_CD_W-1:0] osc_req_cd;
+  output wire osc_req_ready;
+  input wire [NB-1:0] ref_block_act;
+  input wire pwr_hold;
+  input wire upd_hold;
+  input wire [2*NB-1:0] tm_act_ok;
+  input wire [2*NB-1:0] tm_rd_ok;
+  input wire [2*NB-1:0] tm_wr_ok;
+  input wire [2*NB-1:0] tm_pre_ok;
+  input wire [2*NB-1:0] tm_refpb_ok;
+  input wire [2*NB-1:0] tm_rfm_ok;
+  input wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
+  input wire [NB-1:0] tm_bank_open;
+  input wire [1:0] tm_phase_mask;
+  input wire tm_wck_synced;
+  input wire rrb_avail;
+  input wire [2*CHN_CD_W-1:0] iss_cd;
+  output reg [2*CHN_CD_W-1:0] sch_cd;
+  output wire iss_rd_en;
+  output wire [RQ_IDX_W-1:0] iss_rd_slot;
+  output wire iss_wr_en;
+  output wire [WQ_IDX_W-1:0] iss_wr_slot;
+  output wire [NUM_PORTS-1:0] rd_issue;
+  output wire [NUM_PORTS-1:0] wr_issue;
+
+  integer b;
+  integer p;
+
+  // State of the previous cycle
+  reg spill_q;
+  reg [NB-1:0] touched_q;
+  reg batch_wr_q;
+  reg [LEN_W-1:0] batch_len_q;
+  reg [STALL_W-1:0] batch_stall_q;
+  reg [CHN_BG_W-1:0] last_bg_q;
+  reg last_bg_v_q;
+
+  // Command slots of this cycle
+  wire two_phase = tm_phase_mask[1];
+  wire [1:0] free = tm_phase_mask & {1'b1, ~spill_q};
+  wire go = sched_en & ~pwr_hold & ~upd_hold;
+  wire close_policy = cfg_sched[CHN_CS_CLOSE_PAGE] | sw_armed;
+  wire bg_interleave = cfg_sched[CHN_CS_BG_INTERLEAVE];
+
+  // Pick the maintenance request by source priority
+  wire m_valid = seq_req_valid | ref_req_valid | osc_req_valid;
+  wire [CHN_CD_W-1:0] m_cd = seq_req_valid ? seq_req_cd : ref_req_valid ? ref_req_cd : osc_req_cd;
+  wire [CHN_CMD_W-1:0] m_cmd = m_cd[CHN_CD_CMD+:CHN_CMD_W];
+  wire [NB_IDX_W-1:0] m_bank = m_cd[CHN_CD_BANK+:NB_IDX_W];
+  wire m_is_pre = (m_cmd == CHN_CMD_PRE);
+  wire m_is_refpb = (m_cmd == CHN_CMD_REFPB);
+  wire m_is_rfm = (m_cmd == CHN_CMD_RFMPB);
+  wire m_bank_type = m_is_pre | m_is_refpb | m_is_rfm;
+  wire [NB-1:0] pre_ok0 = tm_pre_ok[0+:NB];
+  wire [NB-1:0] pre_ok1 = tm_pre_ok[NB+:NB];
+  wire [NB-1:0] refpb_ok0 = tm_refpb_ok[0+:NB];
+  wire [NB-1:0] refpb_ok1 = tm_refpb_ok[NB+:NB];
+  wire [NB-1:0] rfm_ok0 = tm_rfm_ok[0+:NB];
+  wire [NB-1:0] rfm_ok1 = tm_rfm_ok[NB+:NB];
+  localparam integer CMD_SPAN = 1 << CHN_CMD_W;
+  wire [CMD_SPAN-1:0] cmd_ok0 = {{(CMD_SPAN - CHN_NUM_CMDS) {1'b0}}, tm_cmd_ok[0+:CHN_NUM_CMDS]};
+  wire [CMD_SPAN-1:0] cmd_ok1 = {
+    {(CMD_SPAN - CHN_NUM_CMDS) {1'b0}}, tm_cmd_ok[CHN_NUM_CMDS+:CHN_NUM_CMDS]
+  };
+  wire [1:0] m_ok_raw = m_is_pre ? {pre_ok1[m_bank], pre_ok0[m_bank]} :
+      m_is_refpb ? {refpb_ok1[m_bank], refpb_ok0[m_bank]} :
+      m_is_rfm ? {rfm_ok1[m_bank], rfm_ok0[m_bank]} :
+      {cmd_ok1[m_cmd], cmd_ok0[m_cmd]};
+  wire [1:0] m_ok = m_ok_raw & free;
+
+  wire m_fire = go & m_valid & (|m_ok);
+  wire m_phase = ~m_ok[0];
+  wire [1:0] m_phase_oh = m_fire ? (m_ok[0] ? 2'b01 : 2'b10) : 2'b00;
+
+  // Bank group of each bank
+  wire [NB*CHN_BG_W-1:0] bank_bg;
+  genvar g;
+  generate
+    for (g = 0; g < NB; g = g + 1) begin : g_bank_bg
+      localparam integer BANK_GROUP = g >> CHN_BA_W;
+      assign bank_bg[g*CHN_BG_W+:CHN_BG_W] = BANK_GROUP[CHN_BG_W-1:0];
+    end
+  endgenerate
+
+  // Column candidates of the batch direction
+  wire col_wr = batch_wr_q;
+  reg [NB-1:0] col_elig;
+  reg [NB-1:0] col_ok0;
+  reg [NB-1:0] col_ok1;
+  reg [NB*PKEY_W-1:0] col_key;
+  reg [KEY_W-1:0] key_col;
+  reg [RANK_W-1:0] rank_col;
+  reg hit_cand;
+  reg base_ok;
+
+  always @(*) begin
+    key_col  = {KEY_W{1'b0}};
+    rank_col = {RANK_W{1'b0}};
+    hit_cand = 1'b0;
+    base_ok  = 1'b0;
+    for (b = 0; b < NB; b = b + 1) begin
+      key_col = col_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
+      rank_col = col_wr ? s1_wr_rank[b*RANK_W+:RANK_W] : s1_rd_rank[b*RANK_W+:RANK_W];
+      hit_cand = (col_wr ? s1_wr_v[b] : s1_rd_v[b]) & key_col[K_HIT];
+      base_ok = hit_cand & s1_fresh & ~touched_q[b] & (col_wr | rrb_avail);
+      col_ok0[b] = free[0] & (col_wr ? tm_wr_ok[b] : tm_rd_ok[b]);
+      col_ok1[b] = free[1] & (col_wr ? tm_wr_ok[NB+b] : tm_rd_ok[NB+b]);
+      col_elig[b] = base_ok & (~tm_wck_synced | col_ok0[b] | col_ok1[b]);
+      col_key[b*PKEY_W+:PKEY_W] = {
+        rank_col[RANK_W-1-:3],
+        bg_interleave & last_bg_v_q & (bank_bg[b*CHN_BG_W+:CHN_BG_W] != last_bg_q),
+        rank_col[BUCKET_W-1:0]
+      };
+    end
+  end
+
+  wire c_found;
+  wire [NB_IDX_W-1:0] c_bank;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  chn_sched_pick #(
+      .N(NB),
+      .KEY_W(PKEY_W),
+      .IDX_W(NB_IDX_W)
+  ) u_col_pick (
+      .valid(col_elig),
+      .key(col_key),
+      .found(c_found),
+      .index(c_bank),
+      .best_key()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The pick gives way to a maintenance command on its bank, or one that needs the cycle
+  wire m_conflict = m_fire & (~m_bank_type | (m_bank == c_bank));
+  wire [1:0] casws_ok = free & {cmd_ok1[CHN_CMD_CASWS], cmd_ok0[CHN_CMD_CASWS]};
+  wire c_cas = ~tm_wck_synced;
+  wire [1:0] c_ok = (c_cas ? casws_ok : {col_ok1[c_bank], col_ok0[c_bank]}) & ~m_phase_oh;
+  wire c_fire = go & c_found & ~m_conflict & (|c_ok);
+  wire c_phase = ~c_ok[0];
+  wire c_issue = c_fire & ~c_cas;
+
+  // Row candidates of the batch direction, and idle open banks
+  reg [NB-1:0] want_act;
+  reg [NB-1:0] want_pre;
+  reg [NB-1:0] act0;
+  reg [NB-1:0] row_none;
+  reg [NB-1:0] row_c0;
+  reg [NB-1:0] row_c1;
+  reg [NB*PKEY_W-1:0] row_key;
+  reg [KEY_W-1:0] key_row;
+  reg [RANK_W-1:0] rank_row;
+  reg miss_cand;
+  reg open_cand;
+
+  always @(*) begin
+    key_row   = {KEY_W{1'b0}};
+    rank_row  = {RANK_W{1'b0}};
+    miss_cand = 1'b0;
+    open_cand = 1'b0;
+    for (b = 0; b < NB; b = b + 1) begin
+      key_row = col_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
+      miss_cand = (col_wr ? s1_wr_v[b] : s1_rd_v[b]) & ~key_row[K_HIT] & s1_fresh & ~touched_q[b];
+      open_cand = col_wr ? s1_wr_open[b] : s1_rd_open[b];
+      want_act[b] = miss_cand & ~open_cand & ~ref_block_act[b];
+      want_pre[b] = (miss_cand & open_cand) |
+          (close_policy & tm_bank_open[b] & ~s1_bank_busy[b] & s1_fresh & ~touched_q[b]);
+      act0[b] = want_act[b] & tm_act_ok[b] & free[0];
+      row_c0[b] = free[1] & ((want_act[b] & tm_act_ok[NB+b]) | (want_pre[b] & tm_pre_ok[NB+b]));
+      row_c1[b] = free[0] & want_pre[b] & tm_pre_ok[b];
+      row_none[b] = act0[b] | row_c0[b] | row_c1[b];
+      rank_row = col_wr ? s1_wr_rank[b*RANK_W+:RANK_W] : s1_rd_rank[b*RANK_W+:RANK_W];
+      row_key[b*PKEY_W+:PKEY_W] = miss_cand ?
+          {rank_row[RANK_W-1-:3], 1'b1, rank_row[BUCKET_W-1:0]} : {PKEY_W{1'b0}};
+    end
+  end
+
+  wire rn_found;
+  wire [NB_IDX_W-1:0] rn_bank;
+  wire r0_found;
+  wire [NB_IDX_W-1:0] r0_bank;
+  wire r1_found;
+  wire [NB_IDX_W-1:0] r1_bank;
+
+  // Row picks, one per placement of the column command
+  /* verilator lint_off PINCONNECTEMPTY */
+  chn_sched_pick #(
+      .N(NB),
+      .KEY_W(PKEY_W),
+      .IDX_W(NB_IDX_W)
+  ) u_row_pick_none (
+      .valid(row_none),
+      .key(row_key),
+      .found(rn_found),
+      .index(rn_bank),
+      .best_key()
+  );
+
+  chn_sched_pick #(
+      .N(NB),
+      .KEY_W(PKEY_W),
+      .IDX_W(NB_IDX_W)
+  ) u_row_pick_c0 (
+      .valid(row_c0),
+      .key(row_key),
+      .found(r0_found),
+      .index(r0_bank),
+      .best_key()
+  );
+
+  chn_sched_pick #(
+      .N(NB),
+      .KEY_W(PKEY_W),
+      .IDX_W(NB_IDX_W)
+  ) u_row_pick_c1 (
+      .valid(row_c1),
+      .key(row_key),
+      .found(r1_found),
+      .index(r1_bank),
+      .best_key()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Place the row command around the column command
+  reg r_found;
+  reg [NB_IDX_W-1:0] r_bank;
+  reg r_phase;
+
+  always @(*) begin
+    if (c_fire && !c_phase) begin
+      r_found = r0_found;
+      r_bank  = r0_bank;
+      r_phase = 1'b1;
+    end else if (c_fire && c_phase) begin
+      r_found = r1_found;
+      r_bank  = r1_bank;
+      r_phase = 1'b0;
+    end else begin
+      r_found = rn_found;
+      r_bank  = rn_bank;
+      r_phase = ~(act0[rn_bank] | (want_pre[rn_bank] & row_c1[rn_bank]));
+    end
+  end
+
+  wire r_fire = go & ~m_fire & r_found;
+  wire r_act = want_act[r_bank];
+  wire spill_new = r_fire & r_act & (r_phase | ~two_phase);
+
+  // Column command descriptor
+  wire [CHN_BANK_W-1:0] c_bank_full = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, c_bank};
+  wire [CHN_BANK_W-1:0] r_bank_full = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, r_bank};
+  wire [CHN_PORT_W-1:0] c_port = col_wr ? s1_wr_port[c_bank*CHN_PORT_W+:CHN_PORT_W] :
+      s1_rd_port[c_bank*CHN_PORT_W+:CHN_PORT_W];
+  wire [WQ_IDX_W-1:0] c_wr_slot = s1_wr_slot[c_bank*WQ_IDX_W+:WQ_IDX_W];
+  wire [CHN_TAG_W-1:0] c_tag = col_wr ?
+      {{(CHN_TAG_W - WQ_IDX_W - 1) {1'b0}}, active_sel, c_wr_slot} :
+      s1_rd_tag[c_bank*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W];
+  reg [CHN_CD_W-1:0] col_cd;
+  reg [CHN_CD_W-1:0] row_cd;
+
+  always @(*) begin
+    col_cd = {CHN_CD_W{1'b0}};
+    col_cd[CHN_CD_V] = 1'b1;
+    if (c_cas) begin
+      col_cd[CHN_CD_CMD+:CHN_CMD_W] = CHN_CMD_CASWS;
+      col_cd[CHN_CD_OP] = col_wr;
+    end else begin
+      col_cd[CHN_CD_CMD+:CHN_CMD_W] = col_wr ? CHN_CMD_WR : CHN_CMD_RD;
+      col_cd[CHN_CD_BANK+:CHN_BANK_W] = c_bank_full;
+      col_cd[CHN_CD_ROW+:CHN_ROW_W] = col_wr ? s1_wr_row[c_bank*CHN_ROW_W+:CHN_ROW_W] :
+          s1_rd_row[c_bank*CHN_ROW_W+:CHN_ROW_W];
+      col_cd[CHN_CD_COL+:CHN_COL_W] = col_wr ? s1_wr_col[c_bank*CHN_COL_W+:CHN_COL_W] :
+          s1_rd_col[c_bank*CHN_COL_W+:CHN_COL_W];
+      col_cd[CHN_CD_BL16] = col_wr ? s1_wr_bl16[c_bank] : s1_rd_bl16[c_bank];
+      col_cd[CHN_CD_HALF] = col_wr ? s1_wr_half[c_bank] : s1_rd_half[c_bank];
+      col_cd[CHN_CD_AP] = close_policy & ~s1_multi_hit[c_bank];
+      col_cd[CHN_CD_PORT+:CHN_PORT_W] = c_port;
+      col_cd[CHN_CD_TAG+:CHN_TAG_W] = c_tag;
+    end
+    row_cd = {CHN_CD_W{1'b0}};
+    row_cd[CHN_CD_V] = 1'b1;
+    row_cd[CHN_CD_CMD+:CHN_CMD_W] = r_act ? CHN_CMD_ACT : CHN_CMD_PRE;
+    row_cd[CHN_CD_BANK+:CHN_BANK_W] = r_bank_full;
+    row_cd[CHN_CD_ROW+:CHN_ROW_W] = col_wr ? s1_wr_row[r_bank*CHN_ROW_W+:CHN_ROW_W] :
+        s1_rd_row[r_bank*CHN_ROW_W+:CHN_ROW_W];
+  end
+
+  // Merge the picks onto the phases
+  always @(*) begin
+    for (p = 0; p < 2; p = p + 1) begin
+      if (m_fire && (m_phase == p[0])) begin
+        sch_cd[p*CHN_CD_W+:CHN_CD_W] = m_cd | {{(CHN_CD_W - 1) {1'b0}}, 1'b1};
+      end else if (c_fire && (c_phase == p[0])) begin
+        sch_cd[p*CHN_CD_W+:CHN_CD_W] = col_cd;
+      end else if (r_fire && (r_phase == p[0])) begin
+        sch_cd[p*CHN_CD_W+:CHN_CD_W] = row_cd;
+      end else begin
+        sch_cd[p*CHN_CD_W+:CHN_CD_W] = {CHN_CD_W{1'b0}};
+      end
+    end
+  end
+
+  // Queue and regulator outputs
+  assign iss_rd_en   = c_issue & ~col_wr;
+  assign iss_wr_en   = c_issue & col_wr;
+  assign iss_rd_slot = s1_rd_slot[c_bank*RQ_IDX_W+:RQ_IDX_W];
+  assign iss_wr_slot = c_wr_slot;
+
+  generate
+    for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_take
+      assign rd_issue[g] = iss_rd_en & (c_port == g);
+      assign wr_issue[g] = iss_wr_en & (c_port == g);
+    end
+  endgenerate
+
+  assign seq_req_ready = m_fire & seq_req_valid;
+  assign ref_req_ready = m_fire & ~seq_req_valid & ref_req_valid;
+  assign osc_req_ready = m_fire & ~seq_req_valid & ~ref_req_valid;
+
+  // Banks whose state or candidate changed this cycle
+  reg [NB-1:0] touched_d;
+  reg [CHN_CD_W-1:0] cd_tmp;
+  reg [CHN_CMD_W-1:0] cmd_tmp;
+
+  always @(*) begin
+    touched_d = {NB{1'b0}};
+    cd_tmp = {CHN_CD_W{1'b0}};
+    cmd_tmp = CHN_CMD_NOP;
+    for (p = 0; p < 2; p = p + 1) begin
+      cd_tmp  = iss_cd[p*CHN_CD_W+:CHN_CD_W];
+      cmd_tmp = cd_tmp[CHN_CD_CMD+:CHN_CMD_W];
+      if (cd_tmp[CHN_CD_V]) begin
+        if (cmd_tmp == CHN_CMD_PREA) begin
+          touched_d = {NB{1'b1}};
+        end else if ((cmd_tmp == CHN_CMD_ACT) || (cmd_tmp == CHN_CMD_PRE) ||
+                     (cmd_tmp == CHN_CMD_RD) || (cmd_tmp == CHN_CMD_WR) ||
+                     (cmd_tmp == CHN_CMD_REFPB) || (cmd_tmp == CHN_CMD_RFMPB)) begin
+          touched_d[cd_tmp[CHN_CD_BANK+:NB_IDX_W]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Batch direction
+  wire [RCNT_W-1:0] rd_elig = s1_fresh ? s1_rd_elig : {RCNT_W{1'b0}};
+  wire [WCNT_W-1:0] wr_elig = s1_fresh ? s1_wr_elig : {WCNT_W{1'b0}};
+  wire rd_pri = s1_fresh & s1_rd_pri;
+  wire wr_pri = s1_fresh & s1_wr_pri;
+  wire [CHN_CS_WM_W-1:0] wr_high = cfg_sched[CHN_CS_WR_HI+:CHN_CS_WM_W];
+  wire [CHN_CS_WM_W-1:0] wr_low = cfg_sched[CHN_CS_WR_LO+:CHN_CS_WM_W];
+  wire [LEN_W-1:0] rd_min = cfg_sched[CHN_CS_RD_MIN+:LEN_W];
+  wire [LEN_W-1:0] rd_max = cfg_sched[CHN_CS_RD_MAX+:LEN_W];
+  wire [LEN_W-1:0] wr_min = cfg_sched[CHN_CS_WR_MIN+:LEN_W];
+  wire [LEN_W-1:0] wr_max = cfg_sched[CHN_CS_WR_MAX+:LEN_W];
+  wire [LEN_W-1:0] len_next = (c_issue && (batch_len_q != LEN_MAX)) ?
+      batch_len_q + {{(LEN_W - 1) {1'b0}}, 1'b1} : batch_len_q;
+
+  // A batch whose direction has issued nothing for a while gives way, because its entries
+  // can wait on timing or a refresh for longer than the other direction should
+  wire stalled = (batch_stall_q == STALL_MAX);
+
+  wire to_write = ~batch_wr_q & (wr_elig != {WCNT_W{1'b0}}) &
+      ((rd_elig == {RCNT_W{1'b0}}) | stalled | (batch_len_q >= rd_max) |
+       ((batch_len_q >= rd_min) & ((wr_elig >= {1'b0, wr_high}) | (wr_pri & ~rd_pri))));
+  wire to_read = batch_wr_q & (rd_elig != {RCNT_W{1'b0}}) &
+      ((wr_elig == {WCNT_W{1'b0}}) | stalled | (batch_len_q >= wr_max) |
+       ((batch_len_q >= wr_min) & ((wr_elig <= {1'b0, wr_low}) | (rd_pri & ~wr_pri))));
+
+  // Register the cycle's outcome
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_q <= 1'b0;
+      touched_q <= {NB{1'b0}};
+      batch_wr_q <= 1'b0;
+      batch_len_q <= {LEN_W{1'b0}};
+      batch_stall_q <= {STALL_W{1'b0}};
+      last_bg_q <= {CHN_BG_W{1'b0}};
+      last_bg_v_q <= 1'b0;
+    end else begin
+      spill_q   <= spill_new | (spill_q & ~tm_phase_mask[0]);
+      touched_q <= touched_d;
+      if (to_write || to_read) begin
+        batch_wr_q <= ~batch_wr_q;
+        batch_len_q <= {LEN_W{1'b0}};
+        batch_stall_q <= {STALL_W{1'b0}};
+      end else begin
+        batch_len_q <= len_next;
+        if (c_issue || !go) begin
+          batch_stall_q <= {STALL_W{1'b0}};
+        end else if (!stalled) begin
+          batch_stall_q <= batch_stall_q + {{(STALL_W - 1) {1'b0}}, 1'b1};
+        end
+      end
+      if (c_issue) begin
+        last_bg_q   <= c_bank_full[CHN_BANK_W-1:CHN_BA_W];
+        last_bg_v_q <= 1'b1;
+      end
+    end
+  end
+
+endmodule
