@@ -1,0 +1,192 @@
+Design review
+=============
+
+Before design work the plan was reviewed by readers who had no part in it and
+who had only the requirements and the plan. They worked concrete cases through
+it and kept only the faults they could show. The plan was fixed for each of
+them (DR1 to DR12). A later reading of the fixed plan added five cases (DR13
+to DR17), which were also fixed in the plan before the units were frozen.
+
+The last column names the tests and model runs that exercise each case. Unit
+tests are named by unit and section, top-level tests by their test name, and
+model runs by their name in ``model/run.sh`` (``make model``), where a fault
+run plants the failing case and must be caught.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 6 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - A write batch starts at the high watermark while its writes are all
+       linked behind queued reads, so nothing issues and the batch never ends.
+       A lone write below the watermark waits forever under steady reads, and
+       writes arriving faster than they drain keep a batch alive while
+       guaranteed reads starve.
+     - high
+     - Minimum and maximum batch lengths. Watermarks count eligible entries
+       only. A batch ends at once when it has nothing to issue and the other
+       direction has, and after its minimum when the other direction holds a
+       starved, urgent or high-tier candidate.
+     - Command queue test ``dr1_linked_writes``, ``dr1_blocked_reads``,
+       ``dr1_high_watermark``, ``dr1_low_watermark``, ``dr1_lone_write``.
+       Channel case ``dr1``. Model ``pick`` and fault
+       ``batch_watermarks_only``
+   * - DR2
+     - The column and row commands of one cycle are not checked against each
+       other: RD and PRE to one bank break tRTP, RD and MRR collide on the
+       data bus and deliver mode-register data to a port, and an ACT with a
+       phase-1 column command at 6400 MT/s has no legal placement.
+     - high
+     - Pair rules in the global pick: the row command never targets the
+       column command's bank, maintenance and power commands only in cycles
+       without a column command, an MRR reserves its data slots, an ACT needs
+       two free consecutive phases and a spilled ACT-2 takes the next phase 0.
+     - Command queue test ``dr2_pair_rules``, ``dr2_maint_bank``. Channel case
+       ``dr2``. Model ``pick``
+   * - DR3
+     - An entry admitted in the cycle its predecessor issues misses the issue
+       and waits forever, or links to a reused slot and deadlocks with it. An
+       entry admitted in the cycle of an ACT gets a stale bank tag.
+     - high
+     - Generation bit per slot, link satisfied when its slot is empty or its
+       generation changed. Admission tags include the same cycle's commands.
+     - Command queue test ``dr3_admit_at_issue``, ``dr3_admit_at_act``. Channel
+       case ``dr3``. Model ``pick`` and fault ``stale_admission_tag``
+   * - DR4
+     - Tiers are one or two cycles old and both channels take tokens, so a
+       port with one token issues up to four lines. An unsigned count
+       underflows or the debt is forgiven.
+     - medium
+     - Signed count with bounded debt of at least four lines per direction,
+       tier from a count of at least one line, count never above the burst.
+     - Regulator unit test (random takes of zero to two lines, debt bound)
+   * - DR5
+     - An in-order return FIFO per channel into a reorder buffer that takes
+       one 256-bit row per cycle blocks heads of the same port and holds each
+       read about 15 cycles, so sequential reads stay under 90%.
+     - high
+     - Reorder buffer in two banks written together, one line per cycle. A
+       channel delivers at most half a line per cycle. Return buffer of at
+       least 16 lines, reserved at read issue.
+     - Top-level test ``seq_read_util``. Channel case ``seq_reads_refresh``
+   * - DR6
+     - A switch requested from deep sleep skips arming, so the set point
+       selects stale mode registers, and a new read wakes the device in the
+       middle of the handshake. The power manager parks a channel during the
+       drain, and a request during initialization arms in the middle of it.
+     - high
+     - Arming always runs, after both channels are brought back to the
+       active state with every exit time paid. The sequencer owns the power
+       state of both channels until the swap. A request during initialization
+       is held.
+     - Switch unit test (deep sleep, request during initialization).
+       Top-level test ``switch_deep_sleep``
+   * - DR7
+     - Refresh debt at its limit minus one carried across a switch at the
+       x1/4 MR4 rate exceeds the limit before the first refresh after the
+       exit. An interval counted in old-rate CK stretches after a 1600 to 6400
+       switch.
+     - high
+     - Refresh pulled in from the switch on. Self-refresh entry only when the
+       debt leaves room for the intervals up to the first refresh after the
+       exit. Interval counted in controller cycles.
+     - Switch unit test (debt at limit). Refresh unit test. Top-level test
+       ``switch_refresh_debt``
+   * - DR8
+     - A write accepted in the first cycle after reset is decoded with the
+       reset map, software then programs the real map, and a read of the same
+       address goes elsewhere. The same happens with a map rewritten under
+       traffic.
+     - high
+     - AW and AR ready low until initialization is done. Map and capacity
+       writable only while the block is quiescent.
+     - Top-level test ``pre_init``. Regmap unit test (PSLVERR cases)
+   * - DR9
+     - A SLVERR write has no lines, so its B overtakes an older good write of
+       its ID. Unconsumed W beats of an error burst hang the W channel. An
+       error read's zero data overtakes an older read of its ID.
+     - high
+     - In-order B tracker per ID for every burst, W beats of error bursts
+       consumed, every error read holds a reorder slot in order.
+     - Port unit test (errors on one ID). Top-level test ``errors``. Model
+       ``ordering_ids`` and fault ``error_out_of_order``
+   * - DR10
+     - No read data returns for about 165 cycles during a switch, so a port
+       reading at its peak fills a 64-line reorder buffer and AR ready falls
+       while the shadow copy is half empty.
+     - medium
+     - 128-line reorder buffer, per-port cap per channel and copy, buffer of
+       at least 2 x channels x cap + 64 lines enforced by PORT_CAP, queue full
+       for a port when the copy or its cap is full.
+     - Regmap unit test (PORT_CAP refusal). Port unit test (reservation
+       limit). Top-level test ``switch_basic``
+   * - DR11
+     - At 5% random load each access keeps the device out of power-down for
+       about 24 cycles against one line per 40 cycles, so residency is about
+       55% and the scheduler clock is off at most half the time.
+     - high
+     - Wake hold (oldest request age or request count, latency-critical
+       ports bypass). The power manager issues power-state commands itself.
+     - Power unit test (wake hold). The residency and clock-gating figures
+       are not yet tested
+   * - DR12
+     - At 1600 to 6400 with a write as the last command, the blackout counted
+       from that command is about 76 cycles against 64.
+     - high
+     - Blackout counted from the end of the last data transfer at the old
+       rate. Banks closed by auto-precharge during the drain.
+     - Switch unit test (blackout of every switch). Top-level test
+       ``switch_basic``
+   * - DR13
+     - A one-bit slot generation wraps. A request linked to slot 3 waits
+       while the slot is reused twice, the second time by a request of its own
+       line that links behind it, and the two wait on each other.
+     - high
+     - A link is cleared for good the first time it is satisfied. The
+       generation covers only the cycles between admission and that check.
+     - Command queue test ``case1_generation_wrap``. Channel case
+       ``generation_wrap``. Model ``pick`` and fault ``link_not_cleared``
+   * - DR14
+     - Hard-limited entries of a port at a low or zero rate stop the drain of
+       a switch, so every port waits in the shadow copies, and a guaranteed
+       request linked behind such an entry is blocked without any switch.
+     - high
+     - The hard limit is ignored for active-copy entries from arming to swap
+       and for entries another entry is linked behind. Their lines are
+       charged as debt.
+     - Command queue test ``case2_limit_follower``, ``case2_limit_drain``.
+       Regulator unit test (debt bound). Model ``ordering_switch`` and fault
+       ``no_limit_exception``
+   * - DR15
+     - The governor arms a switch to a profile that software has only half
+       rewritten, so the read latency and the mode registers disagree after
+       the swap. A write during the load has the same effect.
+     - high
+     - Commit bit per profile. A switch or initialization to an uncommitted
+       profile waits, and profile writes are refused while it is loaded.
+     - Switch unit test (uncommitted profile). Regmap unit test (loading
+       refusal)
+   * - DR16
+     - A write's slot is free at issue, a new write overwrites its data row,
+       and the PHY interface reads the row later and sends the new data to the
+       old address.
+     - high
+     - The data row stays reserved until the PHY interface has read it. The
+       link is still released at issue.
+     - Command queue test ``case4_data_row_held``. Channel case
+       ``write_row_reuse``. Model fault ``row_freed_at_issue``
+   * - DR17
+     - A refresh or the target mode-register writes fall inside the blackout.
+       A switch armed at debt 7 of 8 needs an all-bank refresh of about 112
+       cycles after the last read, so the blackout is about 155 cycles.
+     - high
+     - Before admission is redirected the channels are woken, the target mode
+       registers written and the refresh debt paid down. No refresh that is
+       not mandatory starts once a channel's active copy has emptied.
+     - Switch unit test (debt at limit, blackout). Top-level test
+       ``switch_refresh_debt``

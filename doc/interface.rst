@@ -1,0 +1,2176 @@
+Chinon-DMC interface specification
+==================================
+
+Chinon-DMC is a dual-channel LPDDR5 memory controller. Six AXI4 ports with
+256-bit data share two x16 channels that run at 6400, 3200 or 1600 MT/s. Each
+channel ends at a DFI-style interface to a PHY, which carries decoded commands
+on two phases per controller cycle. A 32-bit APB port holds the configuration,
+the rate profiles, status and counters.
+
+Each port splits its AXI bursts into 64-byte line requests and hashes every
+line to a channel, bank group, bank, row and column. A channel keeps two full
+copies of its command queues. Requests normally enter the active copy. Once a
+frequency switch is armed they enter the other copy, the shadow, which cannot
+issue before the swap. A two-stage scheduler picks commands from the active
+copy under the control of per-port token-bucket regulators, refresh, power
+management and the switch sequencer. Read data returns through a per-channel
+read return buffer and a crossbar into the reorder buffer of its port, which
+releases R beats in AXI order per ID.
+
+Everything from the AXI pins to the DFI pins runs on ``clk`` at 400 MHz. The
+APB port runs on ``pclk`` (up to 200 MHz), asynchronous to ``clk``. The DRAM
+clocks CK and WCK live in the PHY. WCK:CK is 4:1 at every rate, so one CK
+carries 16 bytes on a x16 channel.
+
+::
+
+   AXI port 0..5 ---> port front end ---> admission ---> active / shadow queues
+        ^              (split, map)          ^                 | (per channel)
+        |                                    |                 v
+        | R, B        reorder buffer     regulators      scheduler <--> timing engine
+        |                 ^                                    |      ^       ^
+        +-----------------+-- return crossbar <-- read return  v      |       |
+                                                  buffer <-- PHY interface   refresh,
+                                                                | ^          power
+                                                                v |
+   APB (pclk) --> bridge --> registers, counters        DFI channel 0, 1
+                                   |
+                         switch sequencer, rate governor (both channels)
+
+Builds and parameters
+---------------------
+
+Two builds are shipped. They are the same top module ``chn_dmc`` with the
+parameter values below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Large build
+     - Small build
+   * - ``NUM_CH``
+     - Channels
+     - 2
+     - 1
+   * - ``NUM_PORTS``
+     - AXI ports
+     - 6
+     - 3
+   * - ``RQ_DEPTH``
+     - Read entries per channel and queue copy
+     - 64
+     - 32
+   * - ``WQ_DEPTH``
+     - Write entries per channel and queue copy
+     - 32
+     - 16
+   * - ``NUM_BANKS``
+     - Banks per channel (4 bank groups of 4)
+     - 16
+     - 16
+   * - ``RRB_LINES``
+     - Read return buffer lines per channel
+     - 32
+     - 32
+   * - ``CAP_RESET``
+     - Reset value of the per-port queue caps
+     - 16
+     - 32
+
+Every port has a 128-line read reorder buffer in both builds. The queue depths
+and bank count are parameters so that the proofs can run on 4-entry queues and
+two banks.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Description
+   * - ``clk``
+     - in
+     - Core clock, 400 MHz, for the AXI ports, queues, registers and DFI
+   * - ``rst_n``
+     - in
+     - Active-low reset of the ``clk`` domain, asserted asynchronously and
+       released synchronously inside the block
+   * - ``pclk``
+     - in
+     - APB clock, up to 200 MHz, asynchronous to ``clk``
+   * - ``presetn``
+     - in
+     - Active-low reset of the APB bridge, asserted asynchronously and
+       released synchronously inside the block
+   * - ``irq``
+     - out
+     - Interrupt, high while any enabled bit of INT_STATUS is set
+
+What a reset of each domain does is given under `Errors and resets`_.
+
+AXI ports
+---------
+
+AXI signals
+~~~~~~~~~~~
+
+Each port is a full AXI4 slave. The port signals are packed into vectors with
+one slice per port, so port ``p`` uses bits ``[p*W +: W]`` of a signal of
+per-port width ``W``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width per port
+     - Direction
+     - Use
+   * - ``s_axi_awid``, ``s_axi_arid``
+     - 8
+     - in
+     - Transaction ID, every value allowed
+   * - ``s_axi_awaddr``, ``s_axi_araddr``
+     - 36
+     - in
+     - Byte address
+   * - ``s_axi_awlen``, ``s_axi_arlen``
+     - 8
+     - in
+     - Burst length minus one, up to 256 beats
+   * - ``s_axi_awsize``, ``s_axi_arsize``
+     - 3
+     - in
+     - Beat size, 1 to 32 bytes
+   * - ``s_axi_awburst``, ``s_axi_arburst``
+     - 2
+     - in
+     - FIXED, INCR or WRAP
+   * - ``s_axi_awlock``, ``s_axi_arlock``
+     - 1
+     - in
+     - Exclusive access, done as a normal access
+   * - ``s_axi_awcache``, ``s_axi_arcache``
+     - 4
+     - in
+     - Ignored
+   * - ``s_axi_awprot``, ``s_axi_arprot``
+     - 3
+     - in
+     - Ignored
+   * - ``s_axi_awqos``, ``s_axi_arqos``
+     - 4
+     - in
+     - Ignored (priority comes from the regulators)
+   * - ``s_axi_awvalid``, ``s_axi_awready``
+     - 1
+     - in, out
+     - Write address handshake
+   * - ``s_axi_wdata``
+     - 256
+     - in
+     - Write data
+   * - ``s_axi_wstrb``
+     - 32
+     - in
+     - Write strobes, one per byte lane
+   * - ``s_axi_wlast``
+     - 1
+     - in
+     - Last beat of a write burst
+   * - ``s_axi_wvalid``, ``s_axi_wready``
+     - 1
+     - in, out
+     - Write data handshake
+   * - ``s_axi_bid``
+     - 8
+     - out
+     - ID of the write response
+   * - ``s_axi_bresp``
+     - 2
+     - out
+     - OKAY, SLVERR or DECERR
+   * - ``s_axi_bvalid``, ``s_axi_bready``
+     - 1
+     - out, in
+     - Write response handshake
+   * - ``s_axi_rid``
+     - 8
+     - out
+     - ID of the read beat
+   * - ``s_axi_rdata``
+     - 256
+     - out
+     - Read data
+   * - ``s_axi_rresp``
+     - 2
+     - out
+     - OKAY, SLVERR or DECERR
+   * - ``s_axi_rlast``
+     - 1
+     - out
+     - Last beat of a read burst
+   * - ``s_axi_rvalid``, ``s_axi_rready``
+     - 1
+     - out, in
+     - Read data handshake
+
+Bursts and lines
+~~~~~~~~~~~~~~~~
+
+The ports take INCR, WRAP and FIXED bursts of any length the protocol allows,
+narrow and unaligned transfers, and any strobe pattern. You can have several
+bursts outstanding per ID in both directions. Exclusive accesses get OKAY and
+are performed as normal accesses, because there is no exclusive monitor.
+
+A port splits each burst into 64-byte line requests in burst order, at most one
+per cycle in each direction. A line request carries the byte enables of the
+bytes the burst touches in that line. When all those bytes fall in one 32-byte
+half of the line, the DRAM access is a BL16 burst of that half. Otherwise it is
+a BL32 burst of the whole line. A FIXED burst makes a single line request. Its
+write beats merge into that line, a later beat winning on a byte that two
+beats enable, and every beat of a FIXED read returns the same data. Bytes of a
+line that a write does not enable keep their previous value.
+
+A write line is offered for admission once all its beats are in the port's
+write data buffer. The B response is sent once every line of the burst has been
+admitted to a channel queue. A read burst is accepted only when the port's
+reorder buffer has a free line for every line of the burst, and those lines are
+reserved at acceptance, so draining a queue never waits on a slow R channel.
+
+Address map
+~~~~~~~~~~~
+
+The line address is ``addr[35:6]``. All ports share one map, set by the MAP
+registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - Channel
+     - Parity of (line address AND MAP_CH_MASK). The small build ignores it.
+   * - Bank group
+     - Bit 1 is the parity of (line address AND MAP_BG1_MASK), bit 0 that of
+       MAP_BG0_MASK
+   * - Bank
+     - Bit 1 is the parity of (line address AND MAP_BA1_MASK), bit 0 that of
+       MAP_BA0_MASK
+   * - Column (line within the row, 6 bits)
+     - Line address bits ``[COL_LSB +: 6]``
+   * - Row (18 bits)
+     - Line address bits ``[ROW_LSB +: 18]``
+   * - Out of range
+     - Line address at or above MAP_CAPACITY (in lines)
+
+With the reset values, line address bits 0 and 1 select the bank group, bit 2
+the channel, bits 3 and 4 the bank, bits 10 to 5 the column and bits 28 to 11
+the row. The block does not check that a map is one-to-one. A map that sends
+two lines to one DRAM location is a software error.
+
+Flow control
+~~~~~~~~~~~~
+
+AW and AR ready stay low while ``rst_n`` is asserted and until STATUS.INIT_DONE
+is set. After that they fall only for one of these reasons:
+
+* the port's write data buffer or line splitter is full,
+* the reorder buffer has no room for the whole read burst,
+* the admission copy of the target channel is full, or the port has reached
+  its cap (PORT_CAP) in it.
+
+W ready follows the write data buffer. It can rise before the burst's AW is
+accepted, but a master must not rely on that. During a frequency switch the
+shadow copy is the admission copy, so a port's ready falls only when its shadow
+entries are full. The reorder buffer holds 2 x channels x RD_CAP + 64 lines,
+which covers a port's reads in both copies plus one maximum burst.
+
+Responses and errors
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Response
+     - Effect
+   * - Burst touching a line at or above MAP_CAPACITY
+     - DECERR
+     - No DRAM access. W beats are consumed and dropped. Read data is zero.
+   * - Burst crossing a 4 KB boundary, WRAP length other than 2, 4, 8 or 16,
+       beat size above 32 bytes
+     - SLVERR
+     - No DRAM access. W beats are consumed and dropped. Read data is zero.
+       SLVERR takes precedence over DECERR.
+   * - Exclusive access
+     - OKAY
+     - Done as a normal access
+   * - Any other burst
+     - OKAY
+     - Normal access
+
+An error burst takes its place in the order of its ID like any other. Its B
+response waits for older writes of the same ID, and an error read holds
+reorder buffer space and returns its zero beats, with the error response on
+every beat and RLAST on the last, after the older reads of its ID.
+
+R beats of one burst come in address order. Bursts of different IDs can
+complete out of order, and the port may interleave the beats of bursts with
+different IDs.
+
+APB port
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Use
+   * - ``psel``, ``penable``, ``pwrite``
+     - 1
+     - in
+     - APB4 transfer control
+   * - ``paddr``
+     - 16
+     - in
+     - Byte address
+   * - ``pwdata``
+     - 32
+     - in
+     - Write data
+   * - ``pstrb``
+     - 4
+     - in
+     - Write strobes. A write with ``pstrb`` other than 4'hF is refused.
+   * - ``pprot``
+     - 3
+     - in
+     - Ignored
+   * - ``pready``
+     - 1
+     - out
+     - Transfer done. Every transfer has at least one wait state, because it
+       crosses into the ``clk`` domain.
+   * - ``prdata``
+     - 32
+     - out
+     - Read data
+   * - ``pslverr``
+     - 1
+     - out
+     - Transfer refused, with no effect
+
+All registers live in the ``clk`` domain. The bridge passes each transfer
+across with a request and acknowledge handshake, so the number of wait states
+depends on both clocks.
+
+DFI interface
+-------------
+
+DFI signals
+~~~~~~~~~~~
+
+Each channel has its own DFI. Command and data signals have two phases per
+controller cycle. Channel ``c``, phase ``p`` uses slice ``2*c + p`` of a
+per-phase signal, and channel ``c`` uses slice ``c`` of a per-channel signal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width per slice
+     - Direction
+     - Slice
+     - Use
+   * - ``dfi_cmd``
+     - 5
+     - out
+     - phase
+     - Decoded command code, NOP (0) when idle
+   * - ``dfi_bg``, ``dfi_ba``
+     - 2, 2
+     - out
+     - phase
+     - Bank group and bank
+   * - ``dfi_row``
+     - 18
+     - out
+     - phase
+     - Row of an ACT
+   * - ``dfi_col``
+     - 6
+     - out
+     - phase
+     - Line within the row of a RD or WR
+   * - ``dfi_bl16``
+     - 1
+     - out
+     - phase
+     - 1 for BL16, 0 for BL32
+   * - ``dfi_half``
+     - 1
+     - out
+     - phase
+     - Half of the line of a BL16 burst (0 for bytes 0 to 31)
+   * - ``dfi_ap``
+     - 1
+     - out
+     - phase
+     - Auto-precharge on a RD or WR
+   * - ``dfi_ma``, ``dfi_op``
+     - 8, 8
+     - out
+     - phase
+     - Mode-register address and value of MRW, address of MRR
+   * - ``dfi_wrdata``
+     - 128
+     - out
+     - phase
+     - Write data of one data slot
+   * - ``dfi_wrdata_be``
+     - 16
+     - out
+     - phase
+     - Byte enables of the slot (1 = byte written)
+   * - ``dfi_wrdata_en``
+     - 1
+     - out
+     - phase
+     - The phase carries write data
+   * - ``dfi_rddata_en``
+     - 1
+     - out
+     - phase
+     - Read data is expected for this slot
+   * - ``dfi_rddata``
+     - 128
+     - in
+     - phase
+     - Returned read beat
+   * - ``dfi_rddata_valid``
+     - 1
+     - in
+     - phase
+     - The phase carries a returned beat
+   * - ``dfi_reset_n``
+     - 1
+     - out
+     - channel
+     - DRAM reset, active low
+   * - ``dfi_init_start``, ``dfi_init_complete``
+     - 1, 1
+     - out, in
+     - channel
+     - Initialization and frequency-change handshake
+   * - ``dfi_frequency``
+     - 2
+     - out
+     - channel
+     - Rate code of the target rate (0 = 6400, 1 = 3200, 2 = 1600)
+   * - ``dfi_lp_req``, ``dfi_lp_ack``
+     - 1, 1
+     - out, in
+     - channel
+     - Low-power handshake
+   * - ``dfi_lp_wakeup``
+     - 4
+     - out
+     - channel
+     - Power state being entered (PD 1, SR 2, SRPD 3, DS 4)
+   * - ``dfi_phyupd_req``, ``dfi_phyupd_ack``
+     - 1, 1
+     - in, out
+     - channel
+     - PHY-requested update
+   * - ``dfi_ctrlupd_req``, ``dfi_ctrlupd_ack``
+     - 1, 1
+     - out, in
+     - channel
+     - Controller-requested update
+   * - ``dfi_retrain_req``, ``dfi_retrain_ack``
+     - 1, 1
+     - out, in
+     - channel
+     - Retraining request after oscillator drift
+   * - ``dfi_wck_en``
+     - 1
+     - out
+     - channel
+     - WCK kept running
+
+Both channels run their initialization and frequency-change handshakes in
+lockstep, because the PHY changes both channels' clocks together.
+
+Commands
+~~~~~~~~
+
+Fields that a command does not use carry no meaning.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Command
+     - Fields
+     - Meaning
+   * - 0
+     - NOP
+     -
+     - No command
+   * - 1
+     - ACT
+     - bg, ba, row
+     - Activate. It occupies its phase and the next one, which carries NOP
+       (ACT-2 on the pins).
+   * - 2
+     - RD
+     - bg, ba, col, bl16, half, ap
+     - Read
+   * - 3
+     - WR
+     - bg, ba, col, bl16, half, ap
+     - Write
+   * - 4
+     - PRE
+     - bg, ba
+     - Precharge one bank
+   * - 5
+     - PREA
+     -
+     - Precharge all banks
+   * - 6
+     - REFAB
+     -
+     - All-bank refresh
+   * - 7
+     - REFPB
+     - bg, ba
+     - Per-bank refresh
+   * - 8
+     - RFMPB
+     - bg, ba
+     - Per-bank refresh management
+   * - 9
+     - MRW
+     - ma, op
+     - Mode-register write
+   * - 10
+     - MRR
+     - ma
+     - Mode-register read
+   * - 11
+     - CASWS
+     -
+     - CAS with WCK sync
+   * - 12, 13
+     - PDE, PDX
+     -
+     - Power-down entry and exit
+   * - 14, 15
+     - SRE, SRX
+     -
+     - Self-refresh entry and exit
+   * - 16, 17
+     - DSE, DSX
+     -
+     - Deep-sleep entry and exit
+   * - 18, 19
+     - ZQSTART, ZQLATCH
+     -
+     - ZQ calibration start and latch
+   * - 20
+     - OSCSTART
+     -
+     - Start the WCK-DQ interval oscillator
+
+A command is legal only where the timing parameters of the active profile and
+the power state allow it. Every timing parameter is a minimum distance in CK
+between two commands (see `Timing parameters`_). In power-down and SR
+power-down only PDX is legal, in deep sleep only DSX. In self-refresh only
+SRX, PDE, DSE, MRW and MRR are legal. An MRW in self-refresh may write any set
+point register, MR16 included.
+
+A RD or WR needs WCK in sync. The controller issues CASWS at least tWCKENL CK
+before the access and keeps ``dfi_wck_en`` high from the CASWS on. While
+traffic flows WCK stays on. After PWR_WCK_IDLE cycles with no data transfer
+the controller drops ``dfi_wck_en``, and the next access starts with a CASWS
+again.
+
+Phases and rates
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate
+     - CK
+     - CK per cycle
+     - Phases used
+     - CK ``n`` of the DRAM
+   * - 6400 MT/s
+     - 800 MHz
+     - 2
+     - 0 and 1
+     - Phase ``p`` of cycle ``m`` is CK ``2m + p``
+   * - 3200 MT/s
+     - 400 MHz
+     - 1
+     - 0
+     - Phase 0 of cycle ``m`` is CK ``m``
+   * - 1600 MT/s
+     - 200 MHz
+     - 1/2
+     - 0 of alternate cycles
+     - Phase 0 of cycle ``2m`` is CK ``m``
+
+At 1600 MT/s every command and data slot lies on phase 0 of a cycle of the same
+parity as the first command after the rate took effect. Unused phases carry NOP
+with every enable low. The second half of an ACT takes the next CK, which is
+phase 0 of the next cycle for an ACT on phase 1 at 6400 MT/s, phase 0 of the
+next cycle at 3200 MT/s and phase 0 two cycles later at 1600 MT/s.
+
+In one cycle the controller issues at most one column command (RD, WR or the
+CASWS that precedes them) and one row or maintenance command. The row command never targets
+the bank of the column command. MRR, MRW, PREA, REFAB, ZQ and power-state
+commands go only in cycles without a column command.
+
+Data bus
+~~~~~~~~
+
+One data slot is one CK of the data bus, 16 bytes, carried on one DFI phase
+as given by the table above. A burst whose command is at CK ``t`` uses these
+slots, where ``L`` is PHYWRDATA for a write and PHYRDEN for a read at the DFI
+(WL and RL at the device).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst
+     - Slots
+     - Bytes of the line
+   * - BL32
+     - ``t+L``, ``t+L+1``, ``t+L+4``, ``t+L+5``
+     - 0 to 15, 16 to 31, 32 to 47, 48 to 63
+   * - BL16
+     - ``t+L``, ``t+L+1``
+     - ``32*half`` to ``32*half+15``, then the next 16 bytes
+
+Byte ``i`` of a slot is bits ``[8*i +: 8]`` of ``dfi_wrdata`` or
+``dfi_rddata``, and bit ``i`` of ``dfi_wrdata_be``. The gap of two slots in the
+middle of a BL32 burst can carry a half of a burst to another bank group. Two
+transfers never use one slot. The controller drives ``dfi_wrdata_en`` for each
+write slot and ``dfi_rddata_en`` for each expected read slot. An MRR expects
+the two slots of a BL16 burst at PHYRDEN, and the PHY returns the 8-bit
+mode-register value in byte 0 of the first of them.
+
+Read return
+~~~~~~~~~~~
+
+The PHY returns one 128-bit beat for every slot that had ``dfi_rddata_en``,
+in slot order, with ``dfi_rddata_valid``. It returns at most two beats per
+cycle, on phase 0 and then phase 1, so a single beat in a cycle is on phase 0.
+A beat comes no earlier than the cycle after its enable and at most 16 cycles
+after it. The controller reserves a line in the channel's read return buffer
+before it issues a read, so returned data is never dropped and
+``dfi_rddata_valid`` has no back-pressure.
+
+Handshakes
+~~~~~~~~~~
+
+All DFI handshakes are level based and run per channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Handshake
+     - Sequence
+   * - Initialization
+     - After reset the controller holds ``dfi_init_start`` and
+       ``dfi_reset_n`` low. It raises ``dfi_init_start`` with
+       ``dfi_frequency`` set to the boot rate, the PHY raises
+       ``dfi_init_complete``, and the controller drops ``dfi_init_start``.
+   * - Frequency change
+     - With the DRAM in self-refresh the controller sets ``dfi_frequency`` to
+       the target rate and raises ``dfi_init_start``. The PHY drops
+       ``dfi_init_complete``, relocks and raises it again. The controller then
+       drops ``dfi_init_start``.
+   * - Low power
+     - After an entry command (PDE, SRE or DSE) the controller raises
+       ``dfi_lp_req`` with ``dfi_lp_wakeup``. The PHY may answer with
+       ``dfi_lp_ack``. Before the exit command the controller drops
+       ``dfi_lp_req`` and the PHY drops ``dfi_lp_ack``.
+   * - PHY update
+     - The PHY raises ``dfi_phyupd_req``. The controller stops issuing, waits
+       until no data is in flight and raises ``dfi_phyupd_ack``. The PHY drops
+       the request, then the controller drops the acknowledge and resumes.
+   * - Controller update
+     - Every PHY_CTRLUPD cycles the controller stops issuing, waits until the
+       bus is idle and raises ``dfi_ctrlupd_req``. The PHY raises
+       ``dfi_ctrlupd_ack``, the controller drops the request and the PHY drops
+       the acknowledge. Traffic resumes after that.
+   * - Retraining
+     - The controller raises ``dfi_retrain_req`` and holds it until
+       ``dfi_retrain_ack`` rises, then drops it.
+
+When the PHY leaves a handshake unanswered for HS_TIMEOUT cycles, the
+controller sets STATUS.HS_TIMEOUT and INT_STATUS.HS_TIMEOUT and keeps waiting.
+The low-power handshake is the exception, because the controller does not need
+its answer. A missing ``dfi_lp_ack`` sets the status bit, and entry and exit
+go on without it.
+
+Registers
+---------
+
+Access rules
+~~~~~~~~~~~~
+
+All registers are 32 bits wide at byte addresses on the APB port and little
+endian. Unlisted bits read 0 and ignore writes. The access types are RW, RO,
+W1C (write 1 to clear) and W1P (write 1 for a one-cycle pulse, reads 0). A
+reset value not given is 0.
+
+A write to a quiescent-only register while any request sits in a port or a
+queue (STATUS.QUIESCENT = 0) is refused with PSLVERR and has no effect. Rate
+profiles are shadow copies, which the sequencer loads at initialization and at
+a switch to that profile. Every other configuration write applies at once,
+from the next command picked.
+
+These transfers are refused with PSLVERR and have no effect: an unmapped
+address, a write to a RO register, a write with ``pstrb`` other than 4'hF, any
+access while the ``clk`` domain is in reset, a refused PORT_CAP value, and a
+write to a profile while the sequencer is loading it.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Applies
+   * - 0x0000
+     - ID
+     - RO
+     -
+   * - 0x0004
+     - CTRL
+     - W1P
+     - at once
+   * - 0x0008
+     - STATUS
+     - RO
+     -
+   * - 0x000C
+     - INT_STATUS
+     - W1C
+     - at once
+   * - 0x0010
+     - INT_ENABLE
+     - RW
+     - at once
+   * - 0x0014
+     - SWITCH
+     - RW, W1P
+     - at once
+   * - 0x0018
+     - INIT_CFG
+     - RW
+     - at initialization
+   * - 0x001C
+     - INIT_TRESET
+     - RW
+     - at initialization
+   * - 0x0020
+     - INIT_TWAIT
+     - RW
+     - at initialization
+   * - 0x0024
+     - HS_TIMEOUT
+     - RW
+     - at once
+   * - 0x0100 to 0x0118
+     - MAP_*
+     - RW
+     - quiescent-only
+   * - 0x0200 to 0x020C
+     - SCHED_*
+     - RW
+     - at once
+   * - 0x0300 to 0x0310
+     - REF_CTRL, REF_INTERVAL, REF_LIMITS, MR4_INTERVAL, RFM_RAA
+     - RW
+     - at once
+   * - 0x0400 to 0x0418
+     - PWR_*
+     - RW
+     - at once
+   * - 0x0480 to 0x048C
+     - PHY_*
+     - RW
+     - at once
+   * - 0x0500 to 0x0508
+     - GOV_*
+     - RW
+     - at once
+   * - 0x0800 + 0x40 x port
+     - PORT_* (per port)
+     - RW
+     - at once
+   * - 0x1000 + 0x100 x profile
+     - PROF_* (profile 0 = 6400, 1 = 3200, 2 = 1600)
+     - RW
+     - at initialization or at a switch to the profile
+   * - 0x2000 + 0x20 x port
+     - CNT_* (per port)
+     - RO
+     -
+   * - 0x2200 + 0x20 x channel
+     - CNT_RES_* (per channel)
+     - RO
+     -
+   * - 0x2300 to 0x2308
+     - CNT_SWITCHES, CNT_BLACKOUT_MAX, CNT_CTRL
+     - RO, W1P
+     -
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - ID
+     - 31:0
+     -
+     - RO
+     - 0x434E0100
+     - Block identification
+   * - CTRL
+     - 0
+     - INIT_START
+     - W1P
+     -
+     - Starts initialization. Ignored once initialization has started, until
+       the next ``clk`` reset.
+   * - STATUS
+     - 0
+     - INIT_DONE
+     - RO
+     -
+     - Initialization is complete
+   * -
+     - 1
+     - SWITCH_BUSY
+     - RO
+     -
+     - A switch runs, from its preparation to its swap
+   * -
+     - 3:2
+     - RATE
+     - RO
+     -
+     - Active rate (0 = 6400, 1 = 3200, 2 = 1600)
+   * -
+     - 4
+     - QUIESCENT
+     - RO
+     -
+     - No request in any port or queue
+   * -
+     - 5
+     - MR4_ALARM
+     - RO
+     -
+     - MR4 reports a temperature out of range on any channel
+   * -
+     - 6
+     - DRIFT
+     - RO
+     -
+     - Oscillator drift past PHY_OSC_THRESH on any channel
+   * -
+     - 7
+     - HS_TIMEOUT
+     - RO
+     -
+     - A PHY handshake went unanswered on any channel
+   * -
+     - 9:8
+     - PENDING_TARGET
+     - RO
+     -
+     - Target of the held switch request
+   * -
+     - 10
+     - PENDING
+     - RO
+     -
+     - A switch request is held
+   * - INT_STATUS
+     - 4:0
+     - INIT_DONE, SWITCH_DONE, MR4, DRIFT, HS_TIMEOUT
+     - W1C
+     -
+     - Set on the rising edge of the source (bit 0 to bit 4 in this order)
+   * - INT_ENABLE
+     - 4:0
+     -
+     - RW
+     -
+     - ``irq`` is the OR of INT_STATUS AND INT_ENABLE
+   * - SWITCH
+     - 1:0
+     - TARGET
+     - RW
+     -
+     - Rate to switch to
+   * -
+     - 8
+     - REQ
+     - W1P
+     -
+     - Requests a switch to TARGET. Ignored until INIT_DONE.
+   * - INIT_CFG
+     - 1:0
+     - BOOT_PROFILE
+     - RW
+     - 0
+     - Profile used at initialization, written to set point 0
+   * -
+     - 5:4
+     - FSP1_PROFILE
+     - RW
+     - 1
+     - Profile written to set point 1 at initialization
+   * - INIT_TRESET
+     - 19:0
+     -
+     - RW
+     - 200
+     - Cycles ``dfi_reset_n`` stays low after the DFI init handshake
+   * - INIT_TWAIT
+     - 19:0
+     -
+     - RW
+     - 2000
+     - Cycles from the release of ``dfi_reset_n`` to the first command
+   * - HS_TIMEOUT
+     - 15:0
+     -
+     - RW
+     - 4096
+     - Cycles before an unanswered PHY handshake is reported
+
+Address map registers
+~~~~~~~~~~~~~~~~~~~~~
+
+These registers are quiescent-only. AW and AR ready stay low until
+initialization is done, so you can program the map before any request is
+accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Reset
+     - Description
+   * - 0x0100
+     - MAP_CH_MASK
+     - 29:0
+     - 0x00000004
+     - Channel hash mask
+   * - 0x0104
+     - MAP_BG0_MASK
+     - 29:0
+     - 0x00000001
+     - Bank group bit 0 hash mask
+   * - 0x0108
+     - MAP_BG1_MASK
+     - 29:0
+     - 0x00000002
+     - Bank group bit 1 hash mask
+   * - 0x010C
+     - MAP_BA0_MASK
+     - 29:0
+     - 0x00000008
+     - Bank bit 0 hash mask
+   * - 0x0110
+     - MAP_BA1_MASK
+     - 29:0
+     - 0x00000010
+     - Bank bit 1 hash mask
+   * - 0x0114
+     - MAP_POS
+     - 4:0 COL_LSB, 12:8 ROW_LSB
+     - 5, 11
+     - Lowest line address bit of the column and of the row
+   * - 0x0118
+     - MAP_CAPACITY
+     - 30:0
+     - 0x02000000
+     - Capacity in 64-byte lines (reset 2 GiB)
+
+Scheduler registers
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x0200
+     - SCHED_WMARK
+     - 6:0
+     - WR_HIGH
+     - 16
+     - Eligible writes that start a write batch
+   * -
+     -
+     - 14:8
+     - WR_LOW
+     - 4
+     - Eligible writes at which a write batch ends
+   * - 0x0204
+     - SCHED_BATCH
+     - 7:0
+     - RD_MIN
+     - 8
+     - Minimum read batch, column commands
+   * -
+     -
+     - 15:8
+     - RD_MAX
+     - 64
+     - Maximum read batch
+   * -
+     -
+     - 23:16
+     - WR_MIN
+     - 8
+     - Minimum write batch
+   * -
+     -
+     - 31:24
+     - WR_MAX
+     - 32
+     - Maximum write batch
+   * - 0x0208
+     - SCHED_STARVE
+     - 11:0
+     -
+     - 1024
+     - Age in cycles past which any request is starved
+   * - 0x020C
+     - SCHED_POLICY
+     - 0
+     - CLOSE_PAGE
+     - 1
+     - The last queued access to a bank carries auto-precharge
+   * -
+     -
+     - 1
+     - BG_INTERLEAVE
+     - 1
+     - Prefer a bank group other than that of the previous column command
+
+Refresh registers
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x0300
+     - REF_CTRL
+     - 0
+     - ENABLE
+     - 0
+     - Refresh on
+   * -
+     -
+     - 1
+     - PER_BANK
+     - 0
+     - Per-bank refresh (REFPB) instead of all-bank refresh (REFAB)
+   * -
+     -
+     - 2
+     - MR4_EN
+     - 0
+     - Periodic MR4 reads scale the interval
+   * -
+     -
+     - 3
+     - RFM_EN
+     - 0
+     - Refresh management on
+   * - 0x0304
+     - REF_INTERVAL
+     - 15:0
+     -
+     - 1560
+     - Cycles between refresh commands at the nominal MR4 rate
+   * - 0x0308
+     - REF_LIMITS
+     - 3:0
+     - DEBT_LIMIT
+     - 8
+     - Refresh commands that can be postponed
+   * -
+     -
+     - 11:8
+     - CREDIT
+     - 8
+     - Refresh commands that can be pulled in
+   * - 0x030C
+     - MR4_INTERVAL
+     - 23:0
+     -
+     - 400000
+     - Cycles between MR4 reads
+   * - 0x0310
+     - RFM_RAA
+     - 7:0
+     - IMT
+     - 64
+     - Activation count that requests RFM for a bank
+   * -
+     -
+     - 15:8
+     - MMT
+     - 192
+     - Activation count that blocks ACT to a bank
+   * -
+     -
+     - 23:16
+     - REF_DEC
+     - 32
+     - Count removed by a refresh of the bank
+   * -
+     -
+     - 31:24
+     - RFM_DEC
+     - 64
+     - Count removed by an RFM of the bank
+
+Power and PHY registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x0400
+     - PWR_CTRL
+     - 0
+     - PD_EN
+     - 0
+     - Power-down on
+   * -
+     -
+     - 1
+     - SR_EN
+     - 0
+     - Self-refresh on
+   * -
+     -
+     - 2
+     - SRPD_EN
+     - 0
+     - Self-refresh power-down on
+   * -
+     -
+     - 3
+     - DS_EN
+     - 0
+     - Deep sleep on
+   * -
+     -
+     - 4
+     - CG_EN
+     - 0
+     - Clock gating of the scheduler and the shadow copy on
+   * - 0x0404
+     - PWR_PD_IDLE
+     - 15:0
+     -
+     - 64
+     - Idle cycles before power-down
+   * - 0x0408
+     - PWR_SR_IDLE
+     - 23:0
+     -
+     - 20000
+     - Idle cycles before self-refresh
+   * - 0x040C
+     - PWR_SRPD_IDLE
+     - 23:0
+     -
+     - 4000
+     - Cycles in self-refresh before SR power-down
+   * - 0x0410
+     - PWR_DS_IDLE
+     - 23:0
+     -
+     - 400000
+     - Cycles in SR power-down before deep sleep
+   * - 0x0414
+     - PWR_WAKE
+     - 11:0
+     - WAKE_AGE
+     - 0
+     - Age of the oldest request that wakes the device (0 wakes at once)
+   * -
+     -
+     - 19:16
+     - WAKE_COUNT
+     - 1
+     - Queued requests that wake the device
+   * - 0x0418
+     - PWR_WCK_IDLE
+     - 11:0
+     -
+     - 32
+     - Cycles without data before WCK stops
+   * - 0x0480
+     - PHY_CTRLUPD
+     - 23:0
+     -
+     - 0
+     - Cycles between controller updates (0 = off)
+   * - 0x0484
+     - PHY_OSC_INTERVAL
+     - 23:0
+     -
+     - 0
+     - Cycles between oscillator reads (0 = off)
+   * - 0x0488
+     - PHY_OSC_THRESH
+     - 15:0
+     -
+     - 16
+     - Drift in oscillator counts that requests retraining
+   * - 0x048C
+     - PHY_OSC_RUNTIME
+     - 15:0
+     -
+     - 256
+     - Cycles from OSCSTART to the MRR of the count
+
+Governor registers
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x0500
+     - GOV_CTRL
+     - 0
+     - ENABLE
+     - 0
+     - Rate governor on
+   * -
+     -
+     - 2:1
+     - FLOOR
+     - 2
+     - Slowest rate code the governor may choose
+   * -
+     -
+     - 4:3
+     - CEILING
+     - 0
+     - Fastest rate code the governor may choose
+   * -
+     -
+     - 8:5
+     - QUIET_WINDOWS
+     - 4
+     - Quiet windows in a row before a step down
+   * - 0x0504
+     - GOV_WINDOW
+     - 15:0
+     -
+     - 10000
+     - Window length in cycles
+   * - 0x0508
+     - GOV_THRESH
+     - 7:0
+     - LOW
+     - 16
+     - Busy data slots per 256 below which a window is quiet
+   * -
+     -
+     - 15:8
+     - HIGH
+     - 160
+     - Busy data slots per 256 above which the rate steps up
+   * -
+     -
+     - 22:16
+     - QUEUE_HIGH
+     - 32
+     - Average entries of the fullest active copy above which the rate steps
+       up
+
+Port registers
+~~~~~~~~~~~~~~
+
+Port ``p`` has its block at 0x0800 + 0x40 x ``p``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - +0x00
+     - PORT_CLASS
+     - 0
+     - GUARANTEED
+     - 0
+     - Guaranteed class (best-effort when 0)
+   * -
+     -
+     - 1
+     - LAT_CRIT
+     - 0
+     - Latency-critical port
+   * -
+     -
+     - 2
+     - HARD_LIMIT
+     - 0
+     - A port with less than one line of tokens is not served
+   * - +0x04
+     - PORT_RD_RATE
+     - 15:0
+     -
+     - 0x8000
+     - Read tokens, lines per cycle x 65536
+   * - +0x08
+     - PORT_RD_BURST
+     - 7:0
+     -
+     - 64
+     - Read bucket size in lines
+   * - +0x0C
+     - PORT_WR_RATE
+     - 15:0
+     -
+     - 0x8000
+     - Write tokens, lines per cycle x 65536
+   * - +0x10
+     - PORT_WR_BURST
+     - 7:0
+     -
+     - 64
+     - Write bucket size in lines
+   * - +0x14
+     - PORT_AGE_BOUND
+     - 11:0
+     -
+     - 512
+     - Age in cycles past which a latency-critical request is urgent
+   * - +0x18
+     - PORT_CAP
+     - 6:0, 14:8
+     - RD_CAP, WR_CAP
+     - ``CAP_RESET``, clamped to the queue depth
+     - Read and write entries the port may hold per channel in each queue
+       copy
+
+A PORT_CAP write is refused with PSLVERR when RD_CAP or WR_CAP is 0, RD_CAP
+exceeds ``RQ_DEPTH``, WR_CAP exceeds ``WQ_DEPTH``, or 2 x channels x RD_CAP + 64
+exceeds 128. With the reset values the large build has caps of 16 and 16 and
+the small build 32 and 16.
+
+Rate profiles
+~~~~~~~~~~~~~
+
+Profile ``n`` has its block at 0x1000 + 0x100 x ``n``. Profile 0 holds the
+6400 MT/s settings, profile 1 those of 3200 MT/s and profile 2 those of
+1600 MT/s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Description
+   * - +0x00 + 4 x ``i``
+     - PROF_TP[``i``], ``i`` = 0 to 35
+     - 15:0
+     - Timing parameter ``i``
+   * - +0xA0
+     - PROF_CTRL
+     - 0 COMMIT
+     - The profile is complete. Reset 0.
+   * - +0xC0 + 4 x ``k``
+     - PROF_MR[``k``], ``k`` = 0 to 15
+     - 7:0 OP, 15:8 MA, 31 VALID
+     - Mode-register value written at set-up of the profile
+
+You clear COMMIT before you rewrite a profile and set it when the profile is
+complete. An initialization or a switch to a profile with COMMIT = 0 waits
+until it is set, and STATUS.PENDING shows the wait. While the sequencer copies
+a profile (from the start of its timing-set load to its last mode-register
+write), writes to PROF_TP, PROF_MR and PROF_CTRL of that profile are refused
+with PSLVERR. You can rewrite any other profile at any time.
+
+Timing parameters
+~~~~~~~~~~~~~~~~~
+
+Every parameter is a minimum number of CK between two commands, unless the
+table says otherwise. Nothing is taken from JEDEC tables. The values used by
+the tests are recorded in the README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - From, to
+   * - 0
+     - tRCD
+     - ACT to RD or WR of the same bank
+   * - 1
+     - tRPpb
+     - PRE (or auto-precharge) to ACT of the same bank
+   * - 2
+     - tRPab
+     - PREA to ACT of any bank
+   * - 3
+     - tRAS
+     - ACT to PRE of the same bank
+   * - 4
+     - tRC
+     - ACT to ACT of the same bank
+   * - 5
+     - tRRD
+     - ACT to ACT of different banks
+   * - 6
+     - tFAW
+     - Window that holds at most four ACTs
+   * - 7
+     - tCCD_S
+     - RD to RD or WR to WR, different bank group
+   * - 8
+     - tCCD_L
+     - RD to RD or WR to WR, same bank group
+   * - 9
+     - tWTR_S
+     - WR to RD, different bank group
+   * - 10
+     - tWTR_L
+     - WR to RD, same bank group
+   * - 11
+     - tRTW
+     - RD to WR, any bank
+   * - 12
+     - tRTP
+     - RD to PRE of the same bank
+   * - 13
+     - tWRPRE
+     - WR to PRE of the same bank
+   * - 14
+     - tRFCab
+     - REFAB to any command
+   * - 15
+     - tRFCpb
+     - REFPB to any command to that bank (ACT, REFPB)
+   * - 16
+     - tpbR2pbR
+     - REFPB to REFPB of any bank
+   * - 17
+     - tpbR2act
+     - REFPB to ACT of another bank
+   * - 18
+     - tMRW
+     - MRW to MRW
+   * - 19
+     - tMRD
+     - MRW to any other command
+   * - 20
+     - tMRR
+     - MRR to any command
+   * - 21
+     - tZQLAT
+     - ZQLATCH to any command
+   * - 22
+     - tCKE
+     - Minimum time in power-down and SR power-down (PDE to PDX)
+   * - 23
+     - tXP
+     - PDX to any command
+   * - 24
+     - tSR
+     - Minimum time in self-refresh (SRE to SRX, SRE to PDE)
+   * - 25
+     - tXSR
+     - SRX to any command
+   * - 26
+     - tXDSM
+     - DSX to any command, in units of 16 CK
+   * - 27
+     - tCMDPD
+     - Any command to PDE, SRE or DSE
+   * - 28
+     - RL
+     - RD to the first data CK at the device
+   * - 29
+     - WL
+     - WR to the first data CK at the device
+   * - 30
+     - PHYRDEN
+     - RD or MRR to ``dfi_rddata_en`` of the first slot
+   * - 31
+     - PHYWRDATA
+     - WR to ``dfi_wrdata`` of the first slot
+   * - 32
+     - tWCKENL
+     - CASWS to RD or WR
+   * - 33
+     - tRFMpb
+     - RFMPB to any command to that bank
+   * - 34
+     - tZQCAL
+     - ZQSTART to ZQLATCH
+   * - 35
+     - tFC
+     - MRW of MR16 (FSP-OP change) in self-refresh to SRX
+
+An auto-precharge counts as a PRE of its bank at the point where the
+precharge would be legal after the RD (tRTP) or WR (tWRPRE).
+
+Mode registers
+~~~~~~~~~~~~~~
+
+The controller reads and writes these mode registers itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Use
+   * - MR16
+     - OP[1:0] FSP-WR, OP[3:2] FSP-OP
+     - Set point written by other MRWs, and set point in operation (0 or 1).
+       The sequencer writes MR16 itself with its other bits 0 and skips any
+       MR16 entry of a profile list.
+   * - MR4
+     - OP[2:0]
+     - Refresh-rate code, read by MRR every MR4_INTERVAL cycles
+   * - MR35, MR36
+     - OP[7:0]
+     - WCK-DQ interval oscillator count, low and high byte, read by MRR
+       PHY_OSC_RUNTIME cycles after OSCSTART
+
+.. list-table::
+   :header-rows: 1
+
+   * - MR4 OP[2:0]
+     - Refresh interval
+     - Alarm
+   * - 000
+     - x4
+     - yes (below the low temperature limit)
+   * - 001
+     - x4
+     - no
+   * - 010
+     - x2
+     - no
+   * - 011
+     - x1 (nominal)
+     - no
+   * - 100
+     - x1/2
+     - no
+   * - 101, 110
+     - x1/4
+     - no
+   * - 111
+     - x1/4
+     - yes (above the high temperature limit)
+
+The mode-register list of a profile holds up to 16 MRW commands. The
+sequencer writes the entries with VALID = 1 in index order, after setting
+FSP-WR to the set point being prepared.
+
+Operation
+---------
+
+Initialization
+~~~~~~~~~~~~~~
+
+After reset you program the profiles (with COMMIT), INIT_CFG, the address map
+and the other settings, then write CTRL.INIT_START. Initialization waits until
+the boot profile and the set-point-1 profile are committed. The sequencer then
+runs on both channels in lockstep:
+
+1. DFI initialization handshake with ``dfi_frequency`` at the boot rate.
+2. ``dfi_reset_n`` stays low for INIT_TRESET cycles more and is released.
+3. INIT_TWAIT cycles pass before the first command.
+4. The boot profile's timing set becomes active.
+5. MRW of MR16 with FSP-WR = 0 and FSP-OP = 0, then the boot profile's list.
+6. MRW of MR16 with FSP-WR = 1 and FSP-OP = 0, then the list of the
+   FSP1_PROFILE profile.
+7. ZQSTART, tZQCAL, ZQLATCH and tZQLAT.
+8. STATUS.INIT_DONE and INT_STATUS.INIT_DONE are set, STATUS.RATE shows the
+   boot rate, and AW and AR ready may rise.
+
+A SWITCH.REQ written before INIT_DONE is ignored, and the governor requests
+nothing before INIT_DONE, so no switch starts during initialization.
+
+Scheduling
+~~~~~~~~~~
+
+The scheduler issues from the active copy of each channel. A request becomes
+eligible once every older request to the same line in its copy has issued. The
+candidate order is, highest first:
+
+1. starvation, for any request older than SCHED_STARVE cycles,
+2. urgency, for a request of a LAT_CRIT port older than its PORT_AGE_BOUND,
+3. regulator tier (high before low),
+4. page hit,
+5. age.
+
+Reads and writes are served in batches. A write batch starts when the eligible
+writes reach WR_HIGH. A batch ends at its maximum length, or for writes when
+the eligible writes fall to WR_LOW. After its minimum length a batch also ends
+when the other direction holds a starved, urgent or high-tier candidate and
+this direction does not. It ends at once when this direction has nothing it
+can issue and the other has. Watermarks count eligible requests only. Within a
+batch the scheduler prefers a bank group other than that of the previous
+column command when BG_INTERLEAVE is set. With CLOSE_PAGE set, the last queued
+access to a bank carries auto-precharge, and a bank with no queued work for
+its open row is precharged when another row is needed.
+
+These rules are internal, but they bound what you see. No request waits
+forever while the channel is in the active state, and a request older than
+SCHED_STARVE takes precedence over younger requests that are not starved, as
+far as the timing parameters allow.
+
+Regulators
+~~~~~~~~~~
+
+Each port has one token bucket for reads and one for writes. A bucket count
+is signed, in lines with 16 fraction bits.
+
+* Every cycle the count grows by RATE / 65536 lines, and it never exceeds
+  BURST lines. A smaller BURST written under traffic clamps the count at once.
+* Every RD or WR command of the port, BL16 or BL32, on either channel, takes
+  one line. Up to two lines per direction are taken in one cycle.
+* A GUARANTEED port with a count of at least one line is in the high tier.
+  Every other port is in the low tier.
+* A port with HARD_LIMIT set and a count below one line is not served. It is
+  meant for best-effort ports, and on a guaranteed port it caps the port at
+  its rate.
+
+Two kinds of request are served even while their port is held by the hard
+limit, and the lines they take are charged as debt:
+
+* a request in an active copy from the arming of a switch to its swap, so
+  that the drain always completes,
+* a request that another request of the same line is linked behind, so that
+  the other port is never held up by this one.
+
+The scheduler sees the tier one or two cycles late, so a port can take a few
+lines more than its count. The count therefore goes into debt, and the debt
+saturates at no less than the queue depth times the channel count plus four
+lines. Rates and bursts can be rewritten under traffic. A port at rate 0 with
+HARD_LIMIT set is served only through the two exceptions above.
+
+Refresh
+~~~~~~~
+
+REF_INTERVAL is the spacing of refresh commands in controller cycles, so it
+does not depend on the rate. With PER_BANK set, each command is a REFPB and the
+banks take turns in index order, so you program the per-bank interval. The
+interval is scaled by the MR4 code when MR4_EN is set.
+
+Each interval adds one to the refresh debt of the channel and each refresh
+command removes one. While traffic is pending the refresh manager postpones
+refresh, up to DEBT_LIMIT. When the channel is idle it pulls refresh in, down
+to a debt of minus CREDIT. At DEBT_LIMIT refresh becomes mandatory. A
+mandatory refresh blocks new ACTs to the banks it needs, closes them and
+issues before anything else but the sequencer. The debt never exceeds
+DEBT_LIMIT, also across a switch. While the device is in self-refresh (SR,
+SRPD or DS) the debt is frozen and the device refreshes itself.
+
+With MR4_EN set, the refresh manager reads MR4 every MR4_INTERVAL cycles. The
+codes above scale the interval by a power of two. Codes 000 and 111 also set
+STATUS.MR4_ALARM and INT_STATUS.MR4, and the interval still follows the code.
+
+With RFM_EN set, every bank has a rolling activation count that grows by one
+per ACT. At IMT the refresh manager issues RFMPB to that bank. At MMT, ACTs
+to the bank are blocked until its count falls. A refresh of the bank (REFAB,
+or REFPB of that bank) removes REF_DEC and an RFMPB removes RFM_DEC, never
+below zero.
+
+Power states
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Entered from
+     - Entry
+     - Exit
+     - Enabled by, timer
+   * - PD (active or precharge power-down)
+     - ACTIVE
+     - PDE
+     - PDX, then tXP
+     - PD_EN, PWR_PD_IDLE idle cycles
+   * - SR (self-refresh)
+     - ACTIVE with all banks closed
+     - PREA if needed, then SRE
+     - SRX, then tXSR
+     - SR_EN, PWR_SR_IDLE idle cycles
+   * - SRPD (SR power-down)
+     - SR
+     - PDE
+     - PDX to SR
+     - SRPD_EN, PWR_SRPD_IDLE cycles in SR
+   * - DS (deep sleep)
+     - SR
+     - DSE (from SRPD, PDX first)
+     - DSX to SR, then tXDSM
+     - DS_EN, PWR_DS_IDLE cycles in SRPD
+
+A channel is idle when both its queue copies are empty and no refresh, MR4
+read, update or oscillator read is due. The idle timers run only while the
+channel is idle, each from the entry of the state before. Power-down is active
+power-down when a bank is open and precharge power-down otherwise. From PD
+the device goes to SR by way of PDX.
+
+New traffic, a refresh or MR4 read that the state cannot absorb, a PHY or
+controller update and a switch bring the device back to ACTIVE, paying every
+exit time. The self-refresh states absorb refresh. The wake hold keeps the
+device parked until the oldest queued request of the channel is WAKE_AGE
+cycles old or WAKE_COUNT requests are queued. A request of a LAT_CRIT port
+wakes the device at once.
+
+The power manager issues the entry and exit commands itself, so the scheduler
+clock can stay off while the channel is parked. With CG_EN set, the scheduler
+clock is enabled only while the active copy holds work or a command is due,
+and the shadow copy's clock only while a switch is armed. Clock gating has no
+effect that you can see at the ports.
+
+PHY maintenance
+~~~~~~~~~~~~~~~
+
+With PHY_OSC_INTERVAL non-zero, the controller issues OSCSTART every
+PHY_OSC_INTERVAL cycles, waits PHY_OSC_RUNTIME cycles and reads MR35 and MR36
+by MRR. The first count after initialization is the baseline. A later count
+that differs from the baseline by more than PHY_OSC_THRESH raises
+``dfi_retrain_req`` and sets STATUS.DRIFT and INT_STATUS.DRIFT. The first count
+after a retraining becomes the new baseline.
+
+Frequency switch
+~~~~~~~~~~~~~~~~
+
+You request a switch with SWITCH.TARGET and SWITCH.REQ, or the governor does.
+A request to the active rate completes at once. It sets INT_STATUS.SWITCH_DONE
+and counts in CNT_SWITCHES with a blackout of zero. A request made while a
+switch runs is held in STATUS.PENDING, and the latest target is taken when the
+current switch ends. A software request and a governor request in one
+cycle resolve in favour of software.
+
+The sequencer runs on both channels in lockstep and owns the power state of
+both channels from the start of the preparation to the swap.
+
+1. Prepare. Both channels are brought to the active state, paying every exit
+   time. The target timing set is loaded into the free slot of each timing
+   engine. MR16 selects the set point that is not in operation as FSP-WR, and
+   the target profile's mode registers are written to it between traffic.
+   Refresh is pulled in until the debt of each channel is zero.
+2. Arm. Admission moves to the shadow copies.
+3. Drain. The active copies issue until they are empty. Each bank is closed
+   by auto-precharge on its last queued access, or precharged as soon as no
+   queued work remains for it. A refresh that becomes mandatory is issued
+   first. A refresh that is not mandatory starts only while the channel's
+   active copy still holds requests, never after it has emptied.
+4. Self-refresh entry on both channels, once the banks are closed, the last
+   data transfer is over and the debt of each channel leaves room for the
+   refresh intervals that can pass from self-refresh exit to the swap. That
+   room is the number of intervals at the fastest MR4 scale (REF_INTERVAL / 4)
+   that fit in tXSR plus tZQLAT, and at least one.
+5. MRW of MR16 with FSP-OP set to the target set point.
+6. Frequency-change handshake with ``dfi_frequency`` at the target rate,
+   started right after the MRW so that tFC runs during the relock.
+7. SRX, once the handshake is complete and tFC has passed since the MRW, then
+   tXSR of the new profile.
+8. ZQLATCH and tZQLAT.
+9. Swap. The shadow copy becomes the active copy, the new timing set becomes
+   active and STATUS.RATE changes. INT_STATUS.SWITCH_DONE is set,
+   CNT_SWITCHES counts up and CNT_BLACKOUT_MAX is updated.
+
+The AXI ports keep accepting throughout, unless the shadow copy is full for a
+port. A write still in the active copy and a read of the same line in the
+shadow copy are ordered by the swap, because the shadow copy issues only after
+the active copy has emptied.
+
+The blackout runs from the later of the end of the last data transfer at the
+old rate and the end of any refresh that was mandatory at arming, to the swap,
+from which the queues issue at the new rate. When the active copies are empty
+at arming it starts at arming. A testbench that sees only the DFI can measure
+it to the first queue command after the ZQLATCH. That figure is a few cycles
+longer and is held to the same budget. The blackout must stay within 64 cycles plus tXSR of the new
+profile (in cycles) plus the PHY's relock time (from the rise of
+``dfi_init_start`` to the rise of ``dfi_init_complete``). Because the mode
+registers are written and the refresh debt is paid during the preparation,
+neither falls inside the blackout.
+
+Rate governor
+~~~~~~~~~~~~~
+
+With GOV_CTRL.ENABLE set, the governor counts the busy data slots of all
+channels over windows of GOV_WINDOW cycles. A window is quiet when its busy
+slots are fewer than LOW / 256 of the slots the active rate offers in it
+(two per cycle and channel at 6400 MT/s, one at 3200 MT/s, one every other
+cycle at 1600 MT/s). After QUIET_WINDOWS quiet windows in a row it requests
+one step down (6400 to 3200, 3200 to 1600), never past FLOOR. When a window's
+busy slots pass HIGH / 256 of that number, or the fullest active copy holds
+more than QUEUE_HIGH entries on average over the window, it requests one step
+up, never past CEILING. It requests nothing before INIT_DONE or while a switch runs, and its
+quiet-window count restarts after every switch.
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counter
+     - Counts
+   * - 0x2000 + 0x20 x port, +0x00 and +0x04
+     - CNT_RD_BYTES_LO, _HI
+     - 32 bytes per R beat handshake
+   * - +0x08, +0x0C
+     - CNT_WR_BYTES_LO, _HI
+     - 32 bytes per W beat handshake
+   * - +0x10, +0x14
+     - CNT_LAT_SUM_LO, _HI
+     - Sum of read latencies, cycles from AR acceptance to the last R beat
+   * - +0x18
+     - CNT_LAT_COUNT
+     - Read bursts completed
+   * - +0x1C
+     - CNT_LAT_MAX
+     - Longest read latency
+   * - 0x2200 + 0x20 x channel, +0x00 to +0x10
+     - CNT_RES_ACTIVE, _PD, _SR, _SRPD, _DS
+     - Cycles the DRAM of the channel spent in each power state, saturating
+   * - 0x2300
+     - CNT_SWITCHES
+     - Completed frequency switches
+   * - 0x2304
+     - CNT_BLACKOUT_MAX
+     - Longest switch blackout in cycles
+   * - 0x2308
+     - CNT_CTRL
+     - W1P bit 0 CLEAR clears every counter
+
+Reading a LO register latches the matching HI register, so a LO read followed
+by a HI read gives a consistent 64-bit value.
+
+Ordering
+--------
+
+This section gives the outcome wherever requests can meet on one address or
+resource, or states that the order is free. A write "before" a read means that
+its B response came before the read's AR was accepted. Writes that overlap a
+read in time are concurrent with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Situation
+     - Outcome
+   * - Reads and writes of one line from two ports, concurrent
+     - The order between them is free. Each read returns, byte by byte, the
+       data of a write to that byte, unless another write to the byte was
+       ordered after it (its AW came after that write's B, or it followed it
+       with the same port and ID) and completed before the read's AR. It
+       returns the earlier data only when no write to the byte completed
+       before the AR.
+   * - A read after a write's B (any port)
+     - The read sees that write or a later one, never older data.
+   * - A read and a write of one line admitted to a queue in the same cycle
+     - The write is ordered first, so the read returns the written bytes.
+   * - Two writes of one line from one port
+     - They take effect in AW order, because a port admits its lines in
+       order.
+   * - Requests with one ID on one port
+     - B responses in AW order and R bursts in AR order, as AXI requires.
+       Reads and writes are not ordered with respect to each other.
+   * - Requests with different IDs
+     - Responses can come in any order, and R beats of different IDs can
+       interleave.
+   * - Error bursts within an ID
+     - They keep their place in the order of the ID, for B and for R.
+   * - Requests across a frequency switch
+     - None is lost or duplicated. Requests in the active copy issue before
+       those admitted to the shadow copy, so order on one line is kept.
+   * - A burst that needs more reorder space than is free
+     - AR ready stays low until the whole burst fits. Other ports are not
+       affected.
+   * - A port at its cap in the admission copy
+     - That port waits. Other ports keep being admitted.
+   * - MRR and traffic
+     - An MRR issues alone in its cycle and its data never reaches a port.
+   * - A configuration write and traffic
+     - The write applies to commands picked after it. Address map writes are
+       refused unless the block is quiescent. A profile applies only at the
+       next initialization or switch to it.
+   * - Two switch requests
+     - The later target replaces a held one. A software request wins over a
+       governor request of the same cycle.
+   * - A counter read and its update
+     - Reading LO latches HI. A CLEAR and an update of the same cycle leave
+       the counter cleared.
+
+Inside a queue copy, each request is linked to the youngest older request to
+the same line, in the read or the write queue, and is not eligible until that
+request has issued. Issue order on a bank is execution order in the DRAM, so
+issue is enough. The rules below keep the links sound:
+
+* A link names the slot and its generation. It is satisfied once that slot is
+  empty or its generation has changed, and it is then cleared for good, so a
+  reused slot is never mistaken for the old entry.
+* A request admitted in the cycle that its predecessor issues is still linked
+  to it, and the link is satisfied as soon as the predecessor has left.
+* A slot freed by an issue can be allocated again from the next cycle on.
+* A write's data row stays reserved until the PHY interface has read it, while
+  its link is released at issue.
+* Read data is never forwarded from queued write data.
+* The page-hit and bank-state tags of a request admitted in a cycle include
+  that cycle's commands.
+* A stage-1 candidate is one cycle old, so the global pick skips any entry,
+  and any bank, that issued in the previous cycle.
+
+Errors and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Address above capacity
+     - DECERR, no DRAM access, W beats consumed, zero read data
+   * - Burst crossing 4 KB, WRAP length not 2, 4, 8 or 16, beat size above
+       32 bytes
+     - SLVERR, no DRAM access, W beats consumed, zero read data
+   * - Exclusive access
+     - OKAY, done as a normal access
+   * - APB access to an unmapped address, write to a RO register, ``pstrb``
+       other than 4'hF
+     - PSLVERR, no effect
+   * - APB access while the ``clk`` domain is in reset
+     - PSLVERR, no effect
+   * - MR4 reports a temperature out of range
+     - STATUS.MR4_ALARM and INT_STATUS.MR4, refresh rate follows MR4
+   * - Oscillator drift past PHY_OSC_THRESH
+     - Retraining request to the PHY, STATUS.DRIFT and INT_STATUS.DRIFT
+   * - PHY handshake unanswered for HS_TIMEOUT cycles
+     - STATUS.HS_TIMEOUT and INT_STATUS.HS_TIMEOUT, the handshake is held
+       (the low-power handshake goes on without its answer)
+
+A ``clk`` reset alone clears every unit, drops every outstanding AXI
+transaction without a response, returns the registers and counters to their
+reset values and drives ``dfi_reset_n`` low with every DFI command NOP and
+every enable low. No AXI port accepts a transfer while ``rst_n`` is asserted,
+and AW and AR ready stay low after it until you have programmed the block
+again and a new initialization has finished. During the reset and until the
+bridge sees the ``clk`` domain running again, every APB transfer gets
+PSLVERR.
+
+A ``pclk`` reset alone clears the APB bridge only. A transfer in flight is
+abandoned. Its register effect either happens whole or not at all, and no
+later transfer completes with its answer. DRAM traffic, registers and
+counters are undisturbed, and the first transfer after ``presetn`` is released
+completes normally.
+
+Protocol models
+---------------
+
+The ordering protocol and the pick pipeline are model-checked in Murphi, with
+two models in ``model/``. ``make model`` runs them through ``model/run.sh``,
+outside CI. Each run generates a verifier with rumur, compiles it with
+``cc -O2 -mcx16`` and checks it with a five-minute limit. The script fails on
+any error, on a time-out and on a planted fault that is not caught.
+
+The message model (``ordering.m``) holds two ports with two IDs each, two
+lines, one channel with two queue copies of two read and two write entries,
+per-port caps of one entry per queue and copy, two reorder slots per port and
+three bursts of one line each. It covers AXI order per ID including error
+bursts, same-line links across the read and write queues, B after admission,
+admission into the active or shadow copy, the drain and swap, the hard-limit
+exceptions, the write data rows, DRAM execution (in issue order for one line)
+and the return through the reorder buffer. A message that a state does not
+expect is an error. It checks the data of every read against the write order
+the masters observed, AXI order of every response, that each request is held
+exactly once until it completes, and that the system can always finish.
+
+The cycle model (``pick.m``) holds one channel with two copies of two read and
+two write slots, two lines in two banks and one row each, stage-1 candidates
+registered per bank and direction, the global pick with phase placement at
+6400 MT/s, auto-precharge, slot generations, the link clear, the page tags,
+read and write batching, one maintenance command and one switch, for four
+requests. Every choice of the global pick among ready candidates is explored.
+It checks that a candidate still names its queued entry, that entries of one
+line issue in admission order with the write first in a same-cycle pair, that
+tags match the bank state, and that the queues can always drain.
+
+Both models report a state from which the system cannot move on as a deadlock.
+Each run must also reach a list of situations (cover properties), such as
+requests in both copies, a read linked behind a write, a data row held after
+its write issued and a held entry with a request linked behind it, so a run
+that never gets there fails.
+The message model is run in two parts to stay within the limit. One part has
+error bursts and no switch. The other has the switch and a port held at rate 0,
+with one ID per port and no error bursts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Time
+     - Result
+   * - ordering_ids
+     - 506,927
+     - 15 s
+     - No error, every cover reached
+   * - ordering_switch
+     - 674,559
+     - 25 s
+     - No error, every cover reached
+   * - pick
+     - 100,413
+     - 22 s
+     - No error, every cover reached
+
+The times were measured with ``make model`` on a heavily shared build machine
+and are for orientation only. Every planted fault below was caught within
+10 s.
+
+Each planted fault below is a configuration of a model that must fail, and
+each names the directed test that carries its case in the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Failure found
+     - Rule it confirms, and its test
+   * - Write data row freed at issue (``row_freed_at_issue``)
+     - A write is executed with the data of a later write that took its slot
+     - Data row held until the PHY interface reads it. Command queue test
+       ``case4_data_row_held``, channel case ``write_row_reuse``
+   * - No hard-limit exceptions (``no_limit_exception``)
+     - Deadlock, the switch never drains past a held entry
+     - Hard limit ignored during the drain and behind a link. Command queue tests
+       ``case2_limit_drain`` and ``case2_limit_follower``, top-level case
+       ``switch_drain_hard_limit`` (not yet written)
+   * - Error responses not held in ID order (``error_out_of_order``)
+     - An error read overtakes an older read of its ID
+     - Error bursts keep their place. Port test (errors on one ID), top-level
+       test ``errors``
+   * - No links across the read and write queues (``no_cross_queue_link``)
+     - A read after a write's B returns the old data
+     - Links across queues. Top-level case ``read_after_b_same_line`` (not
+       yet written): a write of a line, its B, then a read of the line from
+       another port while reads of other lines keep the read queue busy
+   * - Link kept after it is satisfied (``link_not_cleared``)
+     - After its predecessor issued, a request's link matches a new entry of
+       its own line that took the slot with the same generation, so the two
+       wait on each other
+     - Link cleared for good. Command queue test ``case1_generation_wrap``, channel
+       case ``generation_wrap``
+   * - Admission tag from the registered bank state
+       (``stale_admission_tag``)
+     - A request admitted in the cycle of an ACT or auto-precharge carries a
+       wrong page tag
+     - Tags include the same cycle's commands. Command queue test
+       ``dr3_admit_at_act``
+   * - Batches end only at watermarks and lengths
+       (``batch_watermarks_only``)
+     - Deadlock, a write batch waits on writes linked behind reads
+     - Batch ends when nothing can issue. Command queue test ``dr1_linked_writes``
+   * - No staleness rule in stage 2 (``no_staleness_rule``)
+     - A candidate that issued in the previous cycle is picked again
+     - Skip the entry and bank of the previous cycle. Command queue test
+       ``staleness``
+   * - Read linked ahead of a write of the same cycle
+       (``read_linked_first``)
+     - Entries of one line issue against their admission order
+     - Write first. Command queue test ``same_line_order``
+
+With the design's rules no model found an error. Writing the models settled
+these points, which the sections above state: a slot freed by an issue is
+allocated again from the next cycle on, the DRAM executes the commands of one
+line in issue order, the hard-limit exception for a linked request applies
+whatever the port of the request behind it, and the same-cycle write-first
+rule is a choice, because the message model shows that either order is
+allowed for requests that are concurrent at the ports.
+
+The models leave out multi-line bursts, more than two ports and lines, more
+than three bursts in the message model and four requests in the cycle model,
+a second switch, the second channel, port caps above one, timing parameters
+(the cycle model only has bank state and phase placement), the regulators'
+tiers and urgency (only the hard limit), refresh, power states and reset. The
+cycle model computes a new entry's link and tags in its admission cycle. A
+queue that computes them one cycle later, from registers, must keep the entry
+ineligible until then, and that stage is covered by the queue's own tests
+only.
+Starvation under an endless stream of requests is not checked, because the
+models check only that the system can finish. Those points are left to the
+testbench and the formal proofs.
