@@ -107,13 +107,13 @@ module chn_dmc #(
   // AXI4 write address, one slice per port
   input wire [NUM_PORTS*CHN_AXI_ID_W-1:0] s_axi_awid;
   input wire [NUM_PORTS*CHN_AXI_ADDR_W-1:0] s_axi_awaddr;
-  input wire [NUM_PORTS*CHN_AXI_ID_W-1:0] s_axi_awlen;
-  input wire [NUM_PORTS*3-1:0] s_axi_awsize;
-  input wire [NUM_PORTS*2-1:0] s_axi_awburst;
+  input wire [NUM_PORTS*CHN_AXI_LEN_W-1:0] s_axi_awlen;
+  input wire [NUM_PORTS*CHN_AXI_SIZE_W-1:0] s_axi_awsize;
+  input wire [NUM_PORTS*CHN_AXI_BURST_W-1:0] s_axi_awburst;
   input wire [NUM_PORTS-1:0] s_axi_awlock;
-  input wire [NUM_PORTS*4-1:0] s_axi_awcache;
-  input wire [NUM_PORTS*3-1:0] s_axi_awprot;
-  input wire [NUM_PORTS*4-1:0] s_axi_awqos;
+  input wire [NUM_PORTS*CHN_AXI_CACHE_W-1:0] s_axi_awcache;
+  input wire [NUM_PORTS*CHN_AXI_PROT_W-1:0] s_axi_awprot;
+  input wire [NUM_PORTS*CHN_AXI_QOS_W-1:0] s_axi_awqos;
   input wire [NUM_PORTS-1:0] s_axi_awvalid;
   output wire [NUM_PORTS-1:0] s_axi_awready;
 
@@ -126,27 +126,27 @@ module chn_dmc #(
 
   // AXI4 write response
   output wire [NUM_PORTS*CHN_AXI_ID_W-1:0] s_axi_bid;
-  output wire [NUM_PORTS*2-1:0] s_axi_bresp;
+  output wire [NUM_PORTS*CHN_AXI_RESP_W-1:0] s_axi_bresp;
   output wire [NUM_PORTS-1:0] s_axi_bvalid;
   input wire [NUM_PORTS-1:0] s_axi_bready;
 
   // AXI4 read address
   input wire [NUM_PORTS*CHN_AXI_ID_W-1:0] s_axi_arid;
   input wire [NUM_PORTS*CHN_AXI_ADDR_W-1:0] s_axi_araddr;
-  input wire [NUM_PORTS*CHN_AXI_ID_W-1:0] s_axi_arlen;
-  input wire [NUM_PORTS*3-1:0] s_axi_arsize;
-  input wire [NUM_PORTS*2-1:0] s_axi_arburst;
+  input wire [NUM_PORTS*CHN_AXI_LEN_W-1:0] s_axi_arlen;
+  input wire [NUM_PORTS*CHN_AXI_SIZE_W-1:0] s_axi_arsize;
+  input wire [NUM_PORTS*CHN_AXI_BURST_W-1:0] s_axi_arburst;
   input wire [NUM_PORTS-1:0] s_axi_arlock;
-  input wire [NUM_PORTS*4-1:0] s_axi_arcache;
-  input wire [NUM_PORTS*3-1:0] s_axi_arprot;
-  input wire [NUM_PORTS*4-1:0] s_axi_arqos;
+  input wire [NUM_PORTS*CHN_AXI_CACHE_W-1:0] s_axi_arcache;
+  input wire [NUM_PORTS*CHN_AXI_PROT_W-1:0] s_axi_arprot;
+  input wire [NUM_PORTS*CHN_AXI_QOS_W-1:0] s_axi_arqos;
   input wire [NUM_PORTS-1:0] s_axi_arvalid;
   output wire [NUM_PORTS-1:0] s_axi_arready;
 
   // AXI4 read data
   output wire [NUM_PORTS*CHN_AXI_ID_W-1:0] s_axi_rid;
   output wire [NUM_PORTS*CHN_AXI_DATA_W-1:0] s_axi_rdata;
-  output wire [NUM_PORTS*2-1:0] s_axi_rresp;
+  output wire [NUM_PORTS*CHN_AXI_RESP_W-1:0] s_axi_rresp;
   output wire [NUM_PORTS-1:0] s_axi_rlast;
   output wire [NUM_PORTS-1:0] s_axi_rvalid;
   input wire [NUM_PORTS-1:0] s_axi_rready;
@@ -155,12 +155,12 @@ module chn_dmc #(
   input wire psel;
   input wire penable;
   input wire pwrite;
-  input wire [15:0] paddr;
-  input wire [31:0] pwdata;
-  input wire [3:0] pstrb;
-  input wire [2:0] pprot;
+  input wire [CHN_APB_ADDR_W-1:0] paddr;
+  input wire [CHN_APB_DATA_W-1:0] pwdata;
+  input wire [CHN_APB_STRB_W-1:0] pstrb;
+  input wire [CHN_APB_PROT_W-1:0] pprot;
   output wire pready;
-  output wire [31:0] prdata;
+  output wire [CHN_APB_DATA_W-1:0] prdata;
   output wire pslverr;
 
   // Interrupt
@@ -241,10 +241,10 @@ module chn_dmc #(
   // Register requests in the core domain
   wire reg_req;
   wire reg_write;
-  wire [15:0] reg_addr;
-  wire [31:0] reg_wdata;
+  wire [CHN_APB_ADDR_W-1:0] reg_addr;
+  wire [CHN_APB_DATA_W-1:0] reg_wdata;
   wire reg_ack;
-  wire [31:0] reg_rdata;
+  wire [CHN_APB_DATA_W-1:0] reg_rdata;
   wire reg_err;
 
   // Sequencer controls
@@ -260,17 +260,17 @@ module chn_dmc #(
   wire sw_own_power;
   wire [CHN_RATE_W-1:0] cur_rate;
   wire sw_done;
-  wire [15:0] sw_blackout;
+  wire [CHN_STAT_W-1:0] sw_blackout;
   wire sw_hs_timeout;
   wire sw_pending;
   wire [CHN_RATE_W-1:0] sw_pending_target;
 
   // Profile read port
-  wire [1:0] prof_sel;
+  wire [CHN_PROF_SEL_W-1:0] prof_sel;
   wire [CHN_TP_IDX_W-1:0] prof_tp_idx;
   wire [CHN_TP_W-1:0] prof_tp_data;
   wire [CHN_MR_IDX_W-1:0] prof_mr_idx;
-  wire [16:0] prof_mr_data;
+  wire [CHN_MR_ENTRY_W-1:0] prof_mr_data;
   wire [CHN_NUM_PROFILES-1:0] prof_committed;
   wire prof_loading;
 
@@ -302,7 +302,7 @@ module chn_dmc #(
   wire [NP-1:0] stat_rd_beat;
   wire [NP-1:0] stat_wr_beat;
   wire [NP-1:0] stat_lat_valid;
-  wire [NP*16-1:0] stat_lat_value;
+  wire [NP*CHN_STAT_W-1:0] stat_lat_value;
 
   // Regulator tiers and token takes
   wire [NP-1:0] port_rd_hi;
@@ -331,8 +331,8 @@ module chn_dmc #(
   wire [NC-1:0] ch_mr4_alarm;
   wire [NC-1:0] ch_drift_alarm;
   wire [NC-1:0] ch_hs_timeout;
-  wire [NC*2-1:0] ch_bus_slots;
-  wire [NC*8-1:0] ch_queue_occ;
+  wire [NC*CHN_PHASES-1:0] ch_bus_slots;
+  wire [NC*CHN_OCC_W-1:0] ch_queue_occ;
 
   // Read return
   wire [NC-1:0] ret_valid;
@@ -427,8 +427,8 @@ module chn_dmc #(
   genvar p;
   generate
     for (p = 0; p < NP; p = p + 1) begin : g_port
-      wire [1:0] rd_take;
-      wire [1:0] wr_take;
+      wire [CHN_TAKE_W-1:0] rd_take;
+      wire [CHN_TAKE_W-1:0] wr_take;
 
       chn_port #(
           .NUM_CH (NC),
@@ -438,13 +438,13 @@ module chn_dmc #(
           .rst_n(core_rst_n),
           .s_axi_awid(s_axi_awid[p*CHN_AXI_ID_W+:CHN_AXI_ID_W]),
           .s_axi_awaddr(s_axi_awaddr[p*CHN_AXI_ADDR_W+:CHN_AXI_ADDR_W]),
-          .s_axi_awlen(s_axi_awlen[p*CHN_AXI_ID_W+:CHN_AXI_ID_W]),
-          .s_axi_awsize(s_axi_awsize[p*3+:3]),
-          .s_axi_awburst(s_axi_awburst[p*2+:2]),
+          .s_axi_awlen(s_axi_awlen[p*CHN_AXI_LEN_W+:CHN_AXI_LEN_W]),
+          .s_axi_awsize(s_axi_awsize[p*CHN_AXI_SIZE_W+:CHN_AXI_SIZE_W]),
+          .s_axi_awburst(s_axi_awburst[p*CHN_AXI_BURST_W+:CHN_AXI_BURST_W]),
           .s_axi_awlock(s_axi_awlock[p]),
-          .s_axi_awcache(s_axi_awcache[p*4+:4]),
-          .s_axi_awprot(s_axi_awprot[p*3+:3]),
-          .s_axi_awqos(s_axi_awqos[p*4+:4]),
+          .s_axi_awcache(s_axi_awcache[p*CHN_AXI_CACHE_W+:CHN_AXI_CACHE_W]),
+          .s_axi_awprot(s_axi_awprot[p*CHN_AXI_PROT_W+:CHN_AXI_PROT_W]),
+          .s_axi_awqos(s_axi_awqos[p*CHN_AXI_QOS_W+:CHN_AXI_QOS_W]),
           .s_axi_awvalid(s_axi_awvalid[p]),
           .s_axi_awready(s_axi_awready[p]),
           .s_axi_wdata(s_axi_wdata[p*CHN_AXI_DATA_W+:CHN_AXI_DATA_W]),
@@ -453,23 +453,23 @@ module chn_dmc #(
           .s_axi_wvalid(s_axi_wvalid[p]),
           .s_axi_wready(s_axi_wready[p]),
           .s_axi_bid(s_axi_bid[p*CHN_AXI_ID_W+:CHN_AXI_ID_W]),
-          .s_axi_bresp(s_axi_bresp[p*2+:2]),
+          .s_axi_bresp(s_axi_bresp[p*CHN_AXI_RESP_W+:CHN_AXI_RESP_W]),
           .s_axi_bvalid(s_axi_bvalid[p]),
           .s_axi_bready(s_axi_bready[p]),
           .s_axi_arid(s_axi_arid[p*CHN_AXI_ID_W+:CHN_AXI_ID_W]),
           .s_axi_araddr(s_axi_araddr[p*CHN_AXI_ADDR_W+:CHN_AXI_ADDR_W]),
-          .s_axi_arlen(s_axi_arlen[p*CHN_AXI_ID_W+:CHN_AXI_ID_W]),
-          .s_axi_arsize(s_axi_arsize[p*3+:3]),
-          .s_axi_arburst(s_axi_arburst[p*2+:2]),
+          .s_axi_arlen(s_axi_arlen[p*CHN_AXI_LEN_W+:CHN_AXI_LEN_W]),
+          .s_axi_arsize(s_axi_arsize[p*CHN_AXI_SIZE_W+:CHN_AXI_SIZE_W]),
+          .s_axi_arburst(s_axi_arburst[p*CHN_AXI_BURST_W+:CHN_AXI_BURST_W]),
           .s_axi_arlock(s_axi_arlock[p]),
-          .s_axi_arcache(s_axi_arcache[p*4+:4]),
-          .s_axi_arprot(s_axi_arprot[p*3+:3]),
-          .s_axi_arqos(s_axi_arqos[p*4+:4]),
+          .s_axi_arcache(s_axi_arcache[p*CHN_AXI_CACHE_W+:CHN_AXI_CACHE_W]),
+          .s_axi_arprot(s_axi_arprot[p*CHN_AXI_PROT_W+:CHN_AXI_PROT_W]),
+          .s_axi_arqos(s_axi_arqos[p*CHN_AXI_QOS_W+:CHN_AXI_QOS_W]),
           .s_axi_arvalid(s_axi_arvalid[p]),
           .s_axi_arready(s_axi_arready[p]),
           .s_axi_rid(s_axi_rid[p*CHN_AXI_ID_W+:CHN_AXI_ID_W]),
           .s_axi_rdata(s_axi_rdata[p*CHN_AXI_DATA_W+:CHN_AXI_DATA_W]),
-          .s_axi_rresp(s_axi_rresp[p*2+:2]),
+          .s_axi_rresp(s_axi_rresp[p*CHN_AXI_RESP_W+:CHN_AXI_RESP_W]),
           .s_axi_rlast(s_axi_rlast[p]),
           .s_axi_rvalid(s_axi_rvalid[p]),
           .s_axi_rready(s_axi_rready[p]),
@@ -493,7 +493,7 @@ module chn_dmc #(
           .stat_rd_beat(stat_rd_beat[p]),
           .stat_wr_beat(stat_wr_beat[p]),
           .stat_lat_valid(stat_lat_valid[p]),
-          .stat_lat_value(stat_lat_value[p*16+:16])
+          .stat_lat_value(stat_lat_value[p*CHN_STAT_W+:CHN_STAT_W])
       );
 
       // Token takes from both channels
@@ -619,7 +619,7 @@ module chn_dmc #(
           .drift_alarm(ch_drift_alarm[c]),
           .hs_timeout(ch_hs_timeout[c]),
           .bus_slots(ch_bus_slots[c*CHN_PHASES+:CHN_PHASES]),
-          .queue_occ(ch_queue_occ[c*8+:8]),
+          .queue_occ(ch_queue_occ[c*CHN_OCC_W+:CHN_OCC_W]),
           .ret_valid(ret_valid[c]),
           .ret_ready(ret_ready[c]),
           .ret_port(ret_port[c*CHN_PORT_W+:CHN_PORT_W]),

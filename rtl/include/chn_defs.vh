@@ -9,6 +9,18 @@ localparam integer CHN_AXI_ADDR_W = 36;
 localparam integer CHN_AXI_DATA_W = 256;
 localparam integer CHN_AXI_STRB_W = 32;
 localparam integer CHN_AXI_LEN_W = 8;
+localparam integer CHN_AXI_SIZE_W = 3;
+localparam integer CHN_AXI_BURST_W = 2;
+localparam integer CHN_AXI_CACHE_W = 4;
+localparam integer CHN_AXI_PROT_W = 3;
+localparam integer CHN_AXI_QOS_W = 4;
+localparam integer CHN_AXI_RESP_W = 2;
+
+// APB widths
+localparam integer CHN_APB_ADDR_W = 16;
+localparam integer CHN_APB_DATA_W = 32;
+localparam integer CHN_APB_STRB_W = 4;
+localparam integer CHN_APB_PROT_W = 3;
 
 // AXI codes
 localparam [1:0] CHN_BURST_FIXED = 2'd0;
@@ -164,5 +176,12 @@ localparam [7:0] CHN_MR_FSP = 8'd16;
 // Mode-register list per profile
 localparam integer CHN_MR_ENTRIES = 16;
 localparam integer CHN_MR_IDX_W = 4;
+localparam integer CHN_MR_ENTRY_W = 1 + CHN_MA_W + CHN_OP_W;
+localparam integer CHN_PROF_SEL_W = 2;
+
+// Status and statistics widths
+localparam integer CHN_STAT_W = 16;
+localparam integer CHN_OCC_W = 8;
+localparam integer CHN_TAKE_W = 2;
 
 // verilator lint_on UNUSEDPARAM
