@@ -2,6 +2,7 @@
 """Run the test list and print one result line per test and a closing count."""
 
 import argparse
+import re
 import os
 import shlex
 import subprocess
@@ -49,7 +50,8 @@ def run_one(test, template, outdir, timeout):
         code = "timeout"
     with open(log_path, errors="replace") as log:
         text = log.read()
-    passed = code == 0 and "\nPASS" in "\n" + text and "\nFAIL" not in "\n" + text
+    passed = (code == 0 and re.search(r"^(\[\w+\] )?PASS\b", text, re.M) is not None
+              and re.search(r"^(\[\w+\] )?FAIL\b", text, re.M) is None)
     return name, passed, code, time.time() - start, log_path
 
 

@@ -1,0 +1,7 @@
+--timescale 1ps/1ps
+-f rtl/chn_dmc.f
+-f dv/models/macros.f
+dv/models/chn_dv_pkg.sv
+dv/models/chn_lpddr5_model.sv
+dv/models/chn_phy_model.sv
+dv/channel/tb_channel.sv

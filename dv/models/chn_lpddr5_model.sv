@@ -1,0 +1,803 @@
+// LPDDR5 channel model
+
+// Knobs: START_INIT = 1 starts in the initialized idle state with the mode registers of
+// START_RATE (set point 0) and FSP1_RATE (set point 1). At run time: set_mr() for MR4, MR35
+// and MR36, set_debt_bound() in sixteenths of a refresh interval, and set_mr_check().
+module chn_lpddr5_model
+  import chn_dv_pkg::*;
+#(
+    parameter int CH = 0,
+    parameter bit START_INIT = 1'b1,
+    parameter int START_RATE = 0,
+    parameter int FSP1_RATE = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [63:0] cycle,
+    input logic [1:0] rate,
+    input logic reset_n,
+    input logic wck_en,
+    input logic [2*CHN_CMD_W-1:0] cmd,
+    input logic [2*CHN_BG_W-1:0] bg,
+    input logic [2*CHN_BA_W-1:0] ba,
+    input logic [2*CHN_ROW_W-1:0] row,
+    input logic [2*CHN_COL_W-1:0] col,
+    input logic [1:0] bl16,
+    input logic [1:0] half,
+    input logic [1:0] ap,
+    input logic [2*CHN_MA_W-1:0] ma,
+    input logic [2*CHN_OP_W-1:0] op,
+    input logic [1:0] wr_valid,
+    input logic [2*CHN_PH_DATA_W-1:0] wr_data,
+    input logic [2*CHN_PH_BE_W-1:0] wr_be,
+    output logic [1:0] rd_valid,
+    output logic [2*CHN_PH_DATA_W-1:0] rd_data,
+    output logic [2*64-1:0] rd_tick
+);
+
+  localparam int NUM_BANKS = 16;
+  localparam longint NEVER = -64'sd1_000_000_000;
+  localparam int MAX_PRINT = 40;
+
+  typedef enum int {
+    SLOT_RD,
+    SLOT_WR,
+    SLOT_MRR
+  } slot_kind_e;
+
+  typedef struct {
+    slot_kind_e kind;
+    int bank;
+    int row;
+    int col;
+    int offset;
+    logic [7:0] value;
+    longint cmd_tick;
+  } slot_t;
+
+  // Device state
+  int pstate;
+  int cur_rate;
+  int fsp_wr;
+  int fsp_op;
+  logic [7:0] mr16;
+  logic [7:0] mr_fsp[2][256];
+  logic [7:0] mr4_value;
+  logic [7:0] osc_lsb;
+  logic [7:0] osc_msb;
+  bit mr_check;
+
+  // Bank state
+  bit bank_open[NUM_BANKS];
+  int bank_row[NUM_BANKS];
+  longint t_act[NUM_BANKS];
+  longint t_pre[NUM_BANKS];
+  longint t_rd_bank[NUM_BANKS];
+  longint t_wr_bank[NUM_BANKS];
+  longint t_refpb_bank[NUM_BANKS];
+  longint t_rfm_bank[NUM_BANKS];
+  longint t_rd_bg[4];
+  longint t_wr_bg[4];
+
+  // Last command times, in ticks of 1.25 ns
+  longint t_act_any;
+  longint t_faw[4];
+  longint t_rd;
+  longint t_wr;
+  longint t_prea;
+  longint t_refab;
+  longint t_refpb;
+  longint t_mrw;
+  longint t_mrr;
+  longint t_zqstart;
+  longint t_zqlatch;
+  longint t_pde;
+  longint t_pdx;
+  longint t_sre;
+  longint t_srx;
+  longint t_dsx;
+  longint t_any;
+  longint t_fsp_change;
+  longint t_casws;
+  longint t_last_cmd;
+  int last_cmd;
+  bit wck_synced;
+  bit [15:0] refpb_round;
+  bit zq_started;
+  int parity_1600;
+
+  // Data bus and storage
+  slot_t slots[longint];
+  logic [CHN_LINE_W-1:0] mem[int];
+  longint last_data_tick;
+  logic wck_en_q;
+
+  // Refresh debt in sixteenths of an interval
+  bit debt_on;
+  bit debt_check;
+  longint debt_acc;
+  int debt16;
+  int debt_high;
+  int debt_low;
+  bit debt_over;
+  int debt_max;
+
+  // Counts
+  bit trace;
+  int errors;
+  int cmd_count[CHN_NUM_CMDS];
+  longint data_slots;
+
+  function automatic void set_mr(int addr, int value);
+    case (addr)
+      4: mr4_value = value[7:0];
+      35: osc_lsb = value[7:0];
+      36: osc_msb = value[7:0];
+      default: mr_fsp[fsp_op][addr[7:0]] = value[7:0];
+    endcase
+  endfunction
+
+  // Bound on elapsed refresh intervals minus refreshes, in sixteenths of an interval
+  function automatic void set_debt_bound(int high, int low, bit enable = 1'b1);
+    debt_high  = high;
+    debt_low   = low;
+    debt_check = enable;
+  endfunction
+
+  function automatic void set_mr_check(bit enable);
+    mr_check = enable;
+  endfunction
+
+  function automatic int error_count();
+    return errors;
+  endfunction
+
+  function automatic int debt_intervals();
+    return debt16 / 16;
+  endfunction
+
+  function automatic void clear_counts();
+    for (int k = 0; k < CHN_NUM_CMDS; k++) cmd_count[k] = 0;
+    data_slots = 0;
+  endfunction
+
+  function automatic int command_count(int code);
+    return cmd_count[code];
+  endfunction
+
+  function automatic void fail(longint tick, string msg);
+    errors++;
+    if (errors <= MAX_PRINT)
+      $error("lpddr5 ch%0d @tick %0d (cycle %0d): %s", CH, tick, tick / 2, msg);
+    else if (errors == MAX_PRINT + 1)
+      $display("lpddr5 ch%0d: further violations counted but not printed", CH);
+  endfunction
+
+  function automatic int tpc();
+    return ticks_per_ck(cur_rate);
+  endfunction
+
+  // Check that n CK of the active set have passed since an earlier command
+  function automatic void need_from(longint tick, longint since, int idx, string what, string from);
+    longint req;
+    if (since == NEVER) return;
+    req = longint'(tp(cur_rate, idx)) * tpc();
+    if (tick - since < req)
+      fail(tick, $sformatf(
+           "%s after %s violates %s: %0d CK, minimum %0d",
+           what,
+           from,
+           tp_name(
+               idx
+           ),
+           (tick - since) / tpc(),
+           tp(
+               cur_rate, idx
+           )
+           ));
+  endfunction
+
+  function automatic string pstate_name(int s);
+    case (s)
+      CHN_PST_ACTIVE: return "ACTIVE";
+      CHN_PST_PD: return "PD";
+      CHN_PST_SR: return "SR";
+      CHN_PST_SRPD: return "SRPD";
+      CHN_PST_DS: return "DS";
+      default: return "RESET";
+    endcase
+  endfunction
+
+  function automatic void clear_banks();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_open[b] = 1'b0;
+      bank_row[b] = 0;
+      t_act[b] = NEVER;
+      t_pre[b] = NEVER;
+      t_rd_bank[b] = NEVER;
+      t_wr_bank[b] = NEVER;
+      t_refpb_bank[b] = NEVER;
+      t_rfm_bank[b] = NEVER;
+    end
+    for (int g = 0; g < 4; g++) begin
+      t_rd_bg[g] = NEVER;
+      t_wr_bg[g] = NEVER;
+      t_faw[g]   = NEVER;
+    end
+    t_act_any = NEVER;
+    t_rd = NEVER;
+    t_wr = NEVER;
+    t_prea = NEVER;
+    t_refab = NEVER;
+    t_refpb = NEVER;
+    t_mrw = NEVER;
+    t_mrr = NEVER;
+    t_zqstart = NEVER;
+    t_zqlatch = NEVER;
+    t_pde = NEVER;
+    t_pdx = NEVER;
+    t_sre = NEVER;
+    t_srx = NEVER;
+    t_dsx = NEVER;
+    t_any = NEVER;
+    t_fsp_change = NEVER;
+    t_casws = NEVER;
+    t_last_cmd = NEVER;
+    last_cmd = CHN_CMD_NOP;
+    wck_synced = 1'b0;
+    zq_started = 1'b0;
+    parity_1600 = -1;
+    refpb_round = '0;
+  endfunction
+
+  function automatic void load_profile_mrs(int fsp, int prof);
+    for (int a = 0; a < 256; a++) mr_fsp[fsp][a] = 8'h00;
+    for (int k = 0; k < CHN_MR_ENTRIES; k++)
+    if (prof_mr[prof][k][31]) mr_fsp[fsp][prof_mr[prof][k][15:8]] = prof_mr[prof][k][7:0];
+  endfunction
+
+  function automatic void power_on(bit initialized);
+    clear_banks();
+    slots.delete();
+    mem.delete();
+    last_data_tick = NEVER;
+    fsp_wr = 0;
+    fsp_op = 0;
+    mr16 = 8'h00;
+    for (int a = 0; a < 256; a++) begin
+      mr_fsp[0][a] = 8'h00;
+      mr_fsp[1][a] = 8'h00;
+    end
+    debt16 = 0;
+    debt_acc = 0;
+    debt_over = 1'b0;
+    debt_max = 0;
+    if (initialized) begin
+      ensure_sets();
+      load_profile_mrs(0, START_RATE);
+      load_profile_mrs(1, FSP1_RATE);
+      mr16 = 8'h00;
+      pstate = CHN_PST_ACTIVE;
+      debt_on = 1'b1;
+    end else begin
+      pstate  = CHN_PST_RESET;
+      debt_on = 1'b0;
+    end
+  endfunction
+
+  function automatic int line_key(int bank, int rowv, int colv);
+    return (bank << (CHN_ROW_W + CHN_COL_W)) | (rowv << CHN_COL_W) | colv;
+  endfunction
+
+  function automatic logic [CHN_LINE_W-1:0] line_at(int bank, int rowv, int colv);
+    int key;
+    key = line_key(bank, rowv, colv);
+    if (mem.exists(key)) return mem[key];
+    return fill_line(bank, rowv, colv);
+  endfunction
+
+  // Stored line of a bank, row and column, for the testbench
+  function automatic logic [CHN_LINE_W-1:0] peek_line(int bank, int rowv, int colv);
+    return line_at(bank, rowv, colv);
+  endfunction
+
+  // Reserve the data slots of a transfer
+  function automatic void claim_slots(longint tick, slot_kind_e kind, int latency, int bank,
+                                      int rowv, int colv, bit is_bl16, bit sel_half,
+                                      logic [7:0] value);
+    int n;
+    int step[4];
+    slot_t s;
+    step[0] = 0;
+    step[1] = 1;
+    step[2] = 4;
+    step[3] = 5;
+    n = is_bl16 ? 2 : 4;
+    for (int k = 0; k < n; k++) begin
+      longint st;
+      st = tick + longint'(latency + step[k]) * tpc();
+      s.kind = kind;
+      s.bank = bank;
+      s.row = rowv;
+      s.col = colv;
+      s.offset = is_bl16 ? (32 * sel_half + 16 * k) : 16 * k;
+      s.value = value;
+      s.cmd_tick = tick;
+      if (slots.exists(st))
+        fail(tick, $sformatf(
+             "data-bus collision: %s slot at tick %0d already used by a command at tick %0d",
+             kind == SLOT_WR ? "write" : "read",
+             st,
+             slots[st].cmd_tick
+             ));
+      else slots[st] = s;
+      if (st > last_data_tick) last_data_tick = st;
+    end
+  endfunction
+
+  function automatic bit banks_idle(longint tick, string what);
+    bit ok;
+    ok = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_open[b]) begin
+        fail(tick, $sformatf("%s with bank %0d open", what, b));
+        ok = 1'b0;
+      end else need_from(tick, t_pre[b], CHN_TP_TRPPB, what, $sformatf("precharge of bank %0d", b));
+    end
+    need_from(tick, t_prea, CHN_TP_TRPAB, what, "PREA");
+    return ok;
+  endfunction
+
+  // Rules every command obeys
+  function automatic void common_rules(longint tick, int c, string what);
+    if (c != CHN_CMD_MRW) need_from(tick, t_mrw, CHN_TP_TMRD, what, "MRW");
+    else need_from(tick, t_mrw, CHN_TP_TMRW, what, "MRW");
+    need_from(tick, t_refab, CHN_TP_TRFCAB, what, "REFAB");
+    need_from(tick, t_mrr, CHN_TP_TMRR, what, "MRR");
+    need_from(tick, t_zqlatch, CHN_TP_TZQLAT, what, "ZQLATCH");
+    need_from(tick, t_pdx, CHN_TP_TXP, what, "PDX");
+    need_from(tick, t_srx, CHN_TP_TXSR, what, "SRX");
+    need_from(tick, t_dsx, CHN_TP_TXDSM, what, "DSX");
+    if (last_cmd == CHN_CMD_ACT && tick - t_last_cmd < 2 * tpc())
+      fail(tick, $sformatf("%s on the second CK of an ACT", what));
+  endfunction
+
+  function automatic bit legal_in_state(int c);
+    case (pstate)
+      CHN_PST_ACTIVE: return !(c inside {CHN_CMD_PDX, CHN_CMD_SRX, CHN_CMD_DSE, CHN_CMD_DSX});
+      CHN_PST_PD, CHN_PST_SRPD: return c == CHN_CMD_PDX;
+      CHN_PST_SR: return c inside {CHN_CMD_SRX, CHN_CMD_PDE, CHN_CMD_DSE, CHN_CMD_MRW, CHN_CMD_MRR};
+      CHN_PST_DS: return c == CHN_CMD_DSX;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic void do_command(longint tick, int c, int bgv, int bav, int rowv, int colv,
+                                     bit is_bl16, bit sel_half, bit auto_pre, int mav, int opv);
+    int b;
+    string what;
+    b = bank_of(bgv, bav);
+    what = $sformatf("%s(b%0d)", cmd_name(c), b);
+    if (c >= CHN_NUM_CMDS) begin
+      fail(tick, $sformatf("unknown command code %0d", c));
+      return;
+    end
+    cmd_count[c]++;
+    if (trace)
+      $display(
+          "lpddr5 ch%0d @tick %0d: %s row %0d col %0d ma %0d op 0x%02h",
+          CH,
+          tick,
+          what,
+          rowv,
+          colv,
+          mav,
+          opv
+      );
+
+    // Check the phase and clock of the command
+    if (cur_rate == CHN_RATE_3200 && tick % 2 != 0)
+      fail(tick, $sformatf("%s on phase 1 at 3200", what));
+    if (cur_rate == CHN_RATE_1600) begin
+      if (tick % 2 != 0) fail(tick, $sformatf("%s on phase 1 at 1600", what));
+      else if (parity_1600 < 0) parity_1600 = int'((tick / 2) % 2);
+      else if (int'((tick / 2) % 2) != parity_1600)
+        fail(tick, $sformatf("%s on a cycle without CK at 1600", what));
+    end
+
+    if (!legal_in_state(c)) begin
+      fail(tick, $sformatf("%s illegal in state %s", what, pstate_name(pstate)));
+      t_last_cmd = tick;
+      last_cmd   = c;
+      return;
+    end
+    common_rules(tick, c, what);
+
+    case (c)
+      CHN_CMD_ACT: begin
+        if (bank_open[b]) fail(tick, $sformatf("%s to an open bank", what));
+        need_from(tick, t_pre[b], CHN_TP_TRPPB, what, "PRE");
+        need_from(tick, t_prea, CHN_TP_TRPAB, what, "PREA");
+        need_from(tick, t_act[b], CHN_TP_TRC, what, "ACT same bank");
+        need_from(tick, t_act_any, CHN_TP_TRRD, what, "ACT");
+        need_from(tick, t_faw[0], CHN_TP_TFAW, what, "the fourth earlier ACT");
+        need_from(tick, t_refpb_bank[b], CHN_TP_TRFCPB, what, "REFPB same bank");
+        need_from(tick, t_rfm_bank[b], CHN_TP_TRFMPB, what, "RFMPB same bank");
+        if (t_refpb_bank[b] != t_refpb) need_from(tick, t_refpb, CHN_TP_TPBR2ACT, what, "REFPB");
+        bank_open[b] = 1'b1;
+        bank_row[b] = rowv;
+        t_act[b] = tick;
+        t_act_any = tick;
+        t_faw[0] = t_faw[1];
+        t_faw[1] = t_faw[2];
+        t_faw[2] = t_faw[3];
+        t_faw[3] = tick;
+      end
+
+      CHN_CMD_RD, CHN_CMD_WR: begin
+        bit is_rd;
+        is_rd = (c == CHN_CMD_RD);
+        if (!bank_open[b]) fail(tick, $sformatf("%s to a closed bank", what));
+        need_from(tick, t_act[b], CHN_TP_TRCD, what, "ACT");
+        if (!wck_synced) fail(tick, $sformatf("%s without WCK sync", what));
+        else need_from(tick, t_casws, CHN_TP_TWCKENL, what, "CASWS");
+        if (is_rd) begin
+          need_from(tick, t_rd, CHN_TP_TCCDS, what, "RD");
+          need_from(tick, t_rd_bg[bgv], CHN_TP_TCCDL, what, "RD same bank group");
+          need_from(tick, t_wr, CHN_TP_TWTRS, what, "WR");
+          need_from(tick, t_wr_bg[bgv], CHN_TP_TWTRL, what, "WR same bank group");
+        end else begin
+          need_from(tick, t_wr, CHN_TP_TCCDS, what, "WR");
+          need_from(tick, t_wr_bg[bgv], CHN_TP_TCCDL, what, "WR same bank group");
+          need_from(tick, t_rd, CHN_TP_TRTW, what, "RD");
+        end
+        claim_slots(tick, is_rd ? SLOT_RD : SLOT_WR, tp(cur_rate, is_rd ? CHN_TP_RL : CHN_TP_WL), b,
+                    bank_open[b] ? bank_row[b] : rowv, colv, is_bl16, sel_half, 8'h00);
+        if (is_rd) begin
+          t_rd = tick;
+          t_rd_bg[bgv] = tick;
+          t_rd_bank[b] = tick;
+        end else begin
+          t_wr = tick;
+          t_wr_bg[bgv] = tick;
+          t_wr_bank[b] = tick;
+        end
+
+        // Auto-precharge takes effect at the later of tRAS and the column rule
+        if (auto_pre && bank_open[b]) begin
+          longint when;
+          when = tick + longint'(tp(cur_rate, is_rd ? CHN_TP_TRTP : CHN_TP_TWRPRE)) * tpc();
+          if (t_act[b] + longint'(tp(cur_rate, CHN_TP_TRAS)) * tpc() > when)
+            when = t_act[b] + longint'(tp(cur_rate, CHN_TP_TRAS)) * tpc();
+          bank_open[b] = 1'b0;
+          t_pre[b] = when;
+        end
+      end
+
+      CHN_CMD_PRE: begin
+        if (bank_open[b]) begin
+          need_from(tick, t_act[b], CHN_TP_TRAS, what, "ACT");
+          need_from(tick, t_rd_bank[b], CHN_TP_TRTP, what, "RD");
+          need_from(tick, t_wr_bank[b], CHN_TP_TWRPRE, what, "WR");
+          bank_open[b] = 1'b0;
+          t_pre[b] = tick;
+        end
+      end
+
+      CHN_CMD_PREA: begin
+        for (int k = 0; k < NUM_BANKS; k++)
+        if (bank_open[k]) begin
+          string w;
+          w = $sformatf("PREA(b%0d)", k);
+          need_from(tick, t_act[k], CHN_TP_TRAS, w, "ACT");
+          need_from(tick, t_rd_bank[k], CHN_TP_TRTP, w, "RD");
+          need_from(tick, t_wr_bank[k], CHN_TP_TWRPRE, w, "WR");
+          bank_open[k] = 1'b0;
+        end
+        t_prea = tick;
+      end
+
+      CHN_CMD_REFAB: begin
+        void'(banks_idle(tick, "REFAB"));
+        for (int k = 0; k < NUM_BANKS; k++) begin
+          need_from(tick, t_refpb_bank[k], CHN_TP_TRFCPB, "REFAB", $sformatf("REFPB of bank %0d", k
+                    ));
+          need_from(tick, t_rfm_bank[k], CHN_TP_TRFMPB, "REFAB", $sformatf("RFMPB of bank %0d", k));
+        end
+        t_refab = tick;
+        refpb_round = '0;
+        debt16 -= 16;
+      end
+
+      CHN_CMD_REFPB, CHN_CMD_RFMPB: begin
+        if (bank_open[b]) fail(tick, $sformatf("%s to an open bank", what));
+        need_from(tick, t_pre[b], CHN_TP_TRPPB, what, "PRE");
+        need_from(tick, t_prea, CHN_TP_TRPAB, what, "PREA");
+        need_from(tick, t_refpb_bank[b], CHN_TP_TRFCPB, what, "REFPB same bank");
+        need_from(tick, t_rfm_bank[b], CHN_TP_TRFMPB, what, "RFMPB same bank");
+        if (c == CHN_CMD_REFPB) begin
+          need_from(tick, t_refpb, CHN_TP_TPBR2PBR, what, "REFPB");
+          if (refpb_round[b])
+            fail(tick, $sformatf("%s before every bank had its REFPB of the round", what));
+          refpb_round[b] = 1'b1;
+          if (&refpb_round) refpb_round = '0;
+          t_refpb = tick;
+          t_refpb_bank[b] = tick;
+          debt16 -= 1;
+        end else t_rfm_bank[b] = tick;
+      end
+
+      CHN_CMD_MRW: begin
+        if (mav == CHN_MR_FSP) begin
+          int new_wr;
+          int new_op;
+          new_wr = opv & 3;
+          new_op = (opv >> 2) & 3;
+          if (new_wr > 1 || new_op > 1)
+            fail(tick, $sformatf("MRW MR16 selects set point beyond 1 (OP 0x%02h)", opv));
+          if (new_op != fsp_op) begin
+            if (pstate != CHN_PST_SR) fail(tick, "MRW MR16 changes FSP-OP outside self-refresh");
+            t_fsp_change = tick;
+          end
+          fsp_wr = new_wr & 1;
+          fsp_op = new_op & 1;
+          mr16   = opv[7:0];
+        end else if (mav == CHN_MR_OSC_LSB || mav == CHN_MR_OSC_MSB) begin
+          fail(tick, $sformatf("MRW to read-only MR%0d", mav));
+        end else if (mav != CHN_MR_REFRESH) begin
+          mr_fsp[fsp_wr][mav] = opv[7:0];
+        end
+        t_mrw = tick;
+      end
+
+      CHN_CMD_MRR: begin
+        logic [7:0] value;
+        if (mav == CHN_MR_REFRESH) value = mr4_value;
+        else if (mav == CHN_MR_OSC_LSB) value = osc_lsb;
+        else if (mav == CHN_MR_OSC_MSB) value = osc_msb;
+        else if (mav == CHN_MR_FSP) value = mr16;
+        else value = mr_fsp[fsp_op][mav];
+        claim_slots(tick, SLOT_MRR, tp(cur_rate, CHN_TP_RL), 0, 0, 0, 1'b1, 1'b0, value);
+        t_mrr = tick;
+      end
+
+      CHN_CMD_CASWS: begin
+        if (!wck_synced) t_casws = tick;
+        wck_synced = 1'b1;
+      end
+
+      CHN_CMD_PDE: begin
+        need_from(tick, t_any, CHN_TP_TCMDPD, what, "a command");
+        if (last_data_tick >= tick) fail(tick, "PDE with data in flight");
+        if (pstate == CHN_PST_SR) begin
+          need_from(tick, t_sre, CHN_TP_TSR, what, "SRE");
+          pstate = CHN_PST_SRPD;
+        end else pstate = CHN_PST_PD;
+        t_pde = tick;
+        wck_synced = 1'b0;
+      end
+
+      CHN_CMD_PDX: begin
+        need_from(tick, t_pde, CHN_TP_TCKE, what, "PDE");
+        pstate = (pstate == CHN_PST_SRPD) ? CHN_PST_SR : CHN_PST_ACTIVE;
+        t_pdx  = tick;
+      end
+
+      CHN_CMD_SRE: begin
+        need_from(tick, t_any, CHN_TP_TCMDPD, what, "a command");
+        void'(banks_idle(tick, "SRE"));
+        if (last_data_tick >= tick) fail(tick, "SRE with data in flight");
+        pstate = CHN_PST_SR;
+        t_sre = tick;
+        wck_synced = 1'b0;
+      end
+
+      CHN_CMD_SRX: begin
+        need_from(tick, t_sre, CHN_TP_TSR, what, "SRE");
+        need_from(tick, t_fsp_change, CHN_TP_TFC, what, "MRW of FSP-OP");
+        t_fsp_change = NEVER;
+        pstate = CHN_PST_ACTIVE;
+        t_srx = tick;
+      end
+
+      CHN_CMD_DSE: begin
+        need_from(tick, t_any, CHN_TP_TCMDPD, what, "a command");
+        need_from(tick, t_sre, CHN_TP_TSR, what, "SRE");
+        pstate = CHN_PST_DS;
+      end
+
+      CHN_CMD_DSX: begin
+        pstate = CHN_PST_SR;
+        t_dsx  = tick;
+      end
+
+      CHN_CMD_ZQSTART: begin
+        t_zqstart  = tick;
+        zq_started = 1'b1;
+      end
+
+      CHN_CMD_ZQLATCH: begin
+        if (!zq_started) fail(tick, "ZQLATCH without ZQSTART");
+        else need_from(tick, t_zqstart, CHN_TP_TZQCAL, what, "ZQSTART");
+        zq_started = 1'b0;
+        t_zqlatch = tick;
+        debt_on = 1'b1;
+      end
+
+      default: ;
+    endcase
+    t_any = tick;
+    t_last_cmd = tick;
+    last_cmd = c;
+  endfunction
+
+  // Move one data slot
+  function automatic void data_slot(longint tick, bit wv, logic [CHN_PH_DATA_W-1:0] wd,
+                                    logic [CHN_PH_BE_W-1:0] wbe, output bit rv,
+                                    output logic [CHN_PH_DATA_W-1:0] rd);
+    rv = 1'b0;
+    rd = '0;
+    if (!slots.exists(tick)) begin
+      if (wv) fail(tick, "write data on a slot without a write");
+      return;
+    end
+    data_slots++;
+    if (slots[tick].kind == SLOT_WR) begin
+      if (!wv)
+        fail(tick, $sformatf("write slot of the WR at tick %0d has no data", slots[tick].cmd_tick));
+      else begin
+        logic [CHN_LINE_W-1:0] line;
+        int key;
+        key  = line_key(slots[tick].bank, slots[tick].row, slots[tick].col);
+        line = line_at(slots[tick].bank, slots[tick].row, slots[tick].col);
+        for (int i = 0; i < CHN_PH_BE_W; i++)
+        if (wbe[i]) line[(slots[tick].offset+i)*8+:8] = wd[i*8+:8];
+        mem[key] = line;
+      end
+    end else begin
+      if (wv) fail(tick, "write data on a read slot");
+      rv = 1'b1;
+      if (slots[tick].kind == SLOT_MRR) begin
+        if (slots[tick].offset == 0) rd[7:0] = slots[tick].value;
+      end else begin
+        logic [CHN_LINE_W-1:0] line;
+        line = line_at(slots[tick].bank, slots[tick].row, slots[tick].col);
+        rd   = line[slots[tick].offset*8+:CHN_PH_DATA_W];
+      end
+    end
+    slots.delete(tick);
+  endfunction
+
+  // Compare the mode registers of the operating set point with the profile of the rate
+  function automatic void check_profile_mrs(longint tick, int new_rate);
+    for (int k = 0; k < CHN_MR_ENTRIES; k++)
+    if (prof_mr[new_rate][k][31]) begin
+      int a;
+      a = prof_mr[new_rate][k][15:8];
+      if (a != CHN_MR_FSP && mr_fsp[fsp_op][a] != prof_mr[new_rate][k][7:0])
+        fail(tick, $sformatf(
+             "rate %0d entered with MR%0d = 0x%02h in set point %0d, profile has 0x%02h",
+             new_rate,
+             a,
+             mr_fsp[fsp_op][a],
+             fsp_op,
+             prof_mr[new_rate][k][7:0]
+             ));
+    end
+  endfunction
+
+  // Advance refresh debt by one controller cycle
+  function automatic void refresh_time(longint tick);
+    int scale;
+    if (!debt_on || pstate == CHN_PST_SR || pstate == CHN_PST_SRPD || pstate == CHN_PST_DS ||
+        pstate == CHN_PST_RESET)
+      return;
+    case (mr4_value[2:0])
+      3'b000, 3'b001: scale = 16;
+      3'b010: scale = 8;
+      3'b011: scale = 4;
+      3'b100: scale = 2;
+      default: scale = 1;
+    endcase
+    debt_acc += 2 * 64;
+    while (debt_acc >= 3120 * scale) begin
+      debt_acc -= 3120 * scale;
+      debt16++;
+    end
+    if (debt16 > debt_max) debt_max = debt16;
+    if (debt_check && debt16 > debt_high) begin
+      if (!debt_over)
+        fail(tick, $sformatf(
+             "refresh debt %0d/16 intervals exceeds the bound of %0d/16", debt16, debt_high));
+      debt_over = 1'b1;
+    end else if (debt_check && debt16 < debt_low) begin
+      if (!debt_over)
+        fail(tick, $sformatf(
+             "refresh credit %0d/16 intervals beyond the bound of %0d/16", -debt16, -debt_low));
+      debt_over = 1'b1;
+    end else debt_over = 1'b0;
+  endfunction
+
+  initial begin
+    ensure_sets();
+    trace = $test$plusargs("lpddr5_trace");
+    errors = 0;
+    data_slots = 0;
+    for (int k = 0; k < CHN_NUM_CMDS; k++) cmd_count[k] = 0;
+    mr4_value = 8'h03;
+    osc_lsb = 8'h00;
+    osc_msb = 8'h00;
+    mr_check = 1'b1;
+    debt_check = 1'b1;
+    debt_high = (REF_DEBT_LIMIT + 2) * 16;
+    debt_low = -(REF_CREDIT + 3) * 16;
+    cur_rate = START_RATE;
+    power_on(START_INIT);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_rate = START_RATE;
+      power_on(START_INIT);
+      rd_valid <= '0;
+      rd_data  <= '0;
+      rd_tick  <= '0;
+      wck_en_q <= 1'b0;
+    end else begin
+      bit cas_now;
+      bit rv[2];
+      logic [CHN_PH_DATA_W-1:0] rdv[2];
+      longint base;
+      base = longint'(cycle) * 2;
+
+      // Follow the DRAM reset pin
+      if (!reset_n) begin
+        if (pstate != CHN_PST_RESET) power_on(1'b0);
+        for (int p = 0; p < 2; p++)
+        if (cmd[p*CHN_CMD_W+:CHN_CMD_W] != CHN_CMD_NOP)
+          fail(base + p, $sformatf(
+               "%s while the DRAM reset is asserted", cmd_name(cmd[p*CHN_CMD_W+:CHN_CMD_W])));
+      end else if (pstate == CHN_PST_RESET) begin
+        pstate = CHN_PST_ACTIVE;
+      end
+
+      // Switch timing sets at the end of a frequency change
+      if (int'(rate) != cur_rate) begin
+        if (pstate != CHN_PST_SR && pstate != CHN_PST_RESET)
+          fail(base, $sformatf("rate changed to %0d in state %s", rate, pstate_name(pstate)));
+        if (mr_check && pstate != CHN_PST_RESET) check_profile_mrs(base, int'(rate));
+        cur_rate = int'(rate);
+        wck_synced = 1'b0;
+        parity_1600 = -1;
+      end
+
+      // Track the WCK enable
+      cas_now = 1'b0;
+      for (int p = 0; p < 2; p++) if (cmd[p*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_CASWS) cas_now = 1'b1;
+      if (!wck_en && !cas_now) wck_synced = 1'b0;
+      if (!wck_en && wck_en_q && last_data_tick >= base)
+        fail(base, "WCK enable dropped with data in flight");
+      wck_en_q <= wck_en;
+
+      // Commands and data slots of both CK of the cycle
+      for (int p = 0; p < 2; p++) begin
+        longint tick;
+        tick = base + p;
+        if (reset_n && cmd[p*CHN_CMD_W+:CHN_CMD_W] != CHN_CMD_NOP)
+          do_command(tick, int'(cmd[p*CHN_CMD_W+:CHN_CMD_W]), int'(bg[p*CHN_BG_W+:CHN_BG_W]),
+                     int'(ba[p*CHN_BA_W+:CHN_BA_W]), int'(row[p*CHN_ROW_W+:CHN_ROW_W]),
+                     int'(col[p*CHN_COL_W+:CHN_COL_W]), bl16[p], half[p], ap[p],
+                     int'(ma[p*CHN_MA_W+:CHN_MA_W]), int'(op[p*CHN_OP_W+:CHN_OP_W]));
+        data_slot(tick, wr_valid[p], wr_data[p*CHN_PH_DATA_W+:CHN_PH_DATA_W],
+                  wr_be[p*CHN_PH_BE_W+:CHN_PH_BE_W], rv[p], rdv[p]);
+      end
+      for (int p = 0; p < 2; p++) begin
+        rd_valid[p] <= rv[p];
+        rd_data[p*CHN_PH_DATA_W+:CHN_PH_DATA_W] <= rdv[p];
+        rd_tick[p*64+:64] <= 64'(base + p);
+      end
+      refresh_time(base);
+    end
+  end
+
+endmodule
