@@ -1,0 +1,1556 @@
+// Chinon-DMC top-level testbench
+
+module tb_top #(
+    parameter int SMALL = 0,
+    parameter int SEED = 1
+);
+
+  import chn_tb_pkg::*;
+
+`include "chn_defs.vh"
+`include "chn_regs.vh"
+
+  // Build sizes
+  localparam int NUM_CH = SMALL ? 1 : 2;
+  localparam int NUM_PORTS = SMALL ? 3 : 6;
+  localparam int RQ_DEPTH = SMALL ? 32 : 64;
+  localparam int WQ_DEPTH = SMALL ? 16 : 32;
+  localparam int CAP_RESET = SMALL ? 32 : 16;
+  localparam int NP = NUM_PORTS;
+  localparam int NC = NUM_CH;
+
+  localparam int CLK_PS = 2500;
+  localparam int PCLK_PS = 10000;
+
+  // Clocks and resets
+  logic clk = 1'b0;
+  logic pclk = 1'b0;
+  logic rst_n = 1'b0;
+  logic presetn = 1'b0;
+  logic phy_rst_n = 1'b0;
+
+  always #(CLK_PS / 2) clk = ~clk;
+  initial begin
+    #1300;
+    forever #(PCLK_PS / 2) pclk = ~pclk;
+  end
+
+  // AXI
+  wire [NP*8-1:0] s_axi_awid;
+  wire [NP*36-1:0] s_axi_awaddr;
+  wire [NP*8-1:0] s_axi_awlen;
+  wire [NP*3-1:0] s_axi_awsize;
+  wire [NP*2-1:0] s_axi_awburst;
+  wire [NP-1:0] s_axi_awlock;
+  wire [NP*4-1:0] s_axi_awcache;
+  wire [NP*3-1:0] s_axi_awprot;
+  wire [NP*4-1:0] s_axi_awqos;
+  wire [NP-1:0] s_axi_awvalid;
+  wire [NP-1:0] s_axi_awready;
+  wire [NP*256-1:0] s_axi_wdata;
+  wire [NP*32-1:0] s_axi_wstrb;
+  wire [NP-1:0] s_axi_wlast;
+  wire [NP-1:0] s_axi_wvalid;
+  wire [NP-1:0] s_axi_wready;
+  wire [NP*8-1:0] s_axi_bid;
+  wire [NP*2-1:0] s_axi_bresp;
+  wire [NP-1:0] s_axi_bvalid;
+  wire [NP-1:0] s_axi_bready;
+  wire [NP*8-1:0] s_axi_arid;
+  wire [NP*36-1:0] s_axi_araddr;
+  wire [NP*8-1:0] s_axi_arlen;
+  wire [NP*3-1:0] s_axi_arsize;
+  wire [NP*2-1:0] s_axi_arburst;
+  wire [NP-1:0] s_axi_arlock;
+  wire [NP*4-1:0] s_axi_arcache;
+  wire [NP*3-1:0] s_axi_arprot;
+  wire [NP*4-1:0] s_axi_arqos;
+  wire [NP-1:0] s_axi_arvalid;
+  wire [NP-1:0] s_axi_arready;
+  wire [NP*8-1:0] s_axi_rid;
+  wire [NP*256-1:0] s_axi_rdata;
+  wire [NP*2-1:0] s_axi_rresp;
+  wire [NP-1:0] s_axi_rlast;
+  wire [NP-1:0] s_axi_rvalid;
+  wire [NP-1:0] s_axi_rready;
+
+  // APB
+  wire psel;
+  wire penable;
+  wire pwrite;
+  wire [15:0] paddr;
+  wire [31:0] pwdata;
+  wire [3:0] pstrb;
+  wire [2:0] pprot;
+  wire pready;
+  wire [31:0] prdata;
+  wire pslverr;
+  wire irq;
+
+  // DFI
+  wire [NC-1:0] dfi_reset_n;
+  wire [NC*2*5-1:0] dfi_cmd;
+  wire [NC*2*2-1:0] dfi_bg;
+  wire [NC*2*2-1:0] dfi_ba;
+  wire [NC*2*18-1:0] dfi_row;
+  wire [NC*2*6-1:0] dfi_col;
+  wire [NC*2-1:0] dfi_bl16;
+  wire [NC*2-1:0] dfi_half;
+  wire [NC*2-1:0] dfi_ap;
+  wire [NC*2*8-1:0] dfi_ma;
+  wire [NC*2*8-1:0] dfi_op;
+  wire [NC*2*128-1:0] dfi_wrdata;
+  wire [NC*2*16-1:0] dfi_wrdata_be;
+  wire [NC*2-1:0] dfi_wrdata_en;
+  wire [NC*2-1:0] dfi_rddata_en;
+  wire [NC*2*128-1:0] dfi_rddata;
+  wire [NC*2-1:0] dfi_rddata_valid;
+  wire [NC-1:0] dfi_init_start;
+  wire [NC-1:0] dfi_init_complete;
+  wire [NC*2-1:0] dfi_frequency;
+  wire [NC-1:0] dfi_lp_req;
+  wire [NC*4-1:0] dfi_lp_wakeup;
+  wire [NC-1:0] dfi_lp_ack;
+  wire [NC-1:0] dfi_phyupd_req;
+  wire [NC-1:0] dfi_phyupd_ack;
+  wire [NC-1:0] dfi_ctrlupd_req;
+  wire [NC-1:0] dfi_ctrlupd_ack;
+  wire [NC-1:0] dfi_retrain_req;
+  wire [NC-1:0] dfi_retrain_ack;
+  wire [NC-1:0] dfi_wck_en;
+
+  chn_dmc #(
+      .NUM_CH(NUM_CH),
+      .NUM_PORTS(NUM_PORTS),
+      .RQ_DEPTH(RQ_DEPTH),
+      .WQ_DEPTH(WQ_DEPTH),
+      .CAP_RESET(CAP_RESET)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pclk(pclk),
+      .presetn(presetn),
+      .s_axi_awid(s_axi_awid),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(s_axi_awlen),
+      .s_axi_awsize(s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock(s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot(s_axi_awprot),
+      .s_axi_awqos(s_axi_awqos),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wlast(s_axi_wlast),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready),
+      .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock(s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot(s_axi_arprot),
+      .s_axi_arqos(s_axi_arqos),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .pready(pready),
+      .prdata(prdata),
+      .pslverr(pslverr),
+      .irq(irq),
+      .dfi_reset_n(dfi_reset_n),
+      .dfi_cmd(dfi_cmd),
+      .dfi_bg(dfi_bg),
+      .dfi_ba(dfi_ba),
+      .dfi_row(dfi_row),
+      .dfi_col(dfi_col),
+      .dfi_bl16(dfi_bl16),
+      .dfi_half(dfi_half),
+      .dfi_ap(dfi_ap),
+      .dfi_ma(dfi_ma),
+      .dfi_op(dfi_op),
+      .dfi_wrdata(dfi_wrdata),
+      .dfi_wrdata_be(dfi_wrdata_be),
+      .dfi_wrdata_en(dfi_wrdata_en),
+      .dfi_rddata_en(dfi_rddata_en),
+      .dfi_rddata(dfi_rddata),
+      .dfi_rddata_valid(dfi_rddata_valid),
+      .dfi_init_start(dfi_init_start),
+      .dfi_init_complete(dfi_init_complete),
+      .dfi_frequency(dfi_frequency),
+      .dfi_lp_req(dfi_lp_req),
+      .dfi_lp_wakeup(dfi_lp_wakeup),
+      .dfi_lp_ack(dfi_lp_ack),
+      .dfi_phyupd_req(dfi_phyupd_req),
+      .dfi_phyupd_ack(dfi_phyupd_ack),
+      .dfi_ctrlupd_req(dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+      .dfi_retrain_req(dfi_retrain_req),
+      .dfi_retrain_ack(dfi_retrain_ack),
+      .dfi_wck_en(dfi_wck_en)
+  );
+
+  // AXI masters
+  for (genvar p = 0; p < NP; p++) begin : g_port
+    chn_axi_bfm #(
+        .PORT(p)
+    ) u_bfm (
+        .clk(clk),
+        .rst_n(rst_n),
+        .awid(s_axi_awid[p*8+:8]),
+        .awaddr(s_axi_awaddr[p*36+:36]),
+        .awlen(s_axi_awlen[p*8+:8]),
+        .awsize(s_axi_awsize[p*3+:3]),
+        .awburst(s_axi_awburst[p*2+:2]),
+        .awlock(s_axi_awlock[p]),
+        .awcache(s_axi_awcache[p*4+:4]),
+        .awprot(s_axi_awprot[p*3+:3]),
+        .awqos(s_axi_awqos[p*4+:4]),
+        .awvalid(s_axi_awvalid[p]),
+        .awready(s_axi_awready[p]),
+        .wdata(s_axi_wdata[p*256+:256]),
+        .wstrb(s_axi_wstrb[p*32+:32]),
+        .wlast(s_axi_wlast[p]),
+        .wvalid(s_axi_wvalid[p]),
+        .wready(s_axi_wready[p]),
+        .bid(s_axi_bid[p*8+:8]),
+        .bresp(s_axi_bresp[p*2+:2]),
+        .bvalid(s_axi_bvalid[p]),
+        .bready(s_axi_bready[p]),
+        .arid(s_axi_arid[p*8+:8]),
+        .araddr(s_axi_araddr[p*36+:36]),
+        .arlen(s_axi_arlen[p*8+:8]),
+        .arsize(s_axi_arsize[p*3+:3]),
+        .arburst(s_axi_arburst[p*2+:2]),
+        .arlock(s_axi_arlock[p]),
+        .arcache(s_axi_arcache[p*4+:4]),
+        .arprot(s_axi_arprot[p*3+:3]),
+        .arqos(s_axi_arqos[p*4+:4]),
+        .arvalid(s_axi_arvalid[p]),
+        .arready(s_axi_arready[p]),
+        .rid(s_axi_rid[p*8+:8]),
+        .rdata(s_axi_rdata[p*256+:256]),
+        .rresp(s_axi_rresp[p*2+:2]),
+        .rlast(s_axi_rlast[p]),
+        .rvalid(s_axi_rvalid[p]),
+        .rready(s_axi_rready[p])
+    );
+  end
+
+  // APB master
+  chn_apb_bfm u_apb (
+      .pclk(pclk),
+      .presetn(presetn),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .pready(pready),
+      .prdata(prdata),
+      .pslverr(pslverr)
+  );
+
+  // PHY and device per channel
+  for (genvar c = 0; c < NC; c++) begin : g_ch
+    chn_phy_model #(
+        .CH(c),
+        .SEED(SEED + c),
+        .START_INIT(1'b0)
+    ) u_phy (
+        .clk(clk),
+        .rst_n(rst_n),
+        .dfi_reset_n(dfi_reset_n[c]),
+        .dfi_cmd(dfi_cmd[c*10+:10]),
+        .dfi_bg(dfi_bg[c*4+:4]),
+        .dfi_ba(dfi_ba[c*4+:4]),
+        .dfi_row(dfi_row[c*36+:36]),
+        .dfi_col(dfi_col[c*12+:12]),
+        .dfi_bl16(dfi_bl16[c*2+:2]),
+        .dfi_half(dfi_half[c*2+:2]),
+        .dfi_ap(dfi_ap[c*2+:2]),
+        .dfi_ma(dfi_ma[c*16+:16]),
+        .dfi_op(dfi_op[c*16+:16]),
+        .dfi_wrdata(dfi_wrdata[c*256+:256]),
+        .dfi_wrdata_be(dfi_wrdata_be[c*32+:32]),
+        .dfi_wrdata_en(dfi_wrdata_en[c*2+:2]),
+        .dfi_rddata_en(dfi_rddata_en[c*2+:2]),
+        .dfi_rddata(dfi_rddata[c*256+:256]),
+        .dfi_rddata_valid(dfi_rddata_valid[c*2+:2]),
+        .dfi_init_start(dfi_init_start[c]),
+        .dfi_init_complete(dfi_init_complete[c]),
+        .dfi_frequency(dfi_frequency[c*2+:2]),
+        .dfi_lp_req(dfi_lp_req[c]),
+        .dfi_lp_wakeup(dfi_lp_wakeup[c*4+:4]),
+        .dfi_lp_ack(dfi_lp_ack[c]),
+        .dfi_phyupd_req(dfi_phyupd_req[c]),
+        .dfi_phyupd_ack(dfi_phyupd_ack[c]),
+        .dfi_ctrlupd_req(dfi_ctrlupd_req[c]),
+        .dfi_ctrlupd_ack(dfi_ctrlupd_ack[c]),
+        .dfi_retrain_req(dfi_retrain_req[c]),
+        .dfi_retrain_ack(dfi_retrain_ack[c]),
+        .dfi_wck_en(dfi_wck_en[c])
+    );
+  end
+
+  // Cycle count and watchdog
+  longint cycle = 0;
+  longint max_cycles = 2_000_000;
+  string test_name = "smoke";
+  int seed = SEED;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == max_cycles) begin
+      report_error($sformatf("watchdog: %0d cycles without the test finishing", max_cycles));
+      finish_test();
+    end
+  end
+
+  // DFI monitor: data-bus slots, commands of interest and handshakes per channel
+  bit util_on = 0;
+  longint util_cycles = 0;
+  longint util_busy[NC];
+  longint t_last_data[NC];
+  longint t_init_zq[NC];
+  longint t_last_cmd[NC];
+  longint t_freq_start[NC];
+  longint t_data_before[NC];
+  longint t_sre[NC];
+  longint t_fsp_mrw[NC];
+  longint t_srx[NC];
+  longint t_zq_after[NC];
+  longint t_relock_done[NC];
+  longint t_first_after[NC];
+  int switch_zq_seen[NC];
+  int ref_count[NC];
+  int rfm_count[NC];
+  longint t_irq_rise = -1;
+  bit irq_q = 0;
+  bit init_done_seen = 0;
+
+  function automatic int popcount2(logic [1:0] v);
+    return int'(v[0] === 1'b1) + int'(v[1] === 1'b1);
+  endfunction
+
+  initial begin
+    for (int c = 0; c < NC; c++) begin
+      util_busy[c] = 0;
+      t_last_data[c] = -1;
+      t_init_zq[c] = -1;
+      t_last_cmd[c] = -1;
+      t_freq_start[c] = -1;
+      t_relock_done[c] = -1;
+      t_first_after[c] = -1;
+      t_sre[c] = -1;
+      t_fsp_mrw[c] = -1;
+      t_srx[c] = -1;
+      t_zq_after[c] = -1;
+      switch_zq_seen[c] = 0;
+      ref_count[c] = 0;
+      rfm_count[c] = 0;
+    end
+  end
+
+  logic [NC-1:0] init_start_q = '0;
+  logic [NC-1:0] init_complete_q = '0;
+
+  always @(posedge clk) begin
+    if (irq === 1'b1 && !irq_q) t_irq_rise = $time;
+    irq_q <= (irq === 1'b1);
+    if (util_on) util_cycles++;
+    for (int c = 0; c < NC; c++) begin
+      automatic int busy = popcount2(dfi_rddata_en[c*2+:2]) + popcount2(dfi_wrdata_en[c*2+:2]);
+      if (util_on) util_busy[c] += busy;
+      if (busy > 0) t_last_data[c] = $time;
+      for (int ph = 0; ph < 2; ph++) begin
+        automatic logic [4:0] cmd = dfi_cmd[(c*2+ph)*5+:5];
+        if (cmd !== CHN_CMD_NOP && !$isunknown(cmd)) begin
+          t_last_cmd[c] = $time;
+          if (cmd == CHN_CMD_ZQLATCH && !init_done_seen) t_init_zq[c] = $time;
+          if (cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB) ref_count[c]++;
+          if (cmd == CHN_CMD_RFMPB) rfm_count[c]++;
+          if (cmd == CHN_CMD_SRE) t_sre[c] = $time;
+          if (cmd == CHN_CMD_MRW && dfi_ma[(c*2+ph)*8+:8] == CHN_MR_FSP) t_fsp_mrw[c] = $time;
+          if (t_relock_done[c] >= 0 && cmd == CHN_CMD_SRX) t_srx[c] = $time;
+          if (t_relock_done[c] >= 0 && cmd == CHN_CMD_ZQLATCH && !switch_zq_seen[c]) t_zq_after[c] = $time;
+          if (t_relock_done[c] >= 0 && cmd == CHN_CMD_ZQLATCH) switch_zq_seen[c] = 1;
+          if (t_relock_done[c] >= 0 && switch_zq_seen[c] && t_first_after[c] < 0 &&
+              (cmd == CHN_CMD_ACT || cmd == CHN_CMD_RD || cmd == CHN_CMD_WR || cmd == CHN_CMD_PRE))
+            t_first_after[c] = $time;
+        end
+      end
+      if (dfi_init_start[c] === 1'b1 && !init_start_q[c] && init_done_seen) begin
+        t_freq_start[c] = $time;
+        t_data_before[c] = t_last_data[c];
+        t_relock_done[c] = -1;
+        t_first_after[c] = -1;
+        switch_zq_seen[c] = 0;
+      end
+      if (dfi_init_complete[c] === 1'b1 && !init_complete_q[c] && t_freq_start[c] >= 0 &&
+          t_relock_done[c] < 0)
+        t_relock_done[c] = $time;
+      init_start_q[c] <= (dfi_init_start[c] === 1'b1);
+      init_complete_q[c] <= (dfi_init_complete[c] === 1'b1);
+    end
+  end
+
+  // Optional command trace for failure reports
+  bit dfi_trace = 0;
+  logic [NC-1:0] trace_init_start_q = '0;
+  logic [NC-1:0] trace_init_complete_q = '0;
+
+  always @(posedge clk) begin
+    if (dfi_trace) begin
+      for (int c = 0; c < NC; c++) begin
+        for (int ph = 0; ph < 2; ph++) begin
+          automatic logic [4:0] cmd = dfi_cmd[(c*2+ph)*5+:5];
+          if (cmd !== CHN_CMD_NOP)
+            $display("DFI [%0t] ch%0d ph%0d %s bg %0d ba %0d row 0x%0h col %0d bl16 %b half %b ap %b ma %0d op 0x%02h",
+                     $time, c, ph, chn_dv_pkg::cmd_name(cmd), dfi_bg[(c*2+ph)*2+:2],
+                     dfi_ba[(c*2+ph)*2+:2], dfi_row[(c*2+ph)*18+:18], dfi_col[(c*2+ph)*6+:6],
+                     dfi_bl16[c*2+ph], dfi_half[c*2+ph], dfi_ap[c*2+ph], dfi_ma[(c*2+ph)*8+:8],
+                     dfi_op[(c*2+ph)*8+:8]);
+        end
+        if (dfi_init_start[c] !== trace_init_start_q[c] || dfi_init_complete[c] !== trace_init_complete_q[c])
+          $display("DFI [%0t] ch%0d init_start %b init_complete %b frequency %0d reset_n %b", $time, c,
+                   dfi_init_start[c], dfi_init_complete[c], dfi_frequency[c*2+:2], dfi_reset_n[c]);
+        trace_init_start_q[c] <= dfi_init_start[c];
+        trace_init_complete_q[c] <= dfi_init_complete[c];
+      end
+    end
+  end
+
+  // Ready watch during a switch: a port below its cap must not be held off
+  localparam int STALL_ALLOWANCE = 8;
+  bit sw_watch = 0;
+  bit sw_window = 0;
+  bit sw_window_done = 0;
+  int sw_rd_lines[NP];
+  int sw_wr_lines[NP];
+  int sw_rd_total;
+  int sw_wr_total;
+  int sw_ar_stall[NP];
+  int sw_aw_stall[NP];
+  int sw_cap_rd = CAP_RESET > RQ_DEPTH ? RQ_DEPTH : CAP_RESET;
+  int sw_cap_wr = CAP_RESET > WQ_DEPTH ? WQ_DEPTH : CAP_RESET;
+  int sw_flags = 0;
+
+  function automatic int burst_lines(logic [7:0] len, logic [2:0] size);
+    return ((int'(len) + 1) << size) / 64 + 1;
+  endfunction
+
+  task automatic sw_watch_start();
+    // Bursts accepted before the request may still be admitted after arming, so they count too
+    sw_rd_total = 0;
+    sw_wr_total = 0;
+    for (int p = 0; p < NP; p++) begin
+      sw_rd_lines[p] = 0;
+      sw_wr_lines[p] = 0;
+      foreach (ports[p].r_wait[i]) sw_rd_lines[p] += burst_lines(ports[p].r_wait[i].len, ports[p].r_wait[i].size);
+      foreach (ports[p].b_wait[i]) sw_wr_lines[p] += burst_lines(ports[p].b_wait[i].len, ports[p].b_wait[i].size);
+      sw_rd_total += sw_rd_lines[p];
+      sw_wr_total += sw_wr_lines[p];
+      sw_ar_stall[p] = 0;
+      sw_aw_stall[p] = 0;
+    end
+    sw_window = 0;
+    sw_window_done = 0;
+    sw_watch = 1;
+  endtask
+
+  // The check runs from self-refresh entry to the first command after the swap, when every new
+  // request must go to the shadow copies
+  always @(posedge clk) begin
+    if (sw_watch && !sw_window && !sw_window_done && (dfi_cmd[4:0] == CHN_CMD_SRE || dfi_cmd[9:5] == CHN_CMD_SRE))
+      sw_window = 1;
+    if (sw_window && t_first_after[0] >= 0) begin
+      sw_window = 0;
+      sw_window_done = 1;
+    end
+    if (sw_watch && rst_n) begin
+      for (int p = 0; p < NP; p++) begin
+        if (s_axi_arvalid[p] && s_axi_arready[p]) begin
+          sw_rd_lines[p] += burst_lines(s_axi_arlen[p*8+:8], s_axi_arsize[p*3+:3]);
+          sw_rd_total += burst_lines(s_axi_arlen[p*8+:8], s_axi_arsize[p*3+:3]);
+        end
+        if (s_axi_awvalid[p] && s_axi_awready[p]) begin
+          sw_wr_lines[p] += burst_lines(s_axi_awlen[p*8+:8], s_axi_awsize[p*3+:3]);
+          sw_wr_total += burst_lines(s_axi_awlen[p*8+:8], s_axi_awsize[p*3+:3]);
+        end
+        sw_ar_stall[p] = (sw_window && s_axi_arvalid[p] && !s_axi_arready[p]) ? sw_ar_stall[p] + 1 : 0;
+        sw_aw_stall[p] = (sw_window && s_axi_awvalid[p] && !s_axi_awready[p]) ? sw_aw_stall[p] + 1 : 0;
+        if (sw_ar_stall[p] == STALL_ALLOWANCE + 1 && sw_rd_lines[p] < sw_cap_rd && sw_rd_total < RQ_DEPTH) begin
+          sw_flags++;
+          report_error($sformatf("switch: port %0d AR held off %0d cycles with only %0d of its lines (cap %0d) and %0d lines in all open at the request or accepted since",
+                                 p, STALL_ALLOWANCE + 1, sw_rd_lines[p], sw_cap_rd, sw_rd_total));
+        end
+        if (sw_aw_stall[p] == STALL_ALLOWANCE + 1 && sw_wr_lines[p] < sw_cap_wr && sw_wr_total < WQ_DEPTH) begin
+          sw_flags++;
+          report_error($sformatf("switch: port %0d AW held off %0d cycles with only %0d of its lines (cap %0d) and %0d lines in all open at the request or accepted since",
+                                 p, STALL_ALLOWANCE + 1, sw_wr_lines[p], sw_cap_wr, sw_wr_total));
+        end
+      end
+    end
+  end
+
+  // Optional trace of port 0 handshakes
+  bit port_trace = 0;
+  always @(posedge clk) begin
+    if (port_trace)
+      $display("PORT0 [%0t] awv %b awr %b wv %b wr %b arv %b arr %b bv %b br %b rv %b rr %b", $time,
+               s_axi_awvalid[0], s_axi_awready[0], s_axi_wvalid[0], s_axi_wready[0], s_axi_arvalid[0],
+               s_axi_arready[0], s_axi_bvalid[0], s_axi_bready[0], s_axi_rvalid[0], s_axi_rready[0]);
+  end
+
+  // Outputs must be known and idle while the clk domain is in reset
+  logic rst_q = 1'b0;
+  always @(posedge clk) begin
+    rst_q <= rst_n;
+    if (!rst_n && !rst_q && phy_rst_n) begin
+      if (s_axi_awready !== '0 || s_axi_arready !== '0 || s_axi_bvalid !== '0 ||
+          s_axi_rvalid !== '0)
+        report_error($sformatf("AXI ready or valid not low during clk reset: awready %b arready %b bvalid %b rvalid %b",
+                               s_axi_awready, s_axi_arready, s_axi_bvalid, s_axi_rvalid));
+      if (dfi_cmd !== '0 || dfi_wrdata_en !== '0 || dfi_rddata_en !== '0 || dfi_reset_n !== '0)
+        report_error($sformatf("DFI not idle during clk reset: cmd %h wrdata_en %b rddata_en %b reset_n %b",
+                               dfi_cmd, dfi_wrdata_en, dfi_rddata_en, dfi_reset_n));
+    end
+  end
+
+  // Register addresses
+  function automatic bit [15:0] port_reg(int p, bit [15:0] offset);
+    return CHN_REG_PORT_BASE + 16'(p) * CHN_REG_PORT_STRIDE + offset;
+  endfunction
+
+  function automatic bit [15:0] prof_reg(int n, bit [15:0] offset);
+    return CHN_REG_PROF_BASE + 16'(n) * CHN_REG_PROF_STRIDE + offset;
+  endfunction
+
+  function automatic bit [15:0] cnt_port_reg(int p, bit [15:0] offset);
+    return CHN_REG_CNT_PORT_BASE + 16'(p) * CHN_REG_CNT_PORT_STRIDE + offset;
+  endfunction
+
+  // End of every test
+  function automatic int model_errors();
+    int n = g_ch[0].u_phy.error_count();
+    if (NC > 1) n += g_ch[NC-1].u_phy.error_count();
+    return n;
+  endfunction
+
+  task automatic finish_test();
+    int device_errors = model_errors();
+    if (device_errors > 0) report_error($sformatf("PHY and device models reported %0d errors", device_errors));
+    $display("%s", mem.summary());
+    for (int c = 0; c < NC; c++)
+      $display("channel %0d: %0d refresh commands, %0d RFM commands", c, ref_count[c], rfm_count[c]);
+    if (errors == 0) begin
+      $display("PASS %s (cycle %0d)", test_name, cycle);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors (cycle %0d)", test_name, errors, cycle);
+      $fatal(1, "test %s failed", test_name);
+    end
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Wait until every port is idle, with a bound
+  task automatic wait_idle(int limit = 200000, string what = "traffic");
+    int waited = 0;
+    while (!all_idle(NP) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!all_idle(NP)) begin
+      for (int p = 0; p < NP; p++)
+        if (!ports[p].idle())
+          report_error($sformatf("%s: port %0d still has %0d bursts open after %0d cycles (%0d AW, %0d W, %0d AR queued, %0d B and %0d R awaited)",
+                                 what, p, ports[p].issued - ports[p].finished, limit,
+                                 ports[p].aw_q.size(), ports[p].w_q.size(), ports[p].ar_q.size(),
+                                 ports[p].b_wait.size(), ports[p].r_wait.size()));
+      finish_test();
+    end
+  endtask
+
+  task automatic set_traffic_knobs(int gap, int ready, int outstanding);
+    for (int p = 0; p < NP; p++) begin
+      ports[p].addr_gap_max = gap;
+      ports[p].ready_pct = ready;
+      ports[p].max_outstanding = outstanding;
+    end
+  endtask
+
+  // Program the rate profiles from the test timing sets
+  task automatic program_profiles();
+    chn_dv_pkg::ensure_sets();
+    for (int n = 0; n < CHN_NUM_PROFILES; n++) begin
+      for (int i = 0; i < CHN_TP_NUM; i++)
+        u_apb.wr(prof_reg(n, CHN_REG_PROF_TP + 16'(4 * i)), 32'(chn_dv_pkg::tset[n][i]));
+      for (int k = 0; k < CHN_MR_ENTRIES; k++)
+        u_apb.wr(prof_reg(n, CHN_REG_PROF_MR + 16'(4 * k)), 32'(chn_dv_pkg::prof_mr[n][k]));
+      u_apb.wr(prof_reg(n, CHN_REG_PROF_CTRL), 32'h1);
+    end
+  endtask
+
+  // Settings of refresh, power and the scheduler
+  task automatic program_settings(bit per_bank = 1, bit mr4 = 1, bit rfm = 0, bit power = 0);
+    // The interval is between refresh commands, so per-bank refresh needs one sixteenth of it
+    u_apb.wr(CHN_REG_REF_INTERVAL, 32'(per_bank ? chn_dv_pkg::REF_INTERVAL_CYCLES / 16 :
+                                                  chn_dv_pkg::REF_INTERVAL_CYCLES));
+    u_apb.wr(CHN_REG_REF_LIMITS, 32'(chn_dv_pkg::REF_DEBT_LIMIT | (chn_dv_pkg::REF_CREDIT << 8)));
+    u_apb.wr(CHN_REG_MR4_INTERVAL, 32'(chn_dv_pkg::MR4_INTERVAL_CYCLES));
+    u_apb.wr(CHN_REG_RFM_RAA, 32'(chn_dv_pkg::RAA_IMT | (chn_dv_pkg::RAA_MMT << 8) |
+                                  (chn_dv_pkg::RAA_DEC_REF << 16) | (chn_dv_pkg::RAA_DEC_RFM << 24)));
+    u_apb.wr(CHN_REG_REF_CTRL, {28'h0, rfm, mr4, per_bank, 1'b1});
+    u_apb.wr(CHN_REG_SCHED_WMARK, 32'(chn_dv_pkg::WR_HIGH | (chn_dv_pkg::WR_LOW << 8)));
+    u_apb.wr(CHN_REG_SCHED_BATCH, 32'(chn_dv_pkg::RD_BATCH_MIN | (chn_dv_pkg::RD_BATCH_MAX << 8) |
+                                      (chn_dv_pkg::WR_BATCH_MIN << 16) |
+                                      (chn_dv_pkg::WR_BATCH_MAX << 24)));
+    u_apb.wr(CHN_REG_SCHED_STARVE, 32'(chn_dv_pkg::STARVE_AGE));
+    u_apb.wr(CHN_REG_SCHED_POLICY, 32'h3);
+    u_apb.wr(CHN_REG_PWR_PD_IDLE, 32'(chn_dv_pkg::PD_IDLE));
+    u_apb.wr(CHN_REG_PWR_SR_IDLE, 32'(chn_dv_pkg::SR_IDLE));
+    u_apb.wr(CHN_REG_PWR_SRPD_IDLE, 32'(chn_dv_pkg::SRPD_IDLE));
+    u_apb.wr(CHN_REG_PWR_DS_IDLE, 32'(chn_dv_pkg::DS_IDLE));
+    u_apb.wr(CHN_REG_PWR_WCK_IDLE, 32'(chn_dv_pkg::WCK_IDLE));
+    u_apb.wr(CHN_REG_PWR_CTRL, power ? 32'h1F : 32'h0);
+    u_apb.wr(CHN_REG_PHY_OSC_THRESH, 32'(chn_dv_pkg::OSC_THRESH));
+    u_apb.wr(CHN_REG_PHY_OSC_RUNTIME, 32'(chn_dv_pkg::OSC_RUNTIME));
+    u_apb.wr(CHN_REG_HS_TIMEOUT, 32'(chn_dv_pkg::HS_TIMEOUT_CYCLES));
+    u_apb.wr(CHN_REG_INT_ENABLE, 32'h1F);
+  endtask
+
+  // Poll STATUS until INIT_DONE
+  task automatic wait_init_done(int limit_us = 400);
+    bit [31:0] status;
+    longint t_start = $time;
+    forever begin
+      u_apb.rd(CHN_REG_STATUS, status);
+      if (status[CHN_ST_INIT_DONE]) break;
+      if ($time - t_start > longint'(limit_us) * 1_000_000) begin
+        report_error($sformatf("INIT_DONE not set %0d us after INIT_START (STATUS 0x%08h)", limit_us,
+                               status));
+        finish_test();
+      end
+      repeat (20) @(posedge pclk);
+    end
+    init_done_seen = 1;
+    $display("[%0t] initialization done (STATUS 0x%08h)", $time, status);
+  endtask
+
+  task automatic start_init();
+    init_done_seen = 0;
+    t_irq_rise = -1;
+    u_apb.wr(CHN_REG_CTRL, 32'h1);
+  endtask
+
+  // One-to-one map for one channel: bank bits from line address bits 0 to 3, column from bit 4
+  task automatic program_map();
+    if (NC == 1) begin
+      u_apb.wr(CHN_REG_MAP_CH_MASK, 32'h0);
+      u_apb.wr(CHN_REG_MAP_BG0_MASK, 32'h1);
+      u_apb.wr(CHN_REG_MAP_BG1_MASK, 32'h2);
+      u_apb.wr(CHN_REG_MAP_BA0_MASK, 32'h4);
+      u_apb.wr(CHN_REG_MAP_BA1_MASK, 32'h8);
+      u_apb.wr(CHN_REG_MAP_POS, 32'h0A04);
+    end
+  endtask
+
+  task automatic bring_up(bit per_bank = 1, bit mr4 = 1, bit rfm = 0, bit power = 0);
+    $display("[%0t] bring-up: profiles, map, settings, INIT_START", $time);
+    program_profiles();
+    program_map();
+    program_settings(per_bank, mr4, rfm, power);
+    start_init();
+    wait_init_done();
+  endtask
+
+  // Release the clk reset between edges, so that the next falling edge drives the first cycle
+  task automatic release_clk_reset();
+    @(posedge clk);
+    #(CLK_PS / 4);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic power_on_reset();
+    rst_n = 1'b0;
+    presetn = 1'b0;
+    phy_rst_n = 1'b0;
+    repeat (10) @(posedge clk);
+    phy_rst_n = 1'b1;
+    @(posedge pclk);
+    #(PCLK_PS / 4);
+    presetn = 1'b1;
+    release_clk_reset();
+    // Let the reset release cross to the APB side before the first access
+    repeat (32) @(posedge clk);
+  endtask
+
+  // Random traffic generators
+  function automatic bit [35:0] region_base(int p);
+    return 36'h0100_0000 + 36'(p) * 36'h0010_0000;
+  endfunction
+
+  // A legal good burst inside [base, base + span)
+  function automatic chn_axi_txn rand_burst(bit is_write, int p, bit [35:0] base, int span,
+                                           bit narrow, bit wrap_fixed, int max_len = 15,
+                                           int ids = 4);
+    bit [1:0] burst = BURST_INCR;
+    bit [2:0] size = 3'd5;
+    bit [7:0] len;
+    bit [35:0] addr;
+    int kind = $urandom_range(0, 9);
+    if (wrap_fixed && kind == 0) burst = BURST_FIXED;
+    if (wrap_fixed && kind inside {1, 2}) burst = BURST_WRAP;
+    if (narrow && $urandom_range(0, 2) == 0) size = 3'($urandom_range(0, 4));
+    if (burst == BURST_WRAP) begin
+      len = 8'((2 << $urandom_range(0, 3)) - 1);
+      addr = base + 36'($urandom_range(0, span - 1));
+      addr = (addr >> size) << size;
+    end else begin
+      len = 8'($urandom_range(0, burst == BURST_FIXED ? 15 : max_len));
+      addr = base + 36'($urandom_range(0, span - 1));
+      if (!narrow || $urandom_range(0, 1) == 0) addr = (addr >> size) << size;
+      if (burst == BURST_INCR) begin
+        longint unsigned last = addr + (longint'(len) + 1) * (64'd1 << size);
+        if ((addr >> 12) != ((last - 1) >> 12)) addr = ((last - 1) >> 12 << 12) - ((longint'(len) + 1) << size);
+        if (addr < base) addr = base;
+      end
+    end
+    return make_txn(is_write, p, 8'($urandom_range(0, ids - 1)), addr, len, size, burst, !narrow);
+  endfunction
+
+  // Post a mixed random workload on every port
+  task automatic random_traffic(int per_port, int write_pct, bit narrow, bit wrap_fixed,
+                                int span = 65536, bit shared = 0, int max_len = 15);
+    for (int p = 0; p < NP; p++) begin
+      for (int i = 0; i < per_port; i++) begin
+        bit is_write = ($urandom_range(0, 99) < write_pct);
+        bit [35:0] base = shared ? region_base(0) : region_base(p);
+        chn_axi_txn t = rand_burst(is_write, p, base, span, narrow, wrap_fixed, max_len);
+        if (mem.expected_resp(t) != RESP_OKAY) begin
+          report_error($sformatf("generator made an error burst: %s", t.describe()));
+        end
+        post(t);
+      end
+    end
+  endtask
+
+  // Fill a region with full-line writes from one port
+  task automatic fill_region(int p, bit [35:0] base, int bytes);
+    for (int a = 0; a < bytes; a += 512) post(make_txn(1, p, 8'(p), base + 36'(a), 8'd15, 3'd5, BURST_INCR));
+  endtask
+
+  // Tests
+
+  task automatic test_smoke();
+    chn_axi_txn t;
+    bit [35:0] addr[$];
+    $display("[%0t] smoke: single-line writes and reads on port 0, channel 0 only", $time);
+    bring_up();
+    set_traffic_knobs(0, 100, 8);
+    // Line address bit 2 selects the channel at the reset map
+    for (int i = 0; i < 16; i++) addr.push_back(36'h0001_0000 + 36'(i / 4) * 36'h200 + 36'(i % 4) * 36'h40);
+    foreach (addr[i]) post(make_txn(1, 0, 8'(i % 2), addr[i], 8'd1, 3'd5, BURST_INCR));
+    wait_idle(20000, "smoke writes");
+    $display("[%0t] smoke: %0d writes done", $time, addr.size());
+    foreach (addr[i]) post(make_txn(0, 0, 8'(i % 3), addr[i], 8'd1, 3'd5, BURST_INCR));
+    wait_idle(20000, "smoke reads");
+    $display("[%0t] smoke: %0d reads done", $time, addr.size());
+
+    // Longer bursts, then read them back in other shapes
+    post(make_txn(1, 0, 8'h10, 36'h0002_0000, 8'd7, 3'd5, BURST_INCR));
+    post(make_txn(1, 0, 8'h10, 36'h0002_0100, 8'd3, 3'd5, BURST_INCR));
+    wait_idle(20000, "smoke bursts");
+    post(make_txn(0, 0, 8'h11, 36'h0002_0000, 8'd7, 3'd5, BURST_INCR));
+    post(make_txn(0, 0, 8'h11, 36'h0002_0040, 8'd15, 3'd4, BURST_INCR));
+    post(make_txn(0, 0, 8'h12, 36'h0002_0100, 8'd1, 3'd5, BURST_INCR));
+    wait_idle(20000, "smoke read-back");
+  endtask
+
+  task automatic test_all_ports();
+    $display("[%0t] all_ports: %0d ports, random full-width bursts on every channel", $time, NP);
+    bring_up();
+    set_traffic_knobs(3, 80, 16);
+    for (int p = 0; p < NP; p++) fill_region(p, region_base(p), 16384);
+    wait_idle(400000, "fill");
+    $display("[%0t] all_ports: regions filled", $time);
+    random_traffic(120, 40, 0, 0, 16384);
+    wait_idle(800000, "mixed traffic");
+    $display("[%0t] all_ports: mixed traffic done", $time);
+    for (int p = 0; p < NP; p++)
+      for (int a = 0; a < 16384; a += 512)
+        post(make_txn(0, (p + 1) % NP, 8'h20, region_base(p) + 36'(a), 8'd15, 3'd5, BURST_INCR));
+    wait_idle(400000, "read-back");
+    $display("[%0t] all_ports: read-back from other ports done", $time);
+  endtask
+
+  task automatic test_bursts();
+    $display("[%0t] bursts: narrow, unaligned, WRAP and FIXED with random strobes", $time);
+    bring_up();
+    set_traffic_knobs(2, 90, 8);
+    for (int p = 0; p < NP; p++) fill_region(p, region_base(p), 8192);
+    wait_idle(200000, "fill");
+    for (int round = 0; round < 3; round++) begin
+      random_traffic(60, 100, 1, 1, 8192, 0, 31);
+      wait_idle(400000, "narrow writes");
+      random_traffic(60, 0, 1, 1, 8192, 0, 31);
+      wait_idle(400000, "narrow reads");
+      $display("[%0t] bursts: round %0d done", $time, round);
+    end
+
+    // Each WRAP length and every size once, on port 0
+    for (int s = 0; s <= 5; s++) begin
+      for (int l = 0; l < 4; l++) begin
+        bit [7:0] len = 8'((2 << l) - 1);
+        bit [35:0] a = region_base(0) + 36'h800 + 36'((s * 4 + l) * 8 << s);
+        post(make_txn(1, 0, 8'h30, a, len, 3'(s), BURST_WRAP, 0));
+        post(make_txn(0, 0, 8'h31, a, len, 3'(s), BURST_WRAP));
+      end
+      post(make_txn(1, 0, 8'h32, region_base(0) + 36'h1003 + 36'(s), 8'd9, 3'(s), BURST_FIXED, 0));
+      post(make_txn(0, 0, 8'h33, region_base(0) + 36'h1003 + 36'(s), 8'd9, 3'(s), BURST_FIXED));
+    end
+    wait_idle(200000, "wrap and fixed");
+
+    // Exclusive accesses are done as normal accesses with OKAY
+    for (int i = 0; i < 4; i++) begin
+      chn_axi_txn t = make_txn(1, 0, 8'h34, region_base(0) + 36'h1800 + 36'(i * 64), 8'd1, 3'd5, BURST_INCR);
+      t.lock = 1;
+      post(t);
+      t = make_txn(0, 0, 8'h35, region_base(0) + 36'h1800 + 36'(i * 64), 8'd1, 3'd5, BURST_INCR);
+      t.lock = 1;
+      post(t);
+    end
+    wait_idle(50000, "exclusive accesses");
+    random_traffic(40, 0, 0, 0, 8192);
+    wait_idle(200000, "full read-back");
+  endtask
+
+  task automatic test_same_line();
+    chn_axi_txn finals[$];
+    $display("[%0t] same_line: every port writes and reads the same lines", $time);
+    bring_up();
+    set_traffic_knobs(2, 90, 8);
+    for (int round = 0; round < 20; round++) begin
+      for (int p = 0; p < NP; p++) begin
+        for (int i = 0; i < 4; i++) begin
+          bit [35:0] a = region_base(0) + 36'($urandom_range(0, 1) * 64);
+          chn_axi_txn t;
+          if ($urandom_range(0, 1)) t = make_txn(1, p, 8'(i % 2), a + 36'($urandom_range(0, 15) * 4), 8'd0, 3'd2, BURST_INCR, 0);
+          else if ($urandom_range(0, 1)) t = make_txn(1, p, 8'(i % 2), a, 8'd1, 3'd5, BURST_INCR, 0);
+          else t = make_txn(0, p, 8'(i % 2), a, 8'd1, 3'd5, BURST_INCR);
+          post(t);
+        end
+      end
+      wait_cycles($urandom_range(0, 40));
+    end
+    wait_idle(200000, "same-line traffic");
+
+    // After quiescence every port must read one value
+    for (int p = 0; p < NP; p++) ports[p].keep_completed = 1;
+    for (int p = 0; p < NP; p++) begin
+      ports[p].completed.delete();
+      post(make_txn(0, p, 8'h5, region_base(0), 8'd3, 3'd5, BURST_INCR));
+    end
+    wait_idle(50000, "final reads");
+    for (int p = 1; p < NP; p++) begin
+      if (ports[p].completed.size() == 1 && ports[0].completed.size() == 1) begin
+        for (int n = 0; n < 4; n++)
+          if (ports[p].completed[0].rdata[n] !== ports[0].completed[0].rdata[n])
+            report_error($sformatf("same_line: port %0d and port 0 read different data for beat %0d after quiescence", p, n));
+      end else begin
+        report_error("same_line: final read missing");
+      end
+    end
+    for (int p = 0; p < NP; p++) ports[p].keep_completed = 0;
+  endtask
+
+  task automatic test_backpressure();
+    $display("[%0t] backpressure: R and B ready held low and toggled", $time);
+    bring_up();
+    set_traffic_knobs(1, 15, 24);
+    for (int p = 0; p < NP; p++) fill_region(p, region_base(p), 8192);
+    wait_idle(600000, "fill under B backpressure");
+    random_traffic(60, 40, 0, 0, 8192, 0, 63);
+    wait_cycles(500);
+
+    // Hold R and B completely for a while
+    for (int p = 0; p < NP; p++) begin
+      ports[p].hold_b = 1;
+      ports[p].hold_r = 1;
+    end
+    $display("[%0t] backpressure: R and B held for 3000 cycles", $time);
+    wait_cycles(3000);
+    for (int p = 0; p < NP; p++) begin
+      ports[p].hold_b = 0;
+      ports[p].hold_r = 0;
+    end
+    wait_idle(800000, "traffic after hold");
+    set_traffic_knobs(0, 5, 32);
+    random_traffic(40, 0, 0, 0, 8192, 0, 63);
+    wait_idle(800000, "reads at 5% R ready");
+  endtask
+
+  task automatic test_errors();
+    bit [35:0] base = region_base(0);
+    bit [35:0] beyond = 36'h8000_0000;
+    $display("[%0t] errors: DECERR and SLVERR mixed with good bursts on one ID", $time);
+    bring_up();
+    set_traffic_knobs(0, 70, 16);
+    fill_region(0, base, 8192);
+    wait_idle(100000, "fill");
+    for (int round = 0; round < 6; round++) begin
+      // Writes on ID 3: good, DECERR, good, 4 KB crossing, WRAP of three beats, good
+      post(make_txn(1, 0, 8'h3, base + 36'h100, 8'd3, 3'd5, BURST_INCR));
+      post(make_txn(1, 0, 8'h3, beyond + 36'(round * 64), 8'd1, 3'd5, BURST_INCR));
+      post(make_txn(1, 0, 8'h3, base + 36'h200, 8'd1, 3'd5, BURST_INCR));
+      post(make_txn(1, 0, 8'h3, base + 36'h0FC0, 8'd3, 3'd5, BURST_INCR));
+      post(make_txn(1, 0, 8'h3, base + 36'h1040, 8'd2, 3'd5, BURST_WRAP));
+      post(make_txn(1, 0, 8'h3, base + 36'h300, 8'd0, 3'd5, BURST_INCR));
+      // Reads on ID 3 in the same pattern
+      post(make_txn(0, 0, 8'h3, base + 36'h100, 8'd3, 3'd5, BURST_INCR));
+      post(make_txn(0, 0, 8'h3, beyond + 36'(round * 64), 8'd3, 3'd5, BURST_INCR));
+      post(make_txn(0, 0, 8'h3, base + 36'h200, 8'd1, 3'd5, BURST_INCR));
+      post(make_txn(0, 0, 8'h3, base + 36'h0FE0, 8'd1, 3'd5, BURST_INCR));
+      post(make_txn(0, 0, 8'h3, base + 36'h1040, 8'd4, 3'd5, BURST_WRAP));
+      post(make_txn(0, 0, 8'h3, base + 36'h300, 8'd0, 3'd5, BURST_INCR));
+      if (NP > 1) post(make_txn(0, 1, 8'h3, beyond + 36'h1000, 8'd0, 3'd5, BURST_INCR));
+      // Beats wider than the bus, also beyond capacity where SLVERR wins
+      post(make_txn(1, 0, 8'h3, base + 36'h400, 8'd0, 3'd6, BURST_INCR));
+      post(make_txn(0, 0, 8'h3, beyond + 36'h400, 8'd1, 3'd6, BURST_INCR));
+      wait_cycles($urandom_range(0, 200));
+    end
+    wait_idle(200000, "error mix");
+
+    // Error writes left the lines they named alone
+    post(make_txn(0, 0, 8'h7, base + 36'h0FC0, 8'd1, 3'd5, BURST_INCR));
+    post(make_txn(0, 0, 8'h7, base + 36'h1000, 8'd3, 3'd5, BURST_INCR));
+    wait_idle(100000, "read-back after errors");
+  endtask
+
+  task automatic test_regs();
+    bit [31:0] v;
+    bit [31:0] map_ch_mask;
+    bit [31:0] map_pos;
+    bit err;
+    int cap_both = (CAP_RESET > RQ_DEPTH ? RQ_DEPTH : CAP_RESET) |
+                   ((CAP_RESET > WQ_DEPTH ? WQ_DEPTH : CAP_RESET) << 8);
+    $display("[%0t] regs: reset values", $time);
+    u_apb.rd_expect(CHN_REG_ID, CHN_ID_VALUE);
+    u_apb.rd_expect(CHN_REG_CTRL, 32'h0);
+    u_apb.rd_expect(CHN_REG_STATUS, 32'h10);
+    u_apb.rd_expect(CHN_REG_INT_STATUS, 32'h0);
+    u_apb.rd_expect(CHN_REG_INT_ENABLE, 32'h0);
+    u_apb.rd_expect(CHN_REG_SWITCH, 32'h0);
+    u_apb.rd_expect(CHN_REG_INIT_CFG, 32'h10);
+    u_apb.rd_expect(CHN_REG_INIT_TRESET, 32'd200);
+    u_apb.rd_expect(CHN_REG_INIT_TWAIT, 32'd2000);
+    u_apb.rd_expect(CHN_REG_HS_TIMEOUT, 32'd4096);
+    u_apb.rd_expect(CHN_REG_MAP_CH_MASK, 32'h4);
+    u_apb.rd_expect(CHN_REG_MAP_BG0_MASK, 32'h1);
+    u_apb.rd_expect(CHN_REG_MAP_BG1_MASK, 32'h2);
+    u_apb.rd_expect(CHN_REG_MAP_BA0_MASK, 32'h8);
+    u_apb.rd_expect(CHN_REG_MAP_BA1_MASK, 32'h10);
+    u_apb.rd_expect(CHN_REG_MAP_POS, 32'h0B05);
+    u_apb.rd_expect(CHN_REG_MAP_CAPACITY, 32'h0200_0000);
+    u_apb.rd_expect(CHN_REG_SCHED_WMARK, 32'h0410);
+    u_apb.rd_expect(CHN_REG_SCHED_BATCH, 32'h2008_4008);
+    u_apb.rd_expect(CHN_REG_SCHED_STARVE, 32'd1024);
+    u_apb.rd_expect(CHN_REG_SCHED_POLICY, 32'h3);
+    u_apb.rd_expect(CHN_REG_REF_CTRL, 32'h0);
+    u_apb.rd_expect(CHN_REG_REF_INTERVAL, 32'd1560);
+    u_apb.rd_expect(CHN_REG_REF_LIMITS, 32'h0808);
+    u_apb.rd_expect(CHN_REG_MR4_INTERVAL, 32'd400000);
+    u_apb.rd_expect(CHN_REG_RFM_RAA, 32'h4020_C040);
+    u_apb.rd_expect(CHN_REG_PWR_CTRL, 32'h0);
+    u_apb.rd_expect(CHN_REG_PWR_PD_IDLE, 32'd64);
+    u_apb.rd_expect(CHN_REG_PWR_SR_IDLE, 32'd20000);
+    u_apb.rd_expect(CHN_REG_PWR_SRPD_IDLE, 32'd4000);
+    u_apb.rd_expect(CHN_REG_PWR_DS_IDLE, 32'd400000);
+    u_apb.rd_expect(CHN_REG_PWR_WAKE, 32'h0001_0000);
+    u_apb.rd_expect(CHN_REG_PWR_WCK_IDLE, 32'd32);
+    u_apb.rd_expect(CHN_REG_PHY_CTRLUPD, 32'h0);
+    u_apb.rd_expect(CHN_REG_PHY_OSC_INTERVAL, 32'h0);
+    u_apb.rd_expect(CHN_REG_PHY_OSC_THRESH, 32'd16);
+    u_apb.rd_expect(CHN_REG_PHY_OSC_RUNTIME, 32'd256);
+    u_apb.rd_expect(CHN_REG_GOV_CTRL, 32'h84);
+    u_apb.rd_expect(CHN_REG_GOV_WINDOW, 32'd10000);
+    u_apb.rd_expect(CHN_REG_GOV_THRESH, 32'h0020_A010);
+    for (int p = 0; p < NP; p++) begin
+      u_apb.rd_expect(port_reg(p, CHN_REG_PORT_CLASS), 32'h0);
+      u_apb.rd_expect(port_reg(p, CHN_REG_PORT_RD_RATE), 32'h8000);
+      u_apb.rd_expect(port_reg(p, CHN_REG_PORT_RD_BURST), 32'd64);
+      u_apb.rd_expect(port_reg(p, CHN_REG_PORT_WR_RATE), 32'h8000);
+      u_apb.rd_expect(port_reg(p, CHN_REG_PORT_WR_BURST), 32'd64);
+      u_apb.rd_expect(port_reg(p, CHN_REG_PORT_AGE_BOUND), 32'd512);
+      u_apb.rd_expect(port_reg(p, CHN_REG_PORT_CAP), 32'(cap_both));
+      u_apb.rd_expect(cnt_port_reg(p, CHN_REG_CNT_RD_BYTES_LO), 32'h0);
+      u_apb.rd_expect(cnt_port_reg(p, CHN_REG_CNT_LAT_MAX), 32'h0);
+    end
+    for (int n = 0; n < CHN_NUM_PROFILES; n++) u_apb.rd_expect(prof_reg(n, CHN_REG_PROF_CTRL), 32'h0);
+    u_apb.rd_expect(CHN_REG_CNT_SWITCHES, 32'h0);
+    u_apb.rd_expect(CHN_REG_CNT_BLACKOUT_MAX, 32'h0);
+
+    $display("[%0t] regs: read-write, unlisted bits and W1P reads", $time);
+    u_apb.wr(CHN_REG_INT_ENABLE, 32'hFFFF_FFFF);
+    u_apb.rd_expect(CHN_REG_INT_ENABLE, 32'h1F);
+    u_apb.wr(CHN_REG_INT_ENABLE, 32'h0);
+    u_apb.wr(CHN_REG_PWR_WAKE, 32'hFFFF_FFFF);
+    u_apb.rd_expect(CHN_REG_PWR_WAKE, 32'h000F_0FFF);
+    u_apb.wr(CHN_REG_PWR_WAKE, 32'h0001_0000);
+    u_apb.wr(port_reg(NP - 1, CHN_REG_PORT_AGE_BOUND), 32'h0000_0ABC);
+    u_apb.rd_expect(port_reg(NP - 1, CHN_REG_PORT_AGE_BOUND), 32'h0000_0ABC);
+    u_apb.wr(prof_reg(2, CHN_REG_PROF_TP + 16'd4 * 16'd35), 32'h0001_2345);
+    u_apb.rd_expect(prof_reg(2, CHN_REG_PROF_TP + 16'd4 * 16'd35), 32'h0000_2345);
+    u_apb.wr(prof_reg(1, CHN_REG_PROF_MR + 16'd4 * 16'd15), 32'hFFFF_FFFF);
+    u_apb.rd_expect(prof_reg(1, CHN_REG_PROF_MR + 16'd4 * 16'd15), 32'h8000_FFFF);
+    u_apb.wr(prof_reg(1, CHN_REG_PROF_MR + 16'd4 * 16'd15), 32'h0);
+    u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);
+    u_apb.rd_expect(CHN_REG_CNT_CTRL, 32'h0);
+
+    $display("[%0t] regs: refused accesses", $time);
+    u_apb.read(16'h0FFC, v, err);
+    if (!err) report_error("read of unmapped 0x0FFC: no PSLVERR");
+    u_apb.read(16'h3000, v, err);
+    if (!err) report_error("read of unmapped 0x3000: no PSLVERR");
+    u_apb.wr_refused(16'h0028, 32'h1);
+    u_apb.wr_refused(CHN_REG_ID, 32'h0);
+    u_apb.rd_expect(CHN_REG_ID, CHN_ID_VALUE);
+    u_apb.wr_refused(CHN_REG_STATUS, 32'hFFFF_FFFF);
+    u_apb.wr_refused(cnt_port_reg(0, CHN_REG_CNT_RD_BYTES_LO), 32'h1234);
+    u_apb.wr_refused(CHN_REG_CNT_SWITCHES, 32'h1);
+    u_apb.wr_refused(CHN_REG_INT_ENABLE, 32'h1F, 4'h3);
+    u_apb.rd_expect(CHN_REG_INT_ENABLE, 32'h0);
+    u_apb.wr_refused(CHN_REG_SCHED_STARVE, 32'h0, 4'h0);
+    u_apb.rd_expect(CHN_REG_SCHED_STARVE, 32'd1024);
+
+    $display("[%0t] regs: PORT_CAP refusals", $time);
+    u_apb.wr_refused(port_reg(0, CHN_REG_PORT_CAP), 32'h0000_1000);
+    u_apb.wr_refused(port_reg(0, CHN_REG_PORT_CAP), 32'h0000_0010);
+    u_apb.wr_refused(port_reg(0, CHN_REG_PORT_CAP), 32'((RQ_DEPTH + 1) | (4 << 8)));
+    u_apb.wr_refused(port_reg(0, CHN_REG_PORT_CAP), 32'(4 | ((WQ_DEPTH + 1) << 8)));
+    // Reorder-buffer rule: 2 x channels x RD_CAP + 64 must fit in 128 lines
+    u_apb.wr_refused(port_reg(0, CHN_REG_PORT_CAP), 32'((64 / (2 * NC) + 1) | (4 << 8)));
+    u_apb.rd_expect(port_reg(0, CHN_REG_PORT_CAP), 32'(cap_both));
+    u_apb.wr(port_reg(0, CHN_REG_PORT_CAP), 32'((64 / (2 * NC)) | (WQ_DEPTH << 8)));
+    u_apb.rd_expect(port_reg(0, CHN_REG_PORT_CAP), 32'((64 / (2 * NC)) | (WQ_DEPTH << 8)));
+    u_apb.wr(port_reg(0, CHN_REG_PORT_CAP), 32'(cap_both));
+
+    $display("[%0t] regs: quiescent-only map writes", $time);
+    u_apb.wr(CHN_REG_MAP_CAPACITY, 32'h0100_0000);
+    u_apb.rd_expect(CHN_REG_MAP_CAPACITY, 32'h0100_0000);
+    u_apb.wr(CHN_REG_MAP_CAPACITY, 32'h0200_0000);
+    bring_up();
+    u_apb.rd_expect(CHN_REG_STATUS, 32'h11, 32'h1D);
+
+    u_apb.rd(CHN_REG_MAP_CH_MASK, map_ch_mask);
+    u_apb.rd(CHN_REG_MAP_POS, map_pos);
+
+    // Hold W and B on port 0 so that writes stay in the controller
+    ports[0].hold_b = 1;
+    ports[0].hold_w = 1;
+    for (int i = 0; i < 8; i++) post(make_txn(1, 0, 8'h1, region_base(0) + 36'(i * 64), 8'd1, 3'd5, BURST_INCR));
+    wait_cycles(400);
+    u_apb.rd_expect(CHN_REG_STATUS, 32'h01, 32'h11);
+    u_apb.wr_refused(CHN_REG_MAP_CH_MASK, 32'h8);
+    u_apb.wr_refused(CHN_REG_MAP_CAPACITY, 32'h1000);
+    u_apb.wr_refused(CHN_REG_MAP_POS, 32'h0C06);
+    u_apb.rd_expect(CHN_REG_MAP_CH_MASK, map_ch_mask);
+    u_apb.rd_expect(CHN_REG_MAP_CAPACITY, 32'h0200_0000);
+    u_apb.rd_expect(CHN_REG_MAP_POS, map_pos);
+    u_apb.wr(CHN_REG_SCHED_STARVE, 32'd900);
+    u_apb.rd_expect(CHN_REG_SCHED_STARVE, 32'd900);
+    ports[0].hold_b = 0;
+    ports[0].hold_w = 0;
+    wait_idle(20000, "held writes");
+    wait_cycles(50);
+    u_apb.rd_expect(CHN_REG_STATUS, 32'h11, 32'h11);
+    u_apb.wr(CHN_REG_MAP_POS, 32'h0C05);
+    u_apb.rd_expect(CHN_REG_MAP_POS, 32'h0C05);
+    u_apb.wr(CHN_REG_MAP_POS, map_pos);
+
+    // Counters count 32 bytes per beat
+    u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);
+    post(make_txn(1, 1 % NP, 8'h1, region_base(1), 8'd3, 3'd5, BURST_INCR));
+    post(make_txn(0, 1 % NP, 8'h1, region_base(1), 8'd5, 3'd5, BURST_INCR));
+    wait_idle(20000, "counter traffic");
+    u_apb.rd_expect(cnt_port_reg(1 % NP, CHN_REG_CNT_WR_BYTES_LO), 32'd128);
+    u_apb.rd_expect(cnt_port_reg(1 % NP, CHN_REG_CNT_RD_BYTES_LO), 32'd192);
+    u_apb.rd_expect(cnt_port_reg(1 % NP, CHN_REG_CNT_LAT_COUNT), 32'd1);
+    u_apb.rd_expect(CHN_REG_INT_STATUS, 32'h1, 32'h1);
+    u_apb.wr(CHN_REG_INT_STATUS, 32'h1);
+    u_apb.rd_expect(CHN_REG_INT_STATUS, 32'h0, 32'h1);
+  endtask
+
+  // Drop the clk reset alone in mid-traffic, then try an access in the first cycle after it
+  task automatic test_reset_clk();
+    bit [31:0] v;
+    bit err;
+    chn_axi_txn probe_w, probe_r, probe_early;
+    $display("[%0t] reset_clk: clk reset in mid-traffic", $time);
+    bring_up();
+    set_traffic_knobs(2, 80, 16);
+    random_traffic(40, 50, 0, 0, 16384, 0, 31);
+    wait_cycles(1500);
+    $display("[%0t] reset_clk: asserting rst_n with %0d bursts open", $time,
+             ports[0].issued - ports[0].finished);
+    @(posedge clk);
+    #(CLK_PS / 4);
+    rst_n = 1'b0;
+    mem.invalidate_all();
+    wait_cycles(5);
+    if (dfi_reset_n !== '0) report_error($sformatf("dfi_reset_n %b during clk reset", dfi_reset_n));
+    u_apb.read(CHN_REG_ID, v, err);
+    if (!err) report_error("APB read during clk reset: no PSLVERR");
+    u_apb.write(CHN_REG_SCHED_STARVE, 32'd77, err);
+    if (!err) report_error("APB write during clk reset: no PSLVERR");
+    wait_cycles(20);
+
+    // Present AW, W and AR in the first cycle after the release
+    release_clk_reset();
+    probe_w = make_txn(1, 0, 8'h9, region_base(0) + 36'h4000, 8'd1, 3'd5, BURST_INCR);
+    probe_r = make_txn(0, 0, 8'h9, region_base(0) + 36'h4000, 8'd1, 3'd5, BURST_INCR);
+    probe_early = make_txn(0, NP - 1, 8'h9, region_base(1) + 36'h4000, 8'd1, 3'd5, BURST_INCR);
+    post(probe_w);
+    post(probe_early);
+    wait_cycles(400);
+    if (probe_w.t_addr >= 0) report_error("AW accepted after clk reset before re-initialization");
+    if (probe_early.t_addr >= 0) report_error("AR accepted after clk reset before re-initialization");
+    u_apb.rd_expect(CHN_REG_STATUS, 32'h0, 32'h1);
+    u_apb.rd_expect(CHN_REG_REF_CTRL, 32'h0);
+    u_apb.rd_expect(CHN_REG_SCHED_STARVE, 32'd1024);
+    u_apb.rd_expect(prof_reg(0, CHN_REG_PROF_CTRL), 32'h0);
+    bring_up();
+    if (probe_w.t_addr >= 0 && probe_w.t_addr < t_irq_rise - 2 * CLK_PS)
+      report_error($sformatf("AW accepted at %0t, before INIT_DONE (interrupt at %0t)", probe_w.t_addr, t_irq_rise));
+    if (probe_early.t_addr >= 0 && probe_early.t_addr < t_irq_rise - 2 * CLK_PS)
+      report_error($sformatf("AR accepted at %0t, before INIT_DONE (interrupt at %0t)", probe_early.t_addr, t_irq_rise));
+    for (int c = 0; c < NC; c++) begin
+      if (probe_w.t_addr >= 0 && probe_w.t_addr <= t_init_zq[c])
+        report_error($sformatf("AW accepted at %0t, before the ZQ latch of initialization on channel %0d (%0t)", probe_w.t_addr, c, t_init_zq[c]));
+      if (probe_early.t_addr >= 0 && probe_early.t_addr <= t_init_zq[c])
+        report_error($sformatf("AR accepted at %0t, before the ZQ latch of initialization on channel %0d (%0t)", probe_early.t_addr, c, t_init_zq[c]));
+    end
+    wait_idle(20000, "probe write");
+    post(probe_r);
+    wait_idle(20000, "probe read");
+    $display("[%0t] reset_clk: traffic after re-initialization", $time);
+    set_traffic_knobs(2, 80, 16);
+    for (int p = 0; p < NP; p++) fill_region(p, region_base(p), 4096);
+    wait_idle(200000, "fill after reset");
+    random_traffic(40, 40, 0, 0, 4096, 0, 15);
+    wait_idle(400000, "traffic after reset");
+  endtask
+
+  // Drop the pclk reset alone in mid-traffic and in the middle of an APB transfer
+  task automatic test_reset_pclk();
+    bit [31:0] v;
+    bit err;
+    $display("[%0t] reset_pclk: pclk reset in mid-traffic and mid-transfer", $time);
+    bring_up();
+    u_apb.wr(port_reg(0, CHN_REG_PORT_AGE_BOUND), 32'd300);
+    set_traffic_knobs(2, 80, 16);
+    for (int p = 0; p < NP; p++) fill_region(p, region_base(p), 8192);
+    random_traffic(40, 40, 0, 0, 8192, 0, 31);
+    wait_cycles(800);
+    fork
+      u_apb.write(port_reg(0, CHN_REG_PORT_AGE_BOUND), 32'd700, err);
+      begin
+        @(posedge pclk);
+        @(posedge pclk);
+        #(PCLK_PS / 3);
+        presetn = 1'b0;
+        $display("[%0t] reset_pclk: presetn asserted during an APB write", $time);
+      end
+    join
+    if (!u_apb.last_aborted) $display("[%0t] reset_pclk: the write completed before the reset", $time);
+    repeat (4) @(posedge pclk);
+    #(PCLK_PS / 4);
+    presetn = 1'b1;
+
+    // First access right after the release
+    u_apb.read(CHN_REG_ID, v, err);
+    if (err || v !== CHN_ID_VALUE)
+      report_error($sformatf("first APB read after pclk reset: 0x%08h err %0d", v, err));
+    u_apb.rd(port_reg(0, CHN_REG_PORT_AGE_BOUND), v);
+    if (v !== 32'd300 && v !== 32'd700)
+      report_error($sformatf("PORT_AGE_BOUND 0x%08h after the abandoned write, expected 300 or 700", v));
+    u_apb.rd_expect(CHN_REG_STATUS, 32'h1, 32'h1);
+    u_apb.rd_expect(CHN_REG_REF_CTRL, 32'h7, 32'hF);
+    wait_idle(600000, "traffic across pclk reset");
+
+    // Second reset with APB idle
+    random_traffic(30, 40, 0, 0, 8192, 0, 15);
+    wait_cycles(300);
+    @(posedge pclk);
+    #(PCLK_PS / 3);
+    presetn = 1'b0;
+    repeat (3) @(posedge pclk);
+    #(PCLK_PS / 4);
+    presetn = 1'b1;
+    u_apb.rd_expect(CHN_REG_ID, CHN_ID_VALUE);
+    u_apb.wr(port_reg(0, CHN_REG_PORT_AGE_BOUND), 32'd512);
+    u_apb.rd_expect(port_reg(0, CHN_REG_PORT_AGE_BOUND), 32'd512);
+    wait_idle(400000, "traffic after second pclk reset");
+  endtask
+
+  // AW and AR must wait for INIT_DONE
+  task automatic test_pre_init();
+    chn_axi_txn tw[$];
+    chn_axi_txn tr[$];
+    $display("[%0t] pre_init: AW and AR held before INIT_DONE", $time);
+    set_traffic_knobs(0, 100, 8);
+    for (int p = 0; p < NP; p++) begin
+      tw.push_back(make_txn(1, p, 8'h1, region_base(p), 8'd1, 3'd5, BURST_INCR));
+      tr.push_back(make_txn(0, p, 8'h2, region_base(p) + 36'h1000, 8'd1, 3'd5, BURST_INCR));
+      post(tw[p]);
+      post(tr[p]);
+    end
+    wait_cycles(300);
+    program_profiles();
+    program_map();
+    program_settings();
+    foreach (tw[i]) if (tw[i].t_addr >= 0) report_error($sformatf("port %0d: AW accepted before INIT_START", i));
+    foreach (tr[i]) if (tr[i].t_addr >= 0) report_error($sformatf("port %0d: AR accepted before INIT_START", i));
+    start_init();
+    wait_init_done();
+    wait_idle(20000, "held bursts");
+    foreach (tw[i]) begin
+      if (tw[i].t_addr < t_irq_rise - 2 * CLK_PS)
+        report_error($sformatf("port %0d: AW accepted at %0t, INIT_DONE interrupt at %0t", i, tw[i].t_addr, t_irq_rise));
+      if (tr[i].t_addr < t_irq_rise - 2 * CLK_PS)
+        report_error($sformatf("port %0d: AR accepted at %0t, INIT_DONE interrupt at %0t", i, tr[i].t_addr, t_irq_rise));
+      for (int c = 0; c < NC; c++)
+        if (tw[i].t_addr <= t_init_zq[c] || tr[i].t_addr <= t_init_zq[c])
+          report_error($sformatf("port %0d: burst accepted before the ZQ latch of initialization", i));
+    end
+    if (t_irq_rise < 0) report_error("no INIT_DONE interrupt");
+    foreach (tw[i]) post(make_txn(0, i, 8'h3, region_base(i), 8'd1, 3'd5, BURST_INCR));
+    wait_idle(20000, "read-back");
+  endtask
+
+  // Utilization over a window on the 6400 set
+  task automatic measure_util(string name, int target, int warmup, int window, int kind);
+    int per_port = 0;
+    int lines_per_port;
+    bit pass = 1;
+    $display("[%0t] %s: bring-up at 6400 with per-bank refresh", $time, name);
+    bring_up();
+    set_traffic_knobs(0, 100, 64);
+    lines_per_port = ((warmup + window) * NC) / (2 * NP) + 400;
+    for (int i = 0; i < lines_per_port; i++) begin
+      for (int p = 0; p < NP; p++) begin
+        chn_axi_txn t;
+        if (kind == 0) begin
+          // One sequential stream, line i*NP + p on port p
+          t = make_txn(0, p, 8'(i % 4), 36'h0400_0000 + 36'(i * NP + p) * 36'd64, 8'd1, 3'd5, BURST_INCR);
+        end else begin
+          bit [35:0] a = 36'h0400_0000 + (36'($urandom_range(0, 32'h00FF_FFFF)) << 6);
+          bit wr = (kind == 2) && ($urandom_range(0, 2) == 0);
+          t = make_txn(wr, p, 8'(i % 4), a[35:0] & 36'h0_7FFF_FFC0, 8'd1, 3'd5, BURST_INCR);
+        end
+        post(t);
+      end
+    end
+    wait_cycles(warmup);
+    util_cycles = 0;
+    for (int c = 0; c < NC; c++) util_busy[c] = 0;
+    for (int c = 0; c < NC; c++) ref_count[c] = 0;
+    util_on = 1;
+    wait_cycles(window);
+    util_on = 0;
+    for (int c = 0; c < NC; c++) begin
+      real pct = 100.0 * real'(util_busy[c]) / (2.0 * real'(util_cycles));
+      $display("MEASURED %s ch%0d %0.1f target %0d", name, c, pct, target);
+      $display("  channel %0d: %0d busy data slots in %0d cycles, %0d refresh commands in the window", c,
+               util_busy[c], util_cycles, ref_count[c]);
+      if (pct < real'(target)) begin
+        $display("FAIL %s ch%0d: %0.1f%% below the target of %0d%%", name, c, pct, target);
+        pass = 0;
+      end
+    end
+    if (!pass) report_error($sformatf("%s: measured utilization below target", name));
+    for (int p = 0; p < NP; p++) ports[p].cancel_queued();
+    wait_idle(100000, "drain after the window");
+  endtask
+
+  // Frequency switch under traffic
+  task automatic do_switch(int target, bit check_budget);
+    bit [31:0] status;
+    longint start;
+    longint relock;
+    longint t_req;
+    int waited = 0;
+    for (int c = 0; c < NC; c++) begin
+      t_freq_start[c] = -1;
+      t_relock_done[c] = -1;
+      t_first_after[c] = -1;
+    end
+    t_req = $time;
+    $display("[%0t] switch: request to rate code %0d, device refresh debt %0d intervals on channel 0", $time,
+             target, g_ch[0].u_phy.u_device.debt_intervals());
+    sw_watch_start();
+    u_apb.wr(CHN_REG_SWITCH, 32'(target) | 32'h100);
+    forever begin
+      u_apb.rd(CHN_REG_STATUS, status);
+      if (!status[CHN_ST_SWITCH_BUSY] && status[CHN_ST_RATE+:2] == 2'(target)) break;
+      waited++;
+      if (waited > 3000) begin
+        report_error($sformatf("switch to rate %0d not done (STATUS 0x%08h)", target, status));
+        finish_test();
+      end
+    end
+    sw_watch = 0;
+    $display("[%0t] switch: done, %0d read and %0d write lines accepted meanwhile", $time, sw_rd_total,
+             sw_wr_total);
+    wait_cycles(400);
+
+    // The switch runs both channels together, so the blackout starts at the last data on either
+    // channel and the relock is the longer one
+    start = -1;
+    relock = 0;
+    for (int c = 0; c < NC; c++) begin
+      if (t_freq_start[c] < 0 || t_relock_done[c] < 0) begin
+        report_error($sformatf("switch to rate %0d: no frequency-change handshake seen on channel %0d", target, c));
+        return;
+      end
+      if (t_data_before[c] > start) start = t_data_before[c];
+      if ((t_relock_done[c] - t_freq_start[c]) / CLK_PS > relock) relock = (t_relock_done[c] - t_freq_start[c]) / CLK_PS;
+    end
+    for (int c = 0; c < NC; c++) begin
+      longint blackout, budget;
+      int txsr_ck = chn_dv_pkg::tset[target][CHN_TP_TXSR];
+      int txsr_cycles = (target == CHN_RATE_6400) ? (txsr_ck + 1) / 2 :
+                        (target == CHN_RATE_3200) ? txsr_ck : 2 * txsr_ck;
+      if (t_first_after[c] < 0) begin
+        $display("switch channel %0d: relock %0d cycles, no command after the swap yet", c, relock);
+        continue;
+      end
+      blackout = (t_first_after[c] - start) / CLK_PS;
+      budget = 64 + txsr_cycles + relock;
+      $display("BLACKOUT switch to rate %0d ch%0d %0d cycles, budget %0d (64 + tXSR %0d + relock %0d)",
+               target, c, blackout, budget, txsr_cycles, relock);
+      $display("  ch%0d cycles from the last data: SRE %0d, FSP-OP MRW %0d, handshake %0d, relock done %0d, SRX %0d, ZQLATCH %0d, first command %0d",
+               c, (t_sre[c] - start) / CLK_PS, (t_fsp_mrw[c] - start) / CLK_PS,
+               (t_freq_start[c] - start) / CLK_PS, (t_relock_done[c] - start) / CLK_PS,
+               (t_srx[c] - start) / CLK_PS, (t_zq_after[c] - start) / CLK_PS, blackout);
+      if (check_budget && blackout > budget)
+        report_error($sformatf("switch to rate %0d ch%0d: blackout %0d cycles over the budget of %0d",
+                               target, c, blackout, budget));
+    end
+  endtask
+
+  task automatic test_switch_basic();
+    bit [31:0] v;
+    int codes[4] = '{CHN_RATE_3200, CHN_RATE_1600, CHN_RATE_6400, CHN_RATE_3200};
+    $display("[%0t] switch_basic: 6400 -> 3200 -> 1600 -> 6400 -> 3200 under traffic", $time);
+    bring_up();
+    set_traffic_knobs(2, 90, 16);
+    for (int p = 0; p < NP; p++) fill_region(p, region_base(p), 8192);
+    wait_idle(200000, "fill");
+    u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);
+    foreach (codes[i]) begin
+      random_traffic(60, 40, 0, 0, 8192, 0, 7);
+      wait_cycles(300);
+      do_switch(codes[i], 1);
+      wait_idle(400000, "traffic across the switch");
+      $display("[%0t] switch_basic: traffic after switch %0d checked", $time, i);
+    end
+    u_apb.rd_expect(CHN_REG_CNT_SWITCHES, 32'd4);
+    u_apb.rd(CHN_REG_CNT_BLACKOUT_MAX, v);
+    $display("switch_basic: CNT_BLACKOUT_MAX %0d cycles", v);
+  endtask
+
+  // Switch from deep sleep: idle timers bring the device down, then a switch is requested
+  task automatic test_switch_deep_sleep();
+    int dse_before;
+    $display("[%0t] switch_deep_sleep: switch requested with the device in deep sleep", $time);
+    // All-bank refresh, because a per-bank refresh due every 97 cycles restarts the idle timers
+    bring_up(0, 1, 0, 0);
+    u_apb.wr(CHN_REG_PWR_PD_IDLE, 32'd16);
+    u_apb.wr(CHN_REG_PWR_SR_IDLE, 32'd200);
+    u_apb.wr(CHN_REG_PWR_SRPD_IDLE, 32'd100);
+    u_apb.wr(CHN_REG_PWR_DS_IDLE, 32'd200);
+    u_apb.wr(CHN_REG_PWR_CTRL, 32'h0F);
+    set_traffic_knobs(2, 90, 16);
+    fill_region(0, region_base(0), 4096);
+    wait_idle(100000, "fill");
+    wait_cycles(3000);
+    for (int c = 0; c < NC; c++)
+      if (g_ch_dse(c) == 0) report_error($sformatf("switch_deep_sleep: channel %0d never entered deep sleep", c));
+    u_apb.rd_expect(CHN_REG_STATUS, 32'h0, 32'h2);
+    do_switch(CHN_RATE_1600, 0);
+    random_traffic(20, 40, 0, 0, 4096, 0, 7);
+    wait_idle(200000, "traffic after the switch");
+    wait_cycles(3000);
+    do_switch(CHN_RATE_6400, 0);
+    random_traffic(20, 40, 0, 0, 4096, 0, 7);
+    wait_idle(200000, "traffic after the second switch");
+  endtask
+
+  function automatic int g_ch_dse(int c);
+    int n = 0;
+    if (c == 0) n = g_ch[0].u_phy.u_device.command_count(CHN_CMD_DSE);
+    if (NC > 1 && c == 1) n = g_ch[NC-1].u_phy.u_device.command_count(CHN_CMD_DSE);
+    return n;
+  endfunction
+
+  // A write to line L still in the active copy while a read of L waits in the shadow copy
+  task automatic test_switch_shadow_hazard();
+    bit [35:0] target_line = region_base(0) + 36'h0008_0000;
+    chn_axi_txn w, r;
+    $display("[%0t] switch_shadow_hazard: read of a line whose write is still queued at the switch", $time);
+    bring_up();
+    set_traffic_knobs(0, 100, 64);
+    fill_region(1, region_base(1), 4096);
+    wait_idle(100000, "fill");
+    for (int round = 0; round < 3; round++) begin
+      // Row conflicts in one bank keep the active copy busy
+      for (int i = 0; i < 24; i++)
+        post(make_txn(1, 0, 8'h1, region_base(0) + 36'(i) * 36'h0010_0000, 8'd1, 3'd5, BURST_INCR));
+      w = make_txn(1, 1, 8'h2, target_line, 8'd1, 3'd5, BURST_INCR);
+      post(w);
+      while (!w.done) @(posedge clk);
+      fork
+        do_switch(round == 1 ? CHN_RATE_6400 : (round == 0 ? CHN_RATE_3200 : CHN_RATE_1600), 0);
+        begin
+          wait_cycles(60);
+          r = make_txn(0, 2 % NP, 8'h3, target_line, 8'd1, 3'd5, BURST_INCR);
+          post(r);
+        end
+      join
+      wait_idle(200000, "hazard round");
+      if (r.t_addr <= w.t_done) report_error("switch_shadow_hazard: read accepted before the write's B");
+      $display("[%0t] switch_shadow_hazard: round %0d checked", $time, round);
+    end
+  endtask
+
+  // RFM threshold crossed in the middle of a write batch
+  task automatic test_rfm_write_batch();
+    $display("[%0t] rfm_write_batch: low RAA threshold and row-missing write batches", $time);
+    bring_up(1, 1, 1, 0);
+    u_apb.wr(CHN_REG_RFM_RAA, 32'h0804_1004);
+    set_traffic_knobs(0, 100, 32);
+    for (int round = 0; round < 4; round++) begin
+      for (int p = 0; p < NP; p++)
+        for (int i = 0; i < 40; i++)
+          post(make_txn(1, p, 8'(i % 2), region_base(p) + 36'(i % 8) * 36'h0002_0000 + 36'((i / 8) % 2) * 36'h100 + 36'(round * 64), 8'd1, 3'd5, BURST_INCR));
+      for (int p = 0; p < NP; p++)
+        for (int i = 0; i < 10; i++)
+          post(make_txn(0, p, 8'h3, region_base(p) + 36'(i % 8) * 36'h0002_0000 + 36'((i / 4) % 2) * 36'h100 + 36'(round * 64), 8'd1, 3'd5, BURST_INCR));
+      wait_idle(200000, "RFM round");
+    end
+    for (int c = 0; c < NC; c++)
+      if (rfm_count[c] == 0) report_error($sformatf("rfm_write_batch: no RFM command on channel %0d", c));
+  endtask
+
+  // Token-bucket rates and sizes rewritten under traffic
+  task automatic test_bucket_reprogram();
+    $display("[%0t] bucket_reprogram: rates, bursts and classes rewritten under traffic", $time);
+    bring_up();
+    set_traffic_knobs(1, 90, 16);
+    for (int p = 0; p < NP; p++) fill_region(p, region_base(p), 8192);
+    wait_idle(200000, "fill");
+    random_traffic(150, 40, 0, 0, 8192, 0, 15);
+    for (int step = 0; step < 12; step++) begin
+      for (int p = 0; p < NP; p++) begin
+        u_apb.wr(port_reg(p, CHN_REG_PORT_RD_RATE), 32'($urandom_range(256, 16'hFFFF)));
+        u_apb.wr(port_reg(p, CHN_REG_PORT_WR_RATE), 32'($urandom_range(256, 16'hFFFF)));
+        u_apb.wr(port_reg(p, CHN_REG_PORT_RD_BURST), 32'($urandom_range(1, 64)));
+        u_apb.wr(port_reg(p, CHN_REG_PORT_WR_BURST), 32'($urandom_range(1, 64)));
+        u_apb.wr(port_reg(p, CHN_REG_PORT_CLASS), 32'($urandom_range(0, 7)));
+      end
+      wait_cycles(300);
+    end
+    wait_idle(800000, "traffic under reprogramming");
+    for (int p = 0; p < NP; p++) begin
+      u_apb.wr(port_reg(p, CHN_REG_PORT_CLASS), 32'h0);
+      u_apb.wr(port_reg(p, CHN_REG_PORT_RD_RATE), 32'h8000);
+      u_apb.wr(port_reg(p, CHN_REG_PORT_WR_RATE), 32'h8000);
+    end
+    random_traffic(30, 0, 0, 0, 8192, 0, 15);
+    wait_idle(400000, "read-back");
+  endtask
+
+  // Switch requested while refresh is postponed to its limit by traffic
+  task automatic test_switch_refresh_debt();
+    $display("[%0t] switch_refresh_debt: switch armed while refresh debt is high", $time);
+    bring_up(0, 1, 0, 0);
+    set_traffic_knobs(0, 100, 32);
+    for (int p = 0; p < NP; p++) fill_region(p, region_base(p), 8192);
+    wait_idle(200000, "fill");
+    for (int round = 0; round < 3; round++) begin
+      // Long read streams keep refresh postponed
+      random_traffic(200, 20, 0, 0, 65536, 0, 15);
+      wait_cycles(6 * chn_dv_pkg::REF_INTERVAL_CYCLES);
+      for (int c = 0; c < NC; c++)
+        $display("[%0t] switch_refresh_debt: channel %0d device debt %0d intervals before the request", $time, c,
+                 c == 0 ? g_ch[0].u_phy.u_device.debt_intervals() : g_ch[NC-1].u_phy.u_device.debt_intervals());
+      do_switch(round == 1 ? CHN_RATE_6400 : CHN_RATE_3200, 0);
+      wait_idle(800000, "traffic across the switch");
+    end
+  endtask
+
+  // Test selection
+  initial begin
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    if ($test$plusargs("DFI_TRACE")) dfi_trace = 1;
+    if ($test$plusargs("PORT_TRACE")) port_trace = 1;
+    void'($urandom(seed));
+    init_ports(NP);
+    $display("tb_top: test %s, seed %0d, %0d channels, %0d ports", test_name, seed, NC, NP);
+    power_on_reset();
+    case (test_name)
+      "smoke": test_smoke();
+      "all_ports": test_all_ports();
+      "bursts": test_bursts();
+      "same_line": test_same_line();
+      "backpressure": test_backpressure();
+      "errors": test_errors();
+      "regs": test_regs();
+      "reset_clk": test_reset_clk();
+      "reset_pclk": test_reset_pclk();
+      "pre_init": test_pre_init();
+      "seq_read_util": measure_util("seq_read_util", 90, 3000, 40000, 0);
+      "rand_read_util": measure_util("rand_read_util", 70, 3000, 40000, 1);
+      "rw_util": measure_util("rw_util", 60, 3000, 40000, 2);
+      "switch_basic": test_switch_basic();
+      "switch_deep_sleep": test_switch_deep_sleep();
+      "switch_shadow_hazard": test_switch_shadow_hazard();
+      "switch_refresh_debt": test_switch_refresh_debt();
+      "rfm_write_batch": test_rfm_write_batch();
+      "bucket_reprogram": test_bucket_reprogram();
+      default: report_error($sformatf("unknown test %s", test_name));
+    endcase
+    wait_idle(100000, "end of test");
+    finish_test();
+  end
+
+endmodule
