@@ -1845,7 +1845,8 @@ both channels from the start of the preparation to the swap.
    started right after the MRW so that tFC runs during the relock.
 7. SRX, once the handshake is complete and tFC has passed since the MRW, then
    tXSR of the new profile.
-8. ZQLATCH and tZQLAT.
+8. ZQLATCH and tZQLAT. The device keeps calibrating in the background after
+   the ZQSTART of initialization, so a switch latches without a new start.
 9. Swap. The shadow copy becomes the active copy, the new timing set becomes
    active and STATUS.RATE changes. INT_STATUS.SWITCH_DONE is set,
    CNT_SWITCHES counts up and CNT_BLACKOUT_MAX is updated.

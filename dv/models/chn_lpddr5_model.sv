@@ -617,9 +617,9 @@ module chn_lpddr5_model
       end
 
       CHN_CMD_ZQLATCH: begin
+        // Calibration runs in the background after the first start
         if (!zq_started) fail(tick, "ZQLATCH without ZQSTART");
         else need_from(tick, t_zqstart, CHN_TP_TZQCAL, what, "ZQSTART");
-        zq_started = 1'b0;
         t_zqlatch = tick;
         debt_on = 1'b1;
       end
