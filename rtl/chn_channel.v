@@ -241,6 +241,8 @@ module chn_channel #(
 
   // Holds and clock enables
   wire upd_hold;
+  wire phy_hs_timeout;
+  wire lp_timeout;
   wire pwr_hold;
   wire sched_clk_en;
   wire shadow_clk_en;
@@ -368,6 +370,7 @@ module chn_channel #(
       .cfg_phy(cfg_phy),
       .cur_rate(cur_rate),
       .init_done(init_done),
+      .sw_armed(sw_armed),
       .iss_cd(iss_cd),
       .tm_rd_lat(tm_rd_lat),
       .tm_wr_lat(tm_wr_lat),
@@ -388,7 +391,7 @@ module chn_channel #(
       .mrr_tag(mrr_tag),
       .mrr_data(mrr_data),
       .drift_alarm(drift_alarm),
-      .hs_timeout(hs_timeout),
+      .hs_timeout(phy_hs_timeout),
       .ret_valid(ret_valid),
       .ret_ready(ret_ready),
       .ret_port(ret_port),
@@ -430,6 +433,7 @@ module chn_channel #(
       .sw_armed(sw_armed),
       .pstate(pstate),
       .q_empty(q_empty),
+      .active_empty(active_empty),
       .iss_cd(iss_cd),
       .tm_bank_open(tm_bank_open),
       .mrr_valid(mrr_valid),
@@ -452,6 +456,7 @@ module chn_channel #(
       .clk(clk),
       .rst_n(rst_n),
       .cfg_pwr(cfg_pwr),
+      .cfg_phy(cfg_phy),
       .init_done(init_done),
       .sw_armed(sw_armed),
       .sw_own_power(sw_own_power),
@@ -472,7 +477,8 @@ module chn_channel #(
       .pstate(pstate),
       .dfi_lp_req(dfi_lp_req),
       .dfi_lp_wakeup(dfi_lp_wakeup),
-      .dfi_lp_ack(dfi_lp_ack)
+      .dfi_lp_ack(dfi_lp_ack),
+      .lp_timeout(lp_timeout)
   );
 
   // Sequencer and status views
@@ -483,5 +489,6 @@ module chn_channel #(
   assign cmd_issued = iss_cd[CHN_CD_V] | iss_cd[CHN_CD_W+CHN_CD_V];
   assign busy = q_busy | ~tm_bus_idle;
   assign queue_occ = q_count;
+  assign hs_timeout = phy_hs_timeout | lp_timeout;
 
 endmodule

@@ -12,6 +12,7 @@ module chn_phy_if #(
     cfg_phy,
     cur_rate,
     init_done,
+    sw_armed,
     iss_cd,
     tm_rd_lat,
     tm_wr_lat,
@@ -74,6 +75,7 @@ module chn_phy_if #(
   input wire [CHN_CY_W-1:0] cfg_phy;
   input wire [CHN_RATE_W-1:0] cur_rate;
   input wire init_done;
+  input wire sw_armed;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [CHN_TP_W-1:0] tm_rd_lat;
   input wire [CHN_TP_W-1:0] tm_wr_lat;
@@ -329,6 +331,7 @@ module chn_phy_if #(
       .rst_n(rst_n),
       .cfg_phy(cfg_phy),
       .init_done(init_done),
+      .sw_armed(sw_armed),
       .tm_bus_idle(tm_bus_idle),
       .dfi_idle(wr_idle & rd_idle),
       .mrr_valid(mrr_valid),

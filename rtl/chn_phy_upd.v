@@ -5,6 +5,7 @@ module chn_phy_upd (
     rst_n,
     cfg_phy,
     init_done,
+    sw_armed,
     tm_bus_idle,
     dfi_idle,
     mrr_valid,
@@ -56,12 +57,13 @@ module chn_phy_upd (
   input wire rst_n;
   input wire [CHN_CY_W-1:0] cfg_phy;
   input wire init_done;
+  input wire sw_armed;
   input wire tm_bus_idle;
   input wire dfi_idle;
   input wire mrr_valid;
   input wire [CHN_TAG_W-1:0] mrr_tag;
   input wire [CHN_OP_W-1:0] mrr_data;
-  output reg osc_req_valid;
+  output wire osc_req_valid;
   output reg [CHN_CD_W-1:0] osc_req_cd;
   input wire osc_req_ready;
   output reg upd_hold;
@@ -88,6 +90,7 @@ module chn_phy_upd (
   reg [CW-1:0] upd_wait;
   reg upd_timeout;
   reg [2:0] ostate;
+  reg osc_pend;
   reg [TW-1:0] osc_timer;
   reg [CW-1:0] run_timer;
   reg [CHN_OP_W-1:0] count_lsb;
@@ -107,6 +110,10 @@ module chn_phy_upd (
   assign quiet = tm_bus_idle & dfi_idle & (drain_count == 2'd3);
   assign osc_mrr = mrr_valid & (mrr_tag == CHN_MRR_DST_OSC);
   assign hs_timeout = upd_timeout | retrain_timeout;
+
+  // Keep oscillator commands back from arming to the swap, because after the relock the device
+  // already runs at the new rate while the timing engine still counts the old one
+  assign osc_req_valid = osc_pend & ~sw_armed;
 
   // Request a controller update periodically
   always @(posedge clk or negedge rst_n) begin
@@ -213,7 +220,7 @@ module chn_phy_upd (
       ostate <= O_IDLE;
       osc_timer <= {TW{1'b0}};
       run_timer <= {CW{1'b0}};
-      osc_req_valid <= 1'b0;
+      osc_pend <= 1'b0;
       osc_req_cd <= {CHN_CD_W{1'b0}};
       count_lsb <= {CHN_OP_W{1'b0}};
       count <= {2 * CHN_OP_W{1'b0}};
@@ -224,9 +231,11 @@ module chn_phy_upd (
           if (!init_done || (osc_interval == {TW{1'b0}})) begin
             osc_timer <= {TW{1'b0}};
           end else if (osc_timer >= osc_interval - 1'b1) begin
-            osc_timer <= {TW{1'b0}};
-            ostate <= O_START;
-            osc_req_valid <= 1'b1;
+            if (!sw_armed) begin
+              osc_timer <= {TW{1'b0}};
+              ostate <= O_START;
+              osc_pend <= 1'b1;
+            end
             osc_req_cd <= {CHN_CD_W{1'b0}};
             osc_req_cd[CHN_CD_V] <= 1'b1;
             osc_req_cd[CHN_CD_CMD+:CHN_CMD_W] <= CHN_CMD_OSCSTART;
@@ -237,7 +246,7 @@ module chn_phy_upd (
         end
         O_START: begin
           if (osc_req_ready) begin
-            osc_req_valid <= 1'b0;
+            osc_pend <= 1'b0;
             run_timer <= {CW{1'b0}};
             ostate <= O_RUN;
           end
@@ -245,7 +254,7 @@ module chn_phy_upd (
         O_RUN: begin
           if (run_timer >= osc_runtime) begin
             ostate <= O_READ_LSB;
-            osc_req_valid <= 1'b1;
+            osc_pend <= 1'b1;
             osc_req_cd[CHN_CD_CMD+:CHN_CMD_W] <= CHN_CMD_MRR;
             osc_req_cd[CHN_CD_MA+:CHN_MA_W] <= CHN_MR_OSC_LSB;
           end else begin
@@ -260,8 +269,8 @@ module chn_phy_upd (
         end
         O_READ_MSB: begin
           if (osc_req_ready) begin
-            ostate <= O_WAIT;
-            osc_req_valid <= 1'b0;
+            ostate   <= O_WAIT;
+            osc_pend <= 1'b0;
           end
         end
         O_WAIT: begin

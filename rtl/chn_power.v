@@ -1,12 +1,12 @@
 // Power manager
 
 module chn_power #(
-    parameter integer NUM_BANKS  = 16,
-    parameter integer LP_TIMEOUT = 256
+    parameter integer NUM_BANKS = 16
 ) (
     clk,
     rst_n,
     cfg_pwr,
+    cfg_phy,
     init_done,
     sw_armed,
     sw_own_power,
@@ -27,7 +27,8 @@ module chn_power #(
     pstate,
     dfi_lp_req,
     dfi_lp_wakeup,
-    dfi_lp_ack
+    dfi_lp_ack,
+    lp_timeout
 );
 
   `include "chn_defs.vh"
@@ -36,6 +37,10 @@ module chn_power #(
   input wire clk;
   input wire rst_n;
   input wire [CHN_CW_W-1:0] cfg_pwr;
+  // Only the handshake timeout is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CHN_CY_W-1:0] cfg_phy;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire init_done;
   input wire sw_armed;
   input wire sw_own_power;
@@ -57,9 +62,9 @@ module chn_power #(
   output wire dfi_lp_req;
   output wire [CHN_LP_WAKE_W-1:0] dfi_lp_wakeup;
   input wire dfi_lp_ack;
+  output wire lp_timeout;
 
-  localparam integer LP_TIMER_W = $clog2(LP_TIMEOUT + 1);
-  localparam [LP_TIMER_W-1:0] LP_TIMER_END = LP_TIMEOUT[LP_TIMER_W-1:0];
+  localparam integer LP_TIMER_W = 16;
 
   // Configuration fields
   wire cfg_pd_en = cfg_pwr[CHN_CW_PD_EN];
@@ -75,6 +80,7 @@ module chn_power #(
   wire [CHN_CW_IDLE_W-1:0] cfg_ds_idle = cfg_pwr[CHN_CW_DS_IDLE+:CHN_CW_IDLE_W];
   wire [CHN_CW_WAKE_AGE_W-1:0] cfg_wake_age = cfg_pwr[CHN_CW_WAKE_AGE+:CHN_CW_WAKE_AGE_W];
   wire [CHN_CW_WAKE_COUNT_W-1:0] cfg_wake_count = cfg_pwr[CHN_CW_WAKE_COUNT+:CHN_CW_WAKE_COUNT_W];
+  wire [LP_TIMER_W-1:0] cfg_hs_timeout = cfg_phy[CHN_CY_HS_TIMEOUT+:LP_TIMER_W];
 
   // Power state from the issued commands
   reg [CHN_PST_W-1:0] pstate_q;
@@ -117,54 +123,98 @@ module chn_power #(
   // Hand the power state to the sequencer once the switch is armed
   wire passive = ~init_done | sw_armed;
 
-  // Count idle cycles
+  // Keep the device parked until the queued work is worth a wake
+  wire hold_release = q_latcrit_pending |
+      (q_oldest_age >= cfg_wake_age) |
+      (q_count >= {4'd0, cfg_wake_count});
+  wire traffic_wake = ~q_empty & (st_active | hold_release);
+
+  // Goal of the idle walk, kept across the PDX that leads from power-down to self-refresh
+  reg [CHN_PST_W-1:0] goal_q;
+  reg [CHN_PST_W-1:0] goal_d;
+  wire goal_self = (goal_q == CHN_PST_SR) | (goal_q == CHN_PST_SRPD) | (goal_q == CHN_PST_DS);
+
+  // Once a walk into self-refresh has started, a due refresh or MR4 read no longer stops it,
+  // because a pull-in refresh in the ACTIVE cycle after PDX would otherwise always win. The
+  // device refreshes itself there, and an MR4 read waits for the next wake.
+  wire ref_wake = ref_due & ~goal_self;
+  wire wake = sw_own_power | ref_wake | upd_hold | traffic_wake;
+  wire idle_run = init_done & q_empty & ~ref_wake & ~upd_hold & ~sw_own_power & ~sw_armed;
+
+  // Count idle cycles since the entry of the current state
   reg [CHN_CW_IDLE_W-1:0] idle_q;
-  wire idle_run = init_done & q_empty & ~ref_due & ~upd_hold & ~sw_own_power & ~sw_armed;
+  wire settled = (pstate_q == goal_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_q <= {CHN_CW_IDLE_W{1'b0}};
-    end else if (!idle_run) begin
+    end else if (!idle_run || !settled || (pstate_d != pstate_q)) begin
       idle_q <= {CHN_CW_IDLE_W{1'b0}};
     end else if (idle_q != {CHN_CW_IDLE_W{1'b1}}) begin
       idle_q <= idle_q + 1'b1;
     end
   end
 
-  // Pick the deepest state whose idle time has passed
-  reg [CHN_PST_W-1:0] idle_target;
+  // Next deeper state and the idle time that leads to it
+  reg [CHN_PST_W-1:0] deeper;
+  reg [CHN_CW_IDLE_W-1:0] deeper_idle;
   always @(*) begin
-    idle_target = CHN_PST_ACTIVE;
-    if (idle_run) begin
-      if (cfg_ds_en && idle_q >= cfg_ds_idle) begin
-        idle_target = CHN_PST_DS;
-      end else if (cfg_srpd_en && idle_q >= cfg_srpd_idle) begin
-        idle_target = CHN_PST_SRPD;
-      end else if (cfg_sr_en && idle_q >= cfg_sr_idle) begin
-        idle_target = CHN_PST_SR;
-      end else if (cfg_pd_en && idle_q >= cfg_pd_idle) begin
-        idle_target = CHN_PST_PD;
+    deeper = pstate_q;
+    deeper_idle = {CHN_CW_IDLE_W{1'b0}};
+    case (pstate_q)
+      CHN_PST_ACTIVE:
+      if (cfg_pd_en) begin
+        deeper = CHN_PST_PD;
+        deeper_idle = cfg_pd_idle;
+      end else if (cfg_sr_en) begin
+        deeper = CHN_PST_SR;
+        deeper_idle = cfg_sr_idle;
       end
-    end
+      CHN_PST_PD:
+      if (cfg_sr_en) begin
+        deeper = CHN_PST_SR;
+        deeper_idle = cfg_sr_idle;
+      end
+      CHN_PST_SR:
+      if (cfg_srpd_en) begin
+        deeper = CHN_PST_SRPD;
+        deeper_idle = cfg_srpd_idle;
+      end else if (cfg_ds_en) begin
+        deeper = CHN_PST_DS;
+        deeper_idle = cfg_ds_idle;
+      end
+      CHN_PST_SRPD:
+      if (cfg_ds_en) begin
+        deeper = CHN_PST_DS;
+        deeper_idle = cfg_ds_idle;
+      end
+      default: deeper = pstate_q;
+    endcase
   end
 
-  // Keep the device parked until the queued work is worth a wake
-  wire hold_release = q_latcrit_pending |
-      (q_oldest_age >= cfg_wake_age) |
-      (q_count >= {4'd0, cfg_wake_count});
-  wire traffic_wake = ~q_empty & (st_active | hold_release);
-  wire wake = sw_own_power | ref_due | upd_hold | traffic_wake;
-
-  reg [CHN_PST_W-1:0] target;
+  // Step the goal down once the state has been idle long enough, and back up on a wake
   always @(*) begin
-    if (wake) begin
-      target = CHN_PST_ACTIVE;
-    end else if (idle_target > pstate_q) begin
-      target = idle_target;
-    end else begin
-      target = pstate_q;
+    goal_d = goal_q;
+    if (!init_done || pstate_q == CHN_PST_RESET) begin
+      goal_d = CHN_PST_ACTIVE;
+    end else if (wake) begin
+      goal_d = CHN_PST_ACTIVE;
+    end else if (!idle_run) begin
+      goal_d = pstate_q;
+    end else if (settled && (deeper != pstate_q) && (idle_q >= deeper_idle)) begin
+      goal_d = deeper;
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      goal_q <= CHN_PST_ACTIVE;
+    end else begin
+      goal_q <= goal_d;
+    end
+  end
+
+  wire [CHN_PST_W-1:0] target = goal_q;
 
   // Next command on the way to the target
   reg [CHN_CMD_W-1:0] step_cmd;
@@ -202,10 +252,14 @@ module chn_power #(
   // DFI low-power handshake
   reg lp_req_q;
   reg lp_refused_q;
+  reg lp_timeout_q;
   reg [LP_TIMER_W-1:0] lp_timer_q;
   reg [CHN_PST_W-1:0] lp_state_q;
   wire lp_waiting = (lp_req_q & ~dfi_lp_ack) | (~lp_req_q & dfi_lp_ack);
-  wire lp_expired = lp_waiting & (lp_timer_q == LP_TIMER_END);
+  wire lp_timer_on = (cfg_hs_timeout != {LP_TIMER_W{1'b0}});
+
+  // A zero timeout reports nothing, and the handshake then goes on without its answer at once
+  wire lp_expired = lp_waiting & (~lp_timer_on | (lp_timer_q >= cfg_hs_timeout));
   wire lp_stable = st_parked & ~passive & (target == pstate_q);
   wire lp_raise = lp_stable & ~lp_req_q & ~dfi_lp_ack & ~lp_refused_q;
   wire lp_clear = ~lp_req_q & (~dfi_lp_ack | lp_expired);
@@ -214,6 +268,7 @@ module chn_power #(
     if (!rst_n) begin
       lp_req_q <= 1'b0;
       lp_refused_q <= 1'b0;
+      lp_timeout_q <= 1'b0;
       lp_timer_q <= {LP_TIMER_W{1'b0}};
       lp_state_q <= CHN_PST_ACTIVE;
     end else begin
@@ -229,6 +284,13 @@ module chn_power #(
         lp_refused_q <= 1'b1;
       end else if (pstate_q != lp_state_q || !st_parked) begin
         lp_refused_q <= 1'b0;
+      end
+
+      // Report a missing answer until the next request
+      if (lp_expired && lp_timer_on) begin
+        lp_timeout_q <= 1'b1;
+      end else if (lp_raise) begin
+        lp_timeout_q <= 1'b0;
       end
 
       if (!lp_waiting || lp_raise) begin
@@ -265,6 +327,7 @@ module chn_power #(
   assign pstate = pstate_q;
   assign dfi_lp_req = lp_req_q;
   assign dfi_lp_wakeup = {{(CHN_LP_WAKE_W - CHN_PST_W) {1'b0}}, lp_state_q};
+  assign lp_timeout = lp_timeout_q;
 
   // Clock enables
   assign sched_clk_en = ~cfg_cg_en | ~init_done | sw_own_power | sw_armed |

@@ -10,6 +10,7 @@ module chn_refresh #(
     sw_armed,
     pstate,
     q_empty,
+    active_empty,
     iss_cd,
     tm_bank_open,
     mrr_valid,
@@ -35,6 +36,7 @@ module chn_refresh #(
   input wire sw_armed;
   input wire [CHN_PST_W-1:0] pstate;
   input wire q_empty;
+  input wire active_empty;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [NUM_BANKS-1:0] tm_bank_open;
   input wire mrr_valid;
@@ -240,7 +242,9 @@ module chn_refresh #(
   wire can_start = init_done & st_active & ~armed_self_q;
   wire want_rfm = cfg_rfm_en & (|rfm_need_q);
   wire want_mr4 = cfg_mr4_en & mr4_due_q;
-  wire want_armed = cfg_enable & sw_armed & debt_pos;
+  // During a drain, refresh is pulled in only while the active copy still holds requests
+  wire drain_busy = sw_armed & ~active_empty;
+  wire want_armed = cfg_enable & drain_busy & debt_pos;
   wire want_pull = cfg_enable & init_done & ~sw_armed & q_empty & (debt_q > credit_s);
   wire job_cancel;
 
@@ -305,13 +309,15 @@ module chn_refresh #(
 
   assign job_done = job_issue & (req_cmd != CHN_CMD_PRE) & (req_cmd != CHN_CMD_PREA);
 
-  // Drop a refresh job once no more can be paid, an RFM job once its bank was relieved, and
-  // any other job when refresh turns mandatory so that the debt cannot pass its limit
-  assign job_cancel = ((job_q == JOB_REF) & (debt_q <= credit_s)) |
+  // Drop a refresh job once no more can be paid or, while armed, once it is optional and the
+  // active copy has emptied, an RFM job once its bank was relieved, and any other job when
+  // refresh turns mandatory so that the debt cannot pass its limit
+  wire drain_stop = (job_q == JOB_REF) & sw_armed & active_empty & ~mandatory;
+  assign job_cancel = ((job_q == JOB_REF) & (debt_q <= credit_s)) | drain_stop |
       ((job_q == JOB_RFM) & ~rfm_need_q[job_bank_q]) |
       ((job_q != JOB_REF) & (job_q != JOB_NONE) & mandatory);
 
-  assign ref_req_valid = (job_q != JOB_NONE) & can_start;
+  assign ref_req_valid = (job_q != JOB_NONE) & can_start & ~drain_stop;
   assign ref_req_cd = req_cd;
 
   always @(posedge clk or negedge rst_n) begin
@@ -417,7 +423,8 @@ module chn_refresh #(
 
   // Status
   wire need_wake = mandatory | (cfg_enable & wake_debt) | want_mr4 | want_rfm;
-  assign ref_due = init_done & (st_active | st_pd) & ((job_q != JOB_NONE) | need_wake);
+  // A job left over from the cycle of a power-down entry is dropped and wakes nothing
+  assign ref_due = init_done & ((st_active & (job_q != JOB_NONE)) | ((st_active | st_pd) & need_wake));
   assign ref_clear = ~mandatory;
   assign ref_debt = ~debt_pos ? {CHN_CR_DEBT_W{1'b0}} :
       (debt_q > 7'sd15) ? {CHN_CR_DEBT_W{1'b1}} : debt_q[CHN_CR_DEBT_W-1:0];

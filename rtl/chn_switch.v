@@ -114,9 +114,6 @@ module chn_switch #(
   localparam integer CYC_W = CHN_TP_W + 2;
   localparam integer MARGIN_W = CHN_CR_DEBT_W;
 
-  // Cycles allowed after self-refresh exit for the swap and the first refresh, beyond tXSR and tZQLAT
-  localparam [CYC_W-1:0] EXIT_SLACK = 64;
-
   // Sequencer states
   localparam integer ST_W = 5;
   localparam [ST_W-1:0] ST_OFF = 5'd0;
@@ -144,6 +141,8 @@ module chn_switch #(
   localparam [ST_W-1:0] ST_ZQLATCH = 5'd22;
   localparam [ST_W-1:0] ST_ZQLAT = 5'd23;
   localparam [ST_W-1:0] ST_SWAP = 5'd24;
+  localparam [ST_W-1:0] ST_INIT_HOLD = 5'd25;
+  localparam [ST_W-1:0] ST_INIT_FSP1 = 5'd26;
 
   localparam integer TP_LAST_NUM = CHN_TP_NUM - 1;
   localparam [CHN_TP_IDX_W-1:0] TP_LAST = TP_LAST_NUM[CHN_TP_IDX_W-1:0];
@@ -171,10 +170,28 @@ module chn_switch #(
     end
   endfunction
 
+  // Cycles to load into the wait counter so that the next command issues exactly a CK count after
+  // the one just issued. The slack is the pipeline from the load to that command, and one cycle
+  // more is kept at 6400, where the command just issued may sit on phase 1.
+  function automatic [CYC_W-1:0] wait_load;
+    input [CHN_TP_W-1:0] ck;
+    input [CHN_RATE_W-1:0] rate;
+    input phase_margin;
+    input [1:0] slack;
+    reg [CYC_W-1:0] full;
+    begin
+      full = ck_to_cycles(ck, rate) + {{(CYC_W - 1) {1'b0}}, phase_margin};
+      wait_load = (full > {{(CYC_W - 2) {1'b0}}, slack}) ? full - {{(CYC_W - 2) {1'b0}}, slack} :
+          {CYC_W{1'b0}};
+    end
+  endfunction
+
   reg [ST_W-1:0] state_q;
   reg init_mode_q;
   reg mr_pass_q;
   reg [1:0] prof_q;
+  reg [1:0] boot_prof_q;
+  reg [1:0] fsp1_prof_q;
   reg [CHN_RATE_W-1:0] rate_q;
   reg [CHN_RATE_W-1:0] target_q;
   reg fsp_q;
@@ -188,6 +205,7 @@ module chn_switch #(
   reg [16:0] mr_entry_q;
   reg [NC-1:0] cmd_done_q;
   reg [NC-1:0] settle_q;
+  reg [NC-1:0] sre_q;
   reg [NC-1:0] hs_low_q;
   reg [15:0] hs_timer_q;
   reg hs_timeout_q;
@@ -284,7 +302,7 @@ module chn_switch #(
           end else begin
             step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_SRE;
           end
-          step_need[i] = ~ch_sr[i] & ch_active_empty[i] & ch_ref_clear[i];
+          step_need[i] = ~ch_sr[i] & ~sre_q[i] & ch_active_empty[i] & ch_ref_clear[i];
           if (step_cmd[i*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_SRE) begin
             step_need[i] = step_need[i] & ~ch_data_busy[i];
           end
@@ -336,6 +354,19 @@ module chn_switch #(
   wire [NC-1:0] cmd_fire = cmd_valid & seq_cmd_ready;
   wire step_done = &(cmd_done_q | cmd_fire | ~step_need);
 
+  // Self-refresh entries of the drain, tracked here so that the FSP-OP write need not wait for
+  // the channel status
+  reg [NC-1:0] sre_fire;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < NC; k = k + 1) begin
+      sre_fire[k] = cmd_fire[k] & (state_q == ST_DRAIN) &
+          (step_cmd[k*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_SRE);
+    end
+  end
+  wire drain_done = &(ch_sr | sre_q | sre_fire);
+  wire fast_margin = (rate_q == CHN_RATE_6400);
+
   reg [NC*CHN_CD_W-1:0] cmd_cd;
   always @(*) begin
     cmd_cd = {NC * CHN_CD_W{1'b0}};
@@ -358,7 +389,7 @@ module chn_switch #(
       tp_xsr_q, target_q
   ) + ck_to_cycles(
       tp_zqlat_q, target_q
-  ) + EXIT_SLACK;
+  );
   wire margin_full = (margin_q == {MARGIN_W{1'b1}});
   wire margin_end = (margin_rem_q == {CYC_W{1'b0}}) | margin_full;
 
@@ -377,6 +408,8 @@ module chn_switch #(
       init_mode_q <= 1'b1;
       mr_pass_q <= 1'b0;
       prof_q <= 2'd0;
+      boot_prof_q <= 2'd0;
+      fsp1_prof_q <= 2'd1;
       rate_q <= CHN_RATE_6400;
       target_q <= CHN_RATE_6400;
       fsp_q <= 1'b0;
@@ -390,6 +423,7 @@ module chn_switch #(
       mr_entry_q <= 17'd0;
       cmd_done_q <= {NC{1'b0}};
       settle_q <= {NC{1'b0}};
+      sre_q <= {NC{1'b0}};
       hs_low_q <= {NC{1'b0}};
       tp_xsr_q <= {CHN_TP_W{1'b0}};
       tp_zqlat_q <= {CHN_TP_W{1'b0}};
@@ -419,7 +453,12 @@ module chn_switch #(
       end
 
       // Let channel status catch up after each issue
-      settle_q <= cmd_fire & {NC{multi_issue}};
+      settle_q <= cmd_fire & {NC{multi_issue}} & ~sre_fire;
+      if (state_q != ST_DRAIN) begin
+        sre_q <= {NC{1'b0}};
+      end else begin
+        sre_q <= sre_q | sre_fire;
+      end
 
       // Record handshake progress
       if (!hs_wait || !init_start_q) begin
@@ -442,9 +481,18 @@ module chn_switch #(
       case (state_q)
         ST_OFF: begin
           if (ctl_init_start) begin
-            state_q <= ST_INIT_DFI;
-            freq_q <= cfg_boot_prof;
+            boot_prof_q <= cfg_boot_prof;
+            fsp1_prof_q <= cfg_fsp1_prof;
             init_mode_q <= 1'b1;
+            state_q <= ST_INIT_HOLD;
+          end
+        end
+
+        // Wait for software to commit both profiles of the initialization
+        ST_INIT_HOLD: begin
+          if (committed[boot_prof_q] && committed[fsp1_prof_q]) begin
+            freq_q  <= boot_prof_q;
+            state_q <= ST_INIT_DFI;
           end
         end
 
@@ -466,10 +514,11 @@ module chn_switch #(
           end
         end
 
+        // A profile uncommitted since the hold is waited for again before it is copied
         ST_INIT_WAIT: begin
-          if (wait_q == {WAIT_W{1'b0}}) begin
-            prof_q   <= cfg_boot_prof;
-            target_q <= cfg_boot_prof;
+          if (wait_q == {WAIT_W{1'b0}} && committed[boot_prof_q]) begin
+            prof_q   <= boot_prof_q;
+            target_q <= boot_prof_q;
             tp_idx_q <= {CHN_TP_IDX_W{1'b0}};
             state_q  <= ST_LOAD;
           end
@@ -536,13 +585,19 @@ module chn_switch #(
               state_q  <= ST_MR_FETCH;
             end else if (init_mode_q && !mr_pass_q) begin
               mr_pass_q <= 1'b1;
-              prof_q <= cfg_fsp1_prof;
-              state_q <= ST_MR16;
+              prof_q <= fsp1_prof_q;
+              state_q <= ST_INIT_FSP1;
             end else if (init_mode_q) begin
               state_q <= ST_ZQSTART;
             end else begin
               state_q <= ST_PAY;
             end
+          end
+        end
+
+        ST_INIT_FSP1: begin
+          if (committed[fsp1_prof_q]) begin
+            state_q <= ST_MR16;
           end
         end
 
@@ -593,7 +648,8 @@ module chn_switch #(
           end
         end
 
-        // Count refresh intervals that fit in the exit window, at the fastest MR4 rate
+        // Count the refresh ticks that can fall from self-refresh exit to the swap (tXSR plus
+        // tZQLAT) at the fastest MR4 rate, rounded up and at least one
         ST_MARGIN: begin
           if (margin_q == {MARGIN_W{1'b0}} && margin_rem_q == {CYC_W{1'b0}}) begin
             margin_rem_q <= exit_window;
@@ -628,7 +684,7 @@ module chn_switch #(
         end
 
         ST_DRAIN: begin
-          if ((&ch_sr) && !(|settle_q)) begin
+          if (drain_done && !(|settle_q)) begin
             freq_q  <= target_q;
             state_q <= ST_FSP;
           end
@@ -636,7 +692,7 @@ module chn_switch #(
 
         ST_FSP: begin
           if (step_done) begin
-            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, ck_to_cycles(tp_fc_q, target_q)};
+            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, wait_load(tp_fc_q, target_q, fast_margin, 2'd2)};
             state_q <= ST_FREQ;
           end
         end
@@ -651,7 +707,7 @@ module chn_switch #(
 
         ST_SRX: begin
           if (step_done) begin
-            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, ck_to_cycles(tp_xsr_q, target_q)};
+            wait_q <= {{(WAIT_W - CYC_W) {1'b0}}, wait_load(tp_xsr_q, target_q, fast_margin, 2'd2)};
             state_q <= ST_XSR;
           end
         end
@@ -664,7 +720,9 @@ module chn_switch #(
 
         ST_ZQLATCH: begin
           if (step_done) begin
-            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, ck_to_cycles(tp_zqlat_q, target_q)};
+            wait_q <= {
+              {(WAIT_W - CYC_W) {1'b0}}, wait_load(tp_zqlat_q, target_q, fast_margin, 2'd3)
+            };
             state_q <= ST_ZQLAT;
           end
         end
@@ -739,7 +797,7 @@ module chn_switch #(
   assign prof_sel = prof_q;
   assign prof_tp_idx = tp_idx_q;
   assign prof_mr_idx = mr_idx_q;
-  assign prof_loading = (state_q == ST_LOAD) || (state_q == ST_MR16) ||
+  assign prof_loading = (state_q == ST_LOAD) || (state_q == ST_INIT_SWAP) || (state_q == ST_MR16) ||
       (state_q == ST_MR_FETCH) || (state_q == ST_MR_WRITE) || (state_q == ST_MARGIN);
   assign tset_wr_en = tset_en_q;
   assign tset_wr_idx = tset_idx_q;
@@ -755,8 +813,11 @@ module chn_switch #(
   assign sw_done = done_q;
   assign sw_blackout = blackout_q;
   assign hs_timeout = hs_timeout_q;
-  assign sw_pending = req_pend_q;
-  assign sw_pending_target = req_target_q;
+  // An initialization waiting for its profiles shows as a held request to the boot rate
+  wire init_hold = (state_q == ST_INIT_HOLD) || (state_q == ST_INIT_FSP1) ||
+      ((state_q == ST_INIT_WAIT) && !committed[boot_prof_q]);
+  assign sw_pending = req_pend_q | init_hold;
+  assign sw_pending_target = init_hold ? boot_prof_q : req_target_q;
   assign dfi_reset_n = {NC{reset_n_q}};
   assign dfi_init_start = {NC{init_start_q}};
   assign dfi_frequency = {NC{freq_q}};

@@ -13,7 +13,9 @@ module chn_power_chk #(
     pwr_hold,
     tm_bank_open,
     pstate,
-    dfi_lp_req
+    dfi_lp_req,
+    dfi_lp_ack,
+    lp_timeout
 );
 
   `include "chn_defs.vh"
@@ -29,6 +31,8 @@ module chn_power_chk #(
   input wire [NUM_BANKS-1:0] tm_bank_open;
   input wire [CHN_PST_W-1:0] pstate;
   input wire dfi_lp_req;
+  input wire dfi_lp_ack;
+  input wire lp_timeout;
 
   wire pwr_valid = pwr_cd[CHN_CD_V];
   wire [CHN_CMD_W-1:0] pwr_cmd = pwr_cd[CHN_CD_CMD+:CHN_CMD_W];
@@ -91,6 +95,14 @@ module chn_power_chk #(
   ) |-> (init_done && pstate != CHN_PST_ACTIVE && pstate != CHN_PST_RESET))
   else $error("power: low-power request while the device is active");
 
+  a_lp_timeout_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      lp_timeout
+  ) |-> $past(
+      dfi_lp_req != dfi_lp_ack
+  ))
+  else $error("power: handshake timeout with no handshake waiting");
+
   a_merge_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     pwr_valid |-> (iss_cd[CHN_CD_CMD+:CHN_CMD_W] == pwr_cmd))
@@ -111,5 +123,7 @@ bind chn_power chn_power_chk #(
     .pwr_hold(pwr_hold),
     .tm_bank_open(tm_bank_open),
     .pstate(pstate),
-    .dfi_lp_req(dfi_lp_req)
+    .dfi_lp_req(dfi_lp_req),
+    .dfi_lp_ack(dfi_lp_ack),
+    .lp_timeout(lp_timeout)
 );

@@ -7,6 +7,8 @@ module chn_refresh_chk #(
     rst_n,
     cfg_ref,
     init_done,
+    sw_armed,
+    active_empty,
     pstate,
     debt_q,
     job_q,
@@ -24,6 +26,8 @@ module chn_refresh_chk #(
   input wire rst_n;
   input wire [CHN_CR_W-1:0] cfg_ref;
   input wire init_done;
+  input wire sw_armed;
+  input wire active_empty;
   input wire [CHN_PST_W-1:0] pstate;
   input wire [6:0] debt_q;
   input wire [1:0] job_q;
@@ -82,6 +86,15 @@ module chn_refresh_chk #(
   ) == 2'd0 || job_q == 2'd0))
   else $error("refresh: job %0d replaced by job %0d", $past(job_q), job_q);
 
+  a_drain_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ref_req_valid && sw_armed && active_empty && stable_cfg &&
+        (req_cmd == CHN_CMD_REFAB || req_cmd == CHN_CMD_REFPB))
+        |-> debt >= $signed(
+      {3'b000, limit}
+  ))
+  else $error("refresh: optional refresh after the active copy emptied (debt %0d)", debt);
+
   a_clear_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
     ref_clear |-> (ref_debt < limit || !init_done || !cfg_ref[CHN_CR_ENABLE]))
@@ -96,6 +109,8 @@ bind chn_refresh chn_refresh_chk #(
     .rst_n(rst_n),
     .cfg_ref(cfg_ref),
     .init_done(init_done),
+    .sw_armed(sw_armed),
+    .active_empty(active_empty),
     .pstate(pstate),
     .debt_q(debt_q),
     .job_q(job_q),

@@ -41,7 +41,8 @@ module chn_switch_chk #(
   // Allowed state steps of the sequencer
   function automatic bit step_legal(input logic [4:0] from, input logic [4:0] to);
     case (from)
-      5'd0: return to == 5'd1;
+      5'd0: return to == 5'd25;
+      5'd25: return to == 5'd1;
       5'd1: return to == 5'd2;
       5'd2: return to == 5'd3;
       5'd3: return to == 5'd4;
@@ -49,7 +50,7 @@ module chn_switch_chk #(
       5'd5: return to == 5'd6;
       5'd6: return to == 5'd7;
       5'd7: return to == 5'd8;
-      5'd8: return to == 5'd7 || to == 5'd6 || to == 5'd9 || to == 5'd15;
+      5'd8: return to == 5'd7 || to == 5'd26 || to == 5'd9 || to == 5'd15;
       5'd9: return to == 5'd10;
       5'd10: return to == 5'd11;
       5'd11: return to == 5'd12;
@@ -66,6 +67,7 @@ module chn_switch_chk #(
       5'd22: return to == 5'd23;
       5'd23: return to == 5'd24;
       5'd24: return to == 5'd12;
+      5'd26: return to == 5'd6;
       default: return 1'b0;
     endcase
   endfunction

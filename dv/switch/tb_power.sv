@@ -14,12 +14,14 @@ module tb_power;
   localparam integer DS_IDLE = 700;
   localparam integer WAKE_AGE = 60;
   localparam integer WAKE_COUNT = 4;
+  localparam integer HS_TIMEOUT = 64;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
   always #1.25 clk = ~clk;
 
   reg [CHN_CW_W-1:0] cfg_pwr = '0;
+  reg [CHN_CY_W-1:0] cfg_phy = '0;
   reg init_done = 1'b0;
   reg sw_armed = 1'b0;
   reg sw_own_power = 1'b0;
@@ -41,18 +43,19 @@ module tb_power;
   wire dfi_lp_req;
   wire [CHN_LP_WAKE_W-1:0] dfi_lp_wakeup;
   reg dfi_lp_ack = 1'b0;
+  wire lp_timeout;
 
   // The scheduler side issues nothing of its own here, so iss_cd is the power command
   reg [CHN_CD_W-1:0] sch_cd0 = '0;
   assign iss_cd = {{CHN_CD_W{1'b0}}, sch_cd0 | pwr_cd};
 
   chn_power #(
-      .NUM_BANKS (NB),
-      .LP_TIMEOUT(64)
+      .NUM_BANKS(NB)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_pwr(cfg_pwr),
+      .cfg_phy(cfg_phy),
       .init_done(init_done),
       .sw_armed(sw_armed),
       .sw_own_power(sw_own_power),
@@ -73,7 +76,8 @@ module tb_power;
       .pstate(pstate),
       .dfi_lp_req(dfi_lp_req),
       .dfi_lp_wakeup(dfi_lp_wakeup),
-      .dfi_lp_ack(dfi_lp_ack)
+      .dfi_lp_ack(dfi_lp_ack),
+      .lp_timeout(lp_timeout)
   );
 
   integer errors = 0;
@@ -257,6 +261,7 @@ module tb_power;
 
   integer took;
   integer t0;
+  integer t_state;
 
   initial begin
     for (int i = 0; i < CHN_NUM_CMDS; i++) cmd_count[i] = 0;
@@ -271,6 +276,7 @@ module tb_power;
     cfg_pwr[CHN_CW_DS_IDLE+:CHN_CW_IDLE_W] = 24'(DS_IDLE);
     cfg_pwr[CHN_CW_WAKE_AGE+:CHN_CW_WAKE_AGE_W] = 12'(WAKE_AGE);
     cfg_pwr[CHN_CW_WAKE_COUNT+:CHN_CW_WAKE_COUNT_W] = 4'(WAKE_COUNT);
+    cfg_phy[CHN_CY_HS_TIMEOUT+:16] = 16'(HS_TIMEOUT);
 
     repeat (5) @(posedge clk);
     rst_n   = 1'b1;
@@ -285,7 +291,7 @@ module tb_power;
     repeat (50) @(posedge clk);
     if (dev != CHN_PST_ACTIVE) fail("init: device parked with requests queued");
 
-    // Idle steps through every state in order
+    // Idle steps through every state in order, each timer from the entry of the state before
     $display("[%0d] idle: queue empties, banks open", cyc);
     drain_queue();
     t0 = cyc;
@@ -293,28 +299,36 @@ module tb_power;
     if (took < 0) fail("idle: no power-down");
     else if (cyc - t0 < PD_IDLE) fail($sformatf("idle: power-down after %0d cycles", cyc - t0));
     else $display("[%0d] idle: power-down after %0d cycles", cyc, cyc - t0);
+    t_state = cyc;
     wait_state(CHN_PST_SR, 1000, took);
     if (took < 0) fail("idle: no self-refresh");
-    else if (cyc - t0 < SR_IDLE) fail($sformatf("idle: self-refresh after %0d cycles", cyc - t0));
+    else if (cyc - t_state < SR_IDLE)
+      fail($sformatf("idle: self-refresh %0d cycles after power-down", cyc - t_state));
     else
       $display(
-          "[%0d] idle: self-refresh after %0d cycles (PDX, PREA, SRE: %0d %0d %0d)",
+          "[%0d] idle: self-refresh %0d cycles after power-down (PDX, PREA, SRE: %0d %0d %0d)",
           cyc,
-          cyc - t0,
+          cyc - t_state,
           cmd_count[CHN_CMD_PDX],
           cmd_count[CHN_CMD_PREA],
           cmd_count[CHN_CMD_SRE]
       );
     if (cmd_count[CHN_CMD_PREA] != 1) fail("idle: banks not closed with one PREA before SRE");
+    t_state = cyc;
     wait_state(CHN_PST_SRPD, 1000, took);
     if (took < 0) fail("idle: no self-refresh power-down");
-    else $display("[%0d] idle: self-refresh power-down after %0d cycles", cyc, cyc - t0);
+    else if (cyc - t_state < SRPD_IDLE)
+      fail($sformatf("idle: SR power-down %0d cycles after self-refresh", cyc - t_state));
+    else $display("[%0d] idle: SR power-down %0d cycles after self-refresh", cyc, cyc - t_state);
+    t_state = cyc;
     wait_state(CHN_PST_DS, 2000, took);
     if (took < 0) fail("idle: no deep sleep");
-    else if (cyc - t0 < DS_IDLE) fail($sformatf("idle: deep sleep after %0d cycles", cyc - t0));
-    else $display("[%0d] idle: deep sleep after %0d cycles", cyc, cyc - t0);
+    else if (cyc - t_state < DS_IDLE)
+      fail($sformatf("idle: deep sleep %0d cycles after SR power-down", cyc - t_state));
+    else $display("[%0d] idle: deep sleep %0d cycles after SR power-down", cyc, cyc - t_state);
     repeat (20) @(posedge clk);
     if (!dfi_lp_req || !dfi_lp_ack) fail("idle: low-power handshake not held in deep sleep");
+    if (lp_timeout) fail("idle: handshake timeout reported with a PHY that answers");
 
     // Wake hold: one request waits for its age bound
     $display("[%0d] wake hold: one request while in deep sleep", cyc);
@@ -362,12 +376,34 @@ module tb_power;
     @(negedge clk);
     ref_due = 1'b0;
 
+    // A refresh due while the device passes through ACTIVE on its way to self-refresh
+    drain_queue();
+    wait_state(CHN_PST_PD, 200, took);
+    if (took < 0) fail("transit: no power-down");
+    wait_state(CHN_PST_ACTIVE, SR_IDLE + 100, took);
+    if (took < 0) begin
+      fail("transit: no PDX on the way to self-refresh");
+    end else begin
+      @(negedge clk);
+      ref_due = 1'b1;
+      wait_state(CHN_PST_SR, 200, took);
+      if (took < 0) fail("transit: a due refresh stopped the walk into self-refresh");
+      else $display("[%0d] transit: self-refresh entered with a refresh due", cyc);
+      @(negedge clk);
+      ref_due = 1'b0;
+    end
+    queue_request(1, 1);
+    wait_state(CHN_PST_ACTIVE, 200, took);
+    if (took < 0) fail("transit: no wake from self-refresh");
+    drain_queue();
+
     // PHY that never acknowledges: the request times out and the state still changes
     @(negedge clk);
     lp_ack_mode = 0;
     wait_state(CHN_PST_PD, 200, took);
     repeat (100) @(posedge clk);
     if (dfi_lp_req) fail("lp timeout: request still raised after the timeout");
+    if (!lp_timeout) fail("lp timeout: unanswered request not reported");
     queue_request(1, 1);
     wait_state(CHN_PST_ACTIVE, 60, took);
     if (took < 0) fail("lp timeout: no wake");
@@ -375,6 +411,9 @@ module tb_power;
     drain_queue();
     @(negedge clk);
     lp_ack_mode = 1;
+    wait_state(CHN_PST_PD, 200, took);
+    repeat (40) @(posedge clk);
+    if (lp_timeout) fail("lp timeout: report not cleared by an answered request");
 
     // Switch ownership wakes a deep-sleeping channel, then nothing is issued
     wait_state(CHN_PST_DS, 3000, took);
@@ -420,6 +459,32 @@ module tb_power;
     repeat (1500) @(posedge clk);
     if (dev != CHN_PST_PD) fail("enables: device not left in power-down");
     if (cmd_count[CHN_CMD_SRE] != t0) fail("enables: self-refresh entered while disabled");
+
+    // Without power-down and SR power-down, self-refresh follows the idle start and deep sleep
+    // follows self-refresh
+    queue_request(1, 1);
+    wait_state(CHN_PST_ACTIVE, 60, took);
+    if (took < 0) fail("skip: no wake from power-down");
+    @(negedge clk);
+    cfg_pwr[CHN_CW_PD_EN] = 1'b0;
+    cfg_pwr[CHN_CW_SR_EN] = 1'b1;
+    cfg_pwr[CHN_CW_DS_EN] = 1'b1;
+    t0 = cmd_count[CHN_CMD_PDE];
+    drain_queue();
+    t_state = cyc;
+    wait_state(CHN_PST_SR, 1000, took);
+    if (took < 0) fail("skip: no self-refresh without power-down");
+    else if (cyc - t_state < SR_IDLE)
+      fail($sformatf("skip: self-refresh after %0d idle cycles", cyc - t_state));
+    else
+      $display("[%0d] skip: self-refresh after %0d idle cycles, no power-down", cyc, cyc - t_state);
+    t_state = cyc;
+    wait_state(CHN_PST_DS, 2000, took);
+    if (took < 0) fail("skip: no deep sleep without SR power-down");
+    else if (cyc - t_state < DS_IDLE)
+      fail($sformatf("skip: deep sleep %0d cycles after self-refresh", cyc - t_state));
+    else $display("[%0d] skip: deep sleep %0d cycles after self-refresh", cyc, cyc - t_state);
+    if (cmd_count[CHN_CMD_PDE] != t0) fail("skip: PDE issued while power-down and SRPD are off");
 
     $display("parked %0d cycles, scheduler clock off %0d cycles of %0d", parked_cycles,
              gated_cycles, cyc);

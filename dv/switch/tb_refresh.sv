@@ -26,6 +26,7 @@ module tb_refresh;
   reg sw_armed = 1'b0;
   reg [CHN_PST_W-1:0] pstate = CHN_PST_RESET;
   reg q_empty = 1'b1;
+  reg active_empty = 1'b1;
   reg [2*CHN_CD_W-1:0] iss_cd;
   reg [NB-1:0] tm_bank_open = '0;
   reg mrr_valid = 1'b0;
@@ -50,6 +51,7 @@ module tb_refresh;
       .sw_armed(sw_armed),
       .pstate(pstate),
       .q_empty(q_empty),
+      .active_empty(active_empty),
       .iss_cd(iss_cd),
       .tm_bank_open(tm_bank_open),
       .mrr_valid(mrr_valid),
@@ -143,6 +145,9 @@ module tb_refresh;
             if (tm_bank_open != '0) fail("REFAB issued with banks open");
             if (busy_run > 10 && !sw_armed && ref_debt < LIMIT) begin
               fail($sformatf("REFAB while traffic pending below the limit (debt %0d)", ref_debt));
+            end
+            if (sw_armed && active_empty && ref_debt < LIMIT) begin
+              fail($sformatf("optional REFAB after the active copy emptied (debt %0d)", ref_debt));
             end
             n_ref++;
             for (int k = 0; k < NB; k++) raa[k] = (raa[k] > DEC_REF) ? raa[k] - DEC_REF : 0;
@@ -342,15 +347,31 @@ module tb_refresh;
 
     // Armed: refresh between drain traffic, nothing after self-refresh until the swap
     @(negedge clk);
-    q_empty  = 1'b0;
-    traffic  = 1;
+    q_empty = 1'b0;
+    traffic = 1;
     sw_armed = 1'b1;
+    active_empty = 1'b0;
     window(10 * INTERVAL, refs);
     expect_range("armed: refreshes in 10 intervals with traffic", refs, 6, 8);
     if (ref_debt > 1) fail("armed: debt postponed during the drain");
+
+    // Active copy empty, shadow copy busy: only a mandatory refresh may start
     @(negedge clk);
+    active_empty = 1'b1;
+    start_debt   = ref_debt;
+    window(3 * INTERVAL, refs);
+    expect_range("armed, active copy empty: refreshes in 3 intervals", refs, 0, 0);
+    if (ref_debt < start_debt + 2) fail($sformatf("armed, active copy empty: debt %0d", ref_debt));
+    window(4 * INTERVAL, refs);
+    expect_range("armed, active copy empty: mandatory refreshes in 4 intervals", refs, 1, 3);
+    @(negedge clk);
+    active_empty = 1'b0;
+    window(3 * INTERVAL, refs);
+    if (ref_debt > 1) fail("armed: debt not paid once the active copy held requests again");
+    @(negedge clk);
+    active_empty = 1'b1;
     traffic = 0;
-    pstate  = CHN_PST_SR;
+    pstate = CHN_PST_SR;
     repeat (20) @(posedge clk);
     @(negedge clk);
     pstate = CHN_PST_ACTIVE;

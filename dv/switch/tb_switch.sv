@@ -62,6 +62,8 @@ module tb_switch;
   wire sw_done;
   wire [15:0] sw_blackout;
   wire hs_timeout;
+  wire sw_pending;
+  wire [CHN_RATE_W-1:0] sw_pending_target;
   wire [NC-1:0] dfi_reset_n;
   wire [NC-1:0] dfi_init_start;
   reg [NC-1:0] dfi_init_complete = '0;
@@ -111,6 +113,8 @@ module tb_switch;
       .sw_done(sw_done),
       .sw_blackout(sw_blackout),
       .hs_timeout(hs_timeout),
+      .sw_pending(sw_pending),
+      .sw_pending_target(sw_pending_target),
       .dfi_reset_n(dfi_reset_n),
       .dfi_init_start(dfi_init_start),
       .dfi_init_complete(dfi_init_complete),
@@ -229,6 +233,9 @@ module tb_switch;
   integer t_complete[NC];
   integer t_reset[NC];
   integer t_srx[NC];
+  integer t_sre = 0;
+  integer t_fspop[NC];
+  integer t_zqlatch[NC];
   integer relocked[NC];
   integer traffic_on = 0;
   integer arrivals_on = 0;
@@ -237,6 +244,7 @@ module tb_switch;
   integer phy_state[NC];
   integer phy_cnt[NC];
   integer phy_delay = 0;
+  integer relock_fixed = -1;
   integer hs_start_cyc = 0;
   integer hs_end_cyc = 0;
   integer hs_timeout_seen = 0;
@@ -314,6 +322,7 @@ module tb_switch;
             fail($sformatf("ch%0d FSP-OP changed outside self-refresh", c));
           end
           if (op[1:0] > 1 || op[3:2] > 1) fail("MR16 selects a set point above 1");
+          if (op[3:2] != fsp_op[c]) t_fspop[c] = cyc;
           fsp_wr[c] = op[1:0];
           fsp_op[c] = op[3:2];
         end else begin
@@ -336,11 +345,16 @@ module tb_switch;
         if (act_q[c] != 0) fail($sformatf("ch%0d SRE with the active queue busy", c));
         if (busy_cnt[c] != 0) fail($sformatf("ch%0d SRE with data in flight", c));
         if (!sw_armed) fail($sformatf("ch%0d SRE while not armed", c));
+        t_sre  = cyc;
         pst[c] = CHN_PST_SR;
       end
       CHN_CMD_SRX: begin
         if (pst[c] != CHN_PST_SR) fail($sformatf("ch%0d SRX in power state %0d", c, pst[c]));
         if (!relocked[c]) fail($sformatf("ch%0d SRX before the PHY relocked", c));
+        if (cyc - t_fspop[c] < cycles(prof_tp[u_dut.target_q][CHN_TP_TFC], u_dut.target_q)) begin
+          fail($sformatf(
+               "ch%0d SRX %0d cycles after the FSP-OP write, before tFC", c, cyc - t_fspop[c]));
+        end
         if (u_dut.target_q == CHN_RATE_1600 && (cyc % 2) != 0) begin
           fail($sformatf("ch%0d SRX on an odd cycle at 1600", c));
         end
@@ -360,6 +374,7 @@ module tb_switch;
             fail($sformatf("ch%0d ZQLATCH before tZQCAL", c));
           end
         end else begin
+          t_zqlatch[c] = cyc;
           if (cyc - t_srx[c] < cycles(prof_tp[u_dut.target_q][CHN_TP_TXSR], u_dut.target_q)) begin
             fail($sformatf("ch%0d ZQLATCH before tXSR", c));
           end
@@ -498,7 +513,7 @@ module tb_switch;
             if (phy_cnt[c] <= 0) begin
               dfi_init_complete[c] <= 1'b0;
               phy_state[c] = 3;
-              phy_cnt[c]   = 20 + ($urandom % 181);
+              phy_cnt[c]   = (relock_fixed >= 0) ? relock_fixed : 20 + ($urandom % 181);
             end
           end
           3: begin
@@ -534,8 +549,22 @@ module tb_switch;
           fail("swap to 1600 leaves the first command cycle off the SRX cycle parity");
         end
         exp_blackout = cyc - last_busy;
+        $display(
+            "[%0d] blackout steps from the last transfer: SRE +%0d, FSP-OP +%0d, relock +%0d..+%0d, SRX +%0d, ZQLATCH +%0d, swap +%0d",
+            cyc, t_sre - last_busy, t_fspop[1] - last_busy, hs_start_cyc - last_busy,
+            hs_end_cyc - last_busy, t_srx[1] - last_busy, t_zqlatch[1] - last_busy,
+            cyc - last_busy);
+
+        // The queues issue from the cycle after the swap, which must lie tZQLAT past the ZQLATCH
+        for (int c = 0; c < NC; c++) begin
+          if (cyc + 1 - t_zqlatch[c] < cycles(
+                  prof_tp[u_dut.target_q][CHN_TP_TZQLAT], u_dut.target_q
+              )) begin
+            fail($sformatf("ch%0d first command after the swap before tZQLAT", c));
+          end
+        end
         swap_cyc = cyc;
-        arm_cyc = -1;
+        arm_cyc  = -1;
       end
       clear_prev <= clear_seen;
     end
@@ -613,54 +642,8 @@ module tb_switch;
     end
   endtask
 
-  integer seen;
-  integer own_seen;
-
-  initial begin
-    for (int c = 0; c < NC; c++) begin
-      pst[c] = CHN_PST_RESET;
-      banks_open[c] = 0;
-      act_q[c] = 0;
-      sh_q[c] = 0;
-      busy_cnt[c] = 0;
-      debt[c] = 0;
-      tick_cnt[c] = 0;
-      mand_wait[c] = 0;
-      fsp_wr[c] = 0;
-      fsp_op[c] = 0;
-      t_zqstart[c] = 0;
-      t_complete[c] = -1;
-      t_reset[c] = -1;
-      t_srx[c] = 0;
-      relocked[c] = 0;
-      phy_state[c] = 0;
-      phy_cnt[c] = 0;
-      wake_cnt[c] = 0;
-      armed_fsp[c] = 0;
-      for (int s = 0; s < 2; s++) begin
-        for (int a = 0; a < 256; a++) begin
-          sp_mr[c][s][a] = 8'h00;
-          sp_written[c][s][a] = 1'b0;
-        end
-      end
-    end
-    for (int s = 0; s < 2; s++) for (int i = 0; i < CHN_TP_NUM; i++) tset[s][i] = 'x;
-    fill_profiles();
-
-    repeat (5) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (5) @(posedge clk);
-
-    // Initialization, with a switch requested while it runs
-    $display("[%0d] init: start, boot profile %0d, set point 1 profile %0d", cyc, boot_prof,
-             fsp1_prof);
-    @(negedge clk);
-    ctl_init_start = 1'b1;
-    @(negedge clk);
-    ctl_init_start = 1'b0;
-    repeat (150) @(posedge clk);
-    $display("[%0d] init: request 3200 while initialization runs", cyc);
-    request(CHN_RATE_3200, 0);
+  // Wait for the end of initialization and check the set points and the timing set
+  task automatic check_init();
     for (int i = 0; i < 20000 && !init_done; i++) @(posedge clk);
     if (!init_done) fail("init: init_done never rose");
     if (sw_own_power) fail("init: switch started before init_done was seen");
@@ -684,6 +667,92 @@ module tb_switch;
       if (fsp_op[c] != 0) fail("init: FSP-OP is not set point 0");
     end
     if (!tset_matches(boot_prof)) fail("init: active timing set is not the boot profile");
+  endtask
+
+  integer seen;
+  integer own_seen;
+  integer t0;
+
+  // Return the channel and PHY models to their reset state
+  task automatic reset_models();
+    for (int c = 0; c < NC; c++) begin
+      pst[c] = CHN_PST_RESET;
+      banks_open[c] = 0;
+      act_q[c] = 0;
+      sh_q[c] = 0;
+      busy_cnt[c] = 0;
+      debt[c] = 0;
+      tick_cnt[c] = 0;
+      mand_wait[c] = 0;
+      fsp_wr[c] = 0;
+      fsp_op[c] = 0;
+      t_zqstart[c] = 0;
+      t_complete[c] = -1;
+      t_reset[c] = -1;
+      t_srx[c] = 0;
+      t_fspop[c] = 0;
+      t_zqlatch[c] = 0;
+      relocked[c] = 0;
+      phy_state[c] = 0;
+      phy_cnt[c] = 0;
+      wake_cnt[c] = 0;
+      armed_fsp[c] = 0;
+      for (int s = 0; s < 2; s++) begin
+        for (int a = 0; a < 256; a++) begin
+          sp_mr[c][s][a] = 8'h00;
+          sp_written[c][s][a] = 1'b0;
+        end
+      end
+    end
+    for (int s = 0; s < 2; s++) for (int i = 0; i < CHN_TP_NUM; i++) tset[s][i] = 'x;
+    first_cmd_seen = 0;
+    dfi_init_complete = '0;
+  endtask
+
+  initial begin
+    reset_models();
+    // A PHY that always relocks in the given number of cycles (+relock=N)
+    if (!$value$plusargs("relock=%d", relock_fixed)) relock_fixed = -1;
+    if (relock_fixed >= 0) $display("PHY relock fixed at %0d cycles", relock_fixed);
+    fill_profiles();
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Initialization waits for both of its profiles to be committed
+    $display("[%0d] init: start, boot profile %0d, set point 1 profile %0d", cyc, boot_prof,
+             fsp1_prof);
+    @(negedge clk);
+    prof_committed = 3'b000;
+    ctl_init_start = 1'b1;
+    @(negedge clk);
+    ctl_init_start = 1'b0;
+    repeat (100) @(posedge clk);
+    @(negedge clk);
+    prof_committed[boot_prof] = 1'b1;
+    for (int i = 0; i < 300; i++) begin
+      @(posedge clk);
+      if (dfi_init_start != '0 || seq_cmd_valid != '0 || prof_loading) begin
+        fail("init: started before the set-point-1 profile was committed");
+        break;
+      end
+      if (!sw_pending || sw_pending_target != boot_prof) begin
+        fail("init: wait for the profiles not shown as pending");
+        break;
+      end
+    end
+    $display("[%0d] init: held while profile %0d is uncommitted", cyc, fsp1_prof);
+    @(negedge clk);
+    prof_committed = 3'b111;
+    repeat (150) @(posedge clk);
+    if (dfi_init_start == '0 && t_complete[0] < 0) fail("init: no DFI handshake after the commit");
+
+    // A switch requested while initialization runs
+    $display("[%0d] init: request 3200 while initialization runs", cyc);
+    request(CHN_RATE_3200, 0);
+
+    check_init();
     $display("[%0d] init: done", cyc);
 
     // The held request runs once initialization is over
@@ -772,6 +841,44 @@ module tb_switch;
     if (!hs_timeout_seen) fail("slow PHY: handshake timeout not flagged");
     if (hs_timeout) fail("slow PHY: timeout flag still set after the handshake");
     phy_delay = 0;
+
+    // Reset, then initialize again from other profiles, with the set-point-1 profile
+    // uncommitted while the boot profile loads
+    repeat (100) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    reset_models();
+    boot_prof = 2'd1;
+    fsp1_prof = 2'd2;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    $display("[%0d] re-init: boot profile %0d, set point 1 profile %0d", cyc, boot_prof, fsp1_prof);
+    @(negedge clk);
+    ctl_init_start = 1'b1;
+    @(negedge clk);
+    ctl_init_start = 1'b0;
+    // The set-point-1 profile uncommitted while the boot profile loads is waited for again
+    for (int i = 0; i < 2000 && !prof_loading; i++) @(posedge clk);
+    if (!prof_loading) fail("re-init: boot profile never loaded");
+    @(negedge clk);
+    prof_committed[fsp1_prof] = 1'b0;
+    for (int i = 0; i < 2000 && prof_loading; i++) @(posedge clk);
+    t0 = cyc;
+    for (int i = 0; i < 200; i++) begin
+      @(posedge clk);
+      if (seq_cmd_valid != '0 || prof_loading || !sw_pending) begin
+        fail("re-init: set-point-1 profile written while uncommitted");
+        break;
+      end
+    end
+    $display("[%0d] re-init: waited %0d cycles for the set-point-1 profile after the boot list",
+             cyc, cyc - t0);
+    @(negedge clk);
+    prof_committed[fsp1_prof] = 1'b1;
+    check_init();
+    $display("[%0d] re-init: done", cyc);
 
     repeat (100) @(posedge clk);
     $display("switches completed: %0d", switches);
