@@ -1,0 +1,295 @@
+#!/usr/bin/env python3
+"""Plant each mutant of the table in a copy of the RTL and run the test that must catch it."""
+
+import argparse
+import difflib
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import tempfile
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test"]
+COPIED = ["rtl", "dv", "sw"]
+
+
+def read_rows(path, width):
+    """Read tab-separated rows; each row gets the commit named by the comment above it."""
+    rows = []
+    commit = None
+    with open(path) as handle:
+        for number, line in enumerate(handle, start=1):
+            if line.startswith("#"):
+                match = re.search(r"commit ([0-9a-f]{7,40})", line)
+                if match:
+                    commit = match.group(1)
+                continue
+            if not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if fields[0] == "id":
+                continue
+            if len(fields) < width:
+                raise SystemExit("%s:%d: expected %d tab-separated fields, found %d"
+                                 % (path, number, width, len(fields)))
+            rows.append(fields + [commit])
+    return rows
+
+
+def read_tests(path):
+    tests = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if len(words) >= 4:
+                tests[words[0]] = (words[1], words[2], words[3], " ".join(words[4:]))
+    return tests
+
+
+def first_reason(text):
+    """Return the first line that explains a failure, for the record."""
+    lines = [l.strip() for l in text.splitlines() if l.strip()]
+    for line in lines:
+        if line.startswith(("FAIL", "ERROR", "FATAL")) or " FAIL" in line:
+            return line[:160]
+    return lines[-1][:160] if lines else "no output"
+
+
+def run(command, cwd, log_path, timeout):
+    """Run one command; return its exit code or 'timeout', and its output."""
+    with open(log_path, "w") as log:
+        try:
+            proc = subprocess.run(shlex.split(command), cwd=cwd, stdout=log,
+                                  stderr=subprocess.STDOUT, timeout=timeout)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            code = "timeout"
+    with open(log_path, errors="replace") as log:
+        return code, log.read()
+
+
+def locate(source, path, lines, number, old, commit):
+    """Find the table's line in the working copy: at its number, or where edits since the
+    row's commit moved it. Return None when the line is gone."""
+    index = number - 1
+    if commit:
+        shown = subprocess.run(["git", "show", "%s:%s" % (commit, path)], cwd=source,
+                               capture_output=True, text=True)
+        if shown.returncode == 0:
+            before = shown.stdout.split("\n")
+            if index >= len(before) or before[index].strip() != old:
+                return None
+            matcher = difflib.SequenceMatcher(None, before, lines, autojunk=False)
+            for tag, i1, i2, j1, _ in matcher.get_opcodes():
+                if tag == "equal" and i1 <= index < i2:
+                    return j1 + index - i1
+            return None
+    if index < len(lines) and lines[index].strip() == old:
+        return index
+    return None
+
+
+def test_passed(code, text):
+    """Judge a test as the test runner does."""
+    return (code == 0 and re.search(r"^(\[\w+\] )?PASS\b", text, re.M) is not None
+            and re.search(r"^(\[\w+\] )?FAIL\b", text, re.M) is None)
+
+
+def baseline(opts, tests, names):
+    """Run each named test once on an unchanged copy; a fault only counts against a test that
+    passes without it."""
+    work = os.path.join(opts.scratch, "baseline")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for folder in COPIED:
+        if os.path.isdir(os.path.join(opts.source, folder)):
+            shutil.copytree(os.path.join(opts.source, folder), os.path.join(work, folder))
+
+    def one(test):
+        filelist, top, seed, args = tests[test]
+        command = opts.template.format(list=filelist, top=top, seed=seed, args=args, dut=top)
+        code, text = run(command, work, os.path.join(opts.outdir, "baseline.%s.log" % test),
+                         opts.timeout)
+        return test, code != "timeout" and test_passed(code, text)
+
+    results = {}
+    with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        for test, ok in pool.map(one, [n for n in names if n in tests]):
+            results[test] = ok
+            print("mutants: baseline %-20s %s" % (test, "passes" if ok else "FAILS"), flush=True)
+    if not opts.keep:
+        shutil.rmtree(work, ignore_errors=True)
+    return results
+
+
+def plant(row, source, scratch):
+    """Copy the sources and change the one line; return the copy and the line planted."""
+    fields = dict(zip(COLUMNS, row))
+    work = os.path.join(scratch, "mutant_" + fields["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for folder in COPIED:
+        if os.path.isdir(os.path.join(source, folder)):
+            shutil.copytree(os.path.join(source, folder), os.path.join(work, folder))
+    path = os.path.join(work, fields["file"])
+    if not os.path.exists(path):
+        return work, None
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = locate(source, fields["file"], lines, int(fields["line"]), fields["old"], row[-1])
+    if index is None:
+        return work, None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + fields["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return work, index + 1
+
+
+def judge(row, opts, tests):
+    fields = dict(zip(COLUMNS, row))
+    name = "mutant_" + fields["id"]
+    start = time.time()
+    if fields["test"] not in tests:
+        return name, "no-test", "test %s is not in the test list" % fields["test"], 0.0
+    filelist, _, seed, _ = tests[fields["test"]]
+    work, planted = plant(row, opts.source, opts.scratch)
+    moved = ""
+    if planted is not None and planted != int(fields["line"]):
+        moved = ", line moved to %d" % planted
+    try:
+        if planted is None:
+            return name, "line-gone", "%s:%s no longer holds the table's old text" % (
+                fields["file"], fields["line"]), time.time() - start
+
+        # Build the faulted unit alone, so that a compile error is never taken for a kill
+        module = os.path.splitext(os.path.basename(fields["file"]))[0]
+        build = opts.template.format(list=filelist, top=module, seed=seed, args="", dut=module)
+        code, text = run(build, work, os.path.join(opts.outdir, name + ".build.log"),
+                         opts.timeout)
+        if code != 0:
+            return name, "no-build", first_reason(text) + moved, time.time() - start
+
+        # Run the table's test, then any test added since for this fault
+        for test in [fields["test"]] + opts.added.get(fields["id"], []):
+            if test not in tests:
+                return name, "no-test", "test %s is not in the test list" % test, 0.0
+            if not opts.baseline.get(test):
+                return name, "no-baseline", "%s fails without the fault" % test, \
+                    time.time() - start
+            filelist, top, seed, args = tests[test]
+            command = opts.template.format(list=filelist, top=top, seed=seed, args=args,
+                                           dut=module)
+            log_path = os.path.join(opts.outdir, "%s.%s.log" % (name, test))
+            code, text = run(command, work, log_path, opts.timeout)
+            if code == "timeout":
+                return name, "time-out", "%s gave no result after %d s%s" % (
+                    test, opts.timeout, moved), time.time() - start
+            if not test_passed(code, text):
+                return name, "killed", "by %s: %s%s" % (test, first_reason(text), moved), \
+                    time.time() - start
+        return name, "survived", "%s passed with the fault in%s" % (
+            ", ".join([fields["test"]] + opts.added.get(fields["id"], [])), moved), \
+            time.time() - start
+    finally:
+        if not opts.keep:
+            shutil.rmtree(work, ignore_errors=True)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="mutants/table.tsv")
+    parser.add_argument("--waivers", default="mutants/waivers.tsv")
+    parser.add_argument("--added", default="mutants/added_tests.tsv",
+                        help="tests written after a fault survived its table test")
+    parser.add_argument("--tests", default="dv/tests.list")
+    parser.add_argument("--template", required=True)
+    parser.add_argument("--outdir", required=True)
+    parser.add_argument("--scratch", default="",
+                        help="folder for the faulted copies, outside the repository")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--units", default="", help="comma-separated units to run")
+    parser.add_argument("--only", default="", help="comma-separated mutant ids to run")
+    parser.add_argument("--keep", action="store_true", help="keep the faulted copies")
+    opts = parser.parse_args()
+
+    opts.source = os.path.abspath(".")
+    opts.outdir = os.path.abspath(opts.outdir)
+    os.makedirs(opts.outdir, exist_ok=True)
+    own_scratch = not opts.scratch
+    if own_scratch:
+        opts.scratch = tempfile.mkdtemp(prefix="chn_mutants_")
+    opts.scratch = os.path.abspath(opts.scratch)
+    if os.path.commonpath([opts.scratch, opts.source]) == opts.source:
+        print("mutants: the scratch folder %s is inside the repository" % opts.scratch)
+        print("0 passed, 1 failed")
+        return 1
+    os.makedirs(opts.scratch, exist_ok=True)
+
+    rows = read_rows(opts.table, len(COLUMNS))
+    waivers = {}
+    if os.path.exists(opts.waivers):
+        for fields in read_rows(opts.waivers, 2):
+            waivers["mutant_" + fields[0]] = fields[1]
+    if len(waivers) > 2:
+        print("mutants: %d waivers, at most two are allowed" % len(waivers))
+        print("0 passed, 1 failed")
+        return 1
+    added_path, opts.added = opts.added, {}
+    if os.path.exists(added_path):
+        for fields in read_rows(added_path, 3):
+            opts.added.setdefault(fields[0], []).append(fields[1])
+    if opts.units:
+        units = set(opts.units.split(","))
+        rows = [r for r in rows if r[1] in units]
+    if opts.only:
+        ids = set(opts.only.split(","))
+        rows = [r for r in rows if r[0] in ids]
+    if not rows:
+        print("mutants: no mutant selected")
+        print("0 passed, 1 failed")
+        return 1
+    tests = read_tests(opts.tests)
+
+    print("mutants: %d faults on %d jobs, copies in %s" % (len(rows), opts.jobs, opts.scratch),
+          flush=True)
+    needed = sorted({r[7] for r in rows} | {t for r in rows for t in opts.added.get(r[0], [])})
+    opts.baseline = baseline(opts, tests, needed)
+    passed = failed = waived = 0
+    records = []
+    with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        for row, (name, status, reason, seconds) in zip(
+                rows, pool.map(lambda r: judge(r, opts, tests), rows)):
+            where = "%s:%s %s" % (row[2], row[3], row[7])
+            if status == "killed":
+                passed += 1
+                verdict = "PASS"
+            elif status == "survived" and name in waivers:
+                waived += 1
+                verdict = "WAIVED"
+                reason = waivers[name]
+            else:
+                failed += 1
+                verdict = "FAIL"
+            print("%-6s %-10s %-9s %6.1f s  %s  (%s)" % (verdict, name, status, seconds, where,
+                                                       reason), flush=True)
+            records.append("\t".join([row[0], status, "%.1f" % seconds, row[7], reason]))
+
+    with open(os.path.join(opts.outdir, "results.tsv"), "w") as handle:
+        handle.write("id\tstatus\tseconds\ttest\treason\n")
+        handle.write("\n".join(records) + "\n")
+    if own_scratch and not opts.keep:
+        shutil.rmtree(opts.scratch, ignore_errors=True)
+    if waived:
+        print("%d survivors waived in %s" % (waived, opts.waivers))
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
