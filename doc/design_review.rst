@@ -132,8 +132,8 @@ run plants the failing case and must be caught.
      - high
      - Wake hold (oldest request age or request count, latency-critical
        ports bypass). The power manager issues power-state commands itself.
-     - Power unit test (wake hold). The residency and clock-gating figures
-       are not yet tested
+     - Power unit test (wake hold). Top-level test ``low_power`` (residency
+       and scheduler clock enable at 5% random load)
    * - DR12
      - At 1600 to 6400 with a write as the last command, the blackout counted
        from that command is about 76 cycles against 64.

@@ -525,6 +525,85 @@ module tb_top #(
                s_axi_arready[0], s_axi_bvalid[0], s_axi_bready[0], s_axi_rvalid[0], s_axi_rready[0]);
   end
 
+  // Power-state residency from the DFI commands, and the scheduler clock enable
+  bit lp_on = 0;
+  longint lp_cycles = 0;
+  longint lp_low[NC];
+  longint lp_low_total[NC];
+  longint lp_gate_off[NC];
+  int lp_state[NC];
+  int lp_entries[NC];
+  int lp_entries_total[NC];
+  int lp_reads[NC];
+  logic [NC-1:0] sched_clk_en;
+
+  // The scheduler clock enable is internal to the channel wrapper, so it is read by name
+  for (genvar c = 0; c < NC; c++) begin : g_clk_en
+    assign sched_clk_en[c] = u_dut.g_ch[c].u_channel.sched_clk_en;
+  end
+
+  initial begin
+    for (int c = 0; c < NC; c++) begin
+      lp_low[c] = 0;
+      lp_low_total[c] = 0;
+      lp_gate_off[c] = 0;
+      lp_state[c] = CHN_PST_ACTIVE;
+      lp_entries[c] = 0;
+      lp_entries_total[c] = 0;
+      lp_reads[c] = 0;
+    end
+  end
+
+  // A state counts from the cycle after its entry command up to its exit command
+  always @(posedge clk) begin
+    if (lp_on) lp_cycles++;
+    for (int c = 0; c < NC; c++) begin
+      if (!rst_n) lp_state[c] = CHN_PST_ACTIVE;
+      if (lp_state[c] != CHN_PST_ACTIVE) begin
+        lp_low_total[c]++;
+        if (lp_on) lp_low[c]++;
+      end
+      if (lp_on && sched_clk_en[c] !== 1'b1) lp_gate_off[c]++;
+      for (int ph = 0; ph < 2; ph++) begin
+        automatic logic [4:0] cmd = dfi_cmd[(c*2+ph)*5+:5];
+        if (cmd == CHN_CMD_PDE || cmd == CHN_CMD_SRE) begin
+          lp_entries_total[c]++;
+          if (lp_on) lp_entries[c]++;
+        end
+        if (cmd == CHN_CMD_RD && lp_on) lp_reads[c]++;
+        case (cmd)
+          CHN_CMD_PDE: lp_state[c] = (lp_state[c] == CHN_PST_SR) ? CHN_PST_SRPD : CHN_PST_PD;
+          CHN_CMD_PDX: lp_state[c] = (lp_state[c] == CHN_PST_SRPD) ? CHN_PST_SR : CHN_PST_ACTIVE;
+          CHN_CMD_SRE: lp_state[c] = CHN_PST_SR;
+          CHN_CMD_SRX: lp_state[c] = CHN_PST_ACTIVE;
+          CHN_CMD_DSE: lp_state[c] = CHN_PST_DS;
+          CHN_CMD_DSX: lp_state[c] = CHN_PST_SR;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // First WR to one bank and column of one channel after the watch is armed
+  bit wr_watch = 0;
+  int wr_watch_ch;
+  int wr_watch_bg;
+  int wr_watch_ba;
+  int wr_watch_col;
+  longint wr_watch_time = -1;
+
+  always @(posedge clk) begin
+    if (wr_watch && wr_watch_time < 0) begin
+      for (int ph = 0; ph < 2; ph++) begin
+        automatic int slice = wr_watch_ch * 2 + ph;
+        if (dfi_cmd[slice*5+:5] == CHN_CMD_WR && int'(dfi_bg[slice*2+:2]) == wr_watch_bg &&
+            int'(dfi_ba[slice*2+:2]) == wr_watch_ba && int'(dfi_col[slice*6+:6]) == wr_watch_col &&
+            wr_watch_time < 0)
+          wr_watch_time = $time;
+      end
+    end
+  end
+
   // Outputs must be known and idle while the clk domain is in reset
   logic rst_q = 1'b0;
   always @(posedge clk) begin
@@ -1516,6 +1595,430 @@ module tb_top #(
     end
   endtask
 
+  // Regulation on the 6400 set. Ports 0 to 2 are guaranteed at 0.30, 0.25 and 0.15 lines per cycle,
+  // 70% of the peak of one line per cycle over both channels. Ports 3 to 5 are best-effort. Every
+  // port offers sequential four-line reads without pause, so every port is oversubscribed.
+  localparam int REG_WARMUP = 5000;
+  localparam int REG_WINDOW = 10000;
+  localparam int REG_WINDOWS = 6;
+  localparam int REG_TARGET = 95;
+  localparam int REG_GUARANTEED = 3;
+
+  task automatic test_regulation();
+    int rate[REG_GUARANTEED] = '{19661, 16384, 9830};
+    real worst[REG_GUARANTEED];
+    int next_line[NP];
+    int beats_before[NP];
+    bit feed_on = 1;
+    bit pass = 1;
+    $display("[%0t] regulation: guarantees of 0.30, 0.25 and 0.15 lines per cycle, all ports oversubscribed", $time);
+    if (NP < 6) begin
+      report_error("regulation: needs the six ports of the large build");
+      return;
+    end
+    bring_up();
+    for (int p = 0; p < NP; p++) begin
+      bit guaranteed = (p < REG_GUARANTEED);
+      u_apb.wr(port_reg(p, CHN_REG_PORT_CLASS), guaranteed ? 32'h1 : 32'h0);
+      u_apb.wr(port_reg(p, CHN_REG_PORT_RD_RATE), guaranteed ? 32'(rate[p]) : 32'h8000);
+      u_apb.wr(port_reg(p, CHN_REG_PORT_RD_BURST), 32'd64);
+      next_line[p] = 0;
+    end
+    for (int g = 0; g < REG_GUARANTEED; g++) worst[g] = 1.0e9;
+    set_traffic_knobs(0, 100, 32);
+    fork
+      // Keep eight bursts waiting on every port
+      while (feed_on) begin
+        for (int p = 0; p < NP; p++) begin
+          while (ports[p].ar_q.size() < 8) begin
+            post(make_txn(0, p, 8'(next_line[p] / 4 % 4), region_base(p) + 36'(next_line[p] % 16384) * 36'd64,
+                          8'd7, 3'd5, BURST_INCR));
+            next_line[p] += 4;
+          end
+        end
+        @(posedge clk);
+      end
+      begin
+        wait_cycles(REG_WARMUP);
+        util_cycles = 0;
+        for (int c = 0; c < NC; c++) util_busy[c] = 0;
+        util_on = 1;
+        for (int w = 0; w < REG_WINDOWS; w++) begin
+          string text = "";
+          for (int p = 0; p < NP; p++) beats_before[p] = ports[p].rd_beats;
+          wait_cycles(REG_WINDOW);
+          for (int p = 0; p < NP; p++) begin
+            int lines = (ports[p].rd_beats - beats_before[p]) / 2;
+            text = {text, $sformatf(" p%0d %0d", p, lines)};
+            if (p < REG_GUARANTEED) begin
+              real pct = 100.0 * real'(lines) / (real'(rate[p]) / 65536.0 * real'(REG_WINDOW));
+              if (pct < worst[p]) worst[p] = pct;
+              if (pct < real'(REG_TARGET))
+                $display("  window %0d: port %0d got %0d lines, %0.1f%% of its rate", w, p, lines, pct);
+            end
+          end
+          $display("[%0t] regulation: window %0d lines delivered:%s", $time, w, text);
+        end
+        util_on = 0;
+        feed_on = 0;
+      end
+    join
+    for (int c = 0; c < NC; c++)
+      $display("  channel %0d data bus busy %0.1f%% over the windows", c,
+               100.0 * real'(util_busy[c]) / (2.0 * real'(util_cycles)));
+    for (int g = 0; g < REG_GUARANTEED; g++) begin
+      $display("MEASURED regulation port%0d %0.1f target %0d", g, worst[g], REG_TARGET);
+      if (worst[g] < real'(REG_TARGET)) begin
+        $display("FAIL regulation port%0d: %0.1f%% of its rate in its worst window, below %0d%%", g,
+                 worst[g], REG_TARGET);
+        pass = 0;
+      end
+    end
+    if (!pass) report_error("regulation: a guaranteed port got less than its target share of its rate");
+    for (int p = 0; p < NP; p++) ports[p].cancel_queued();
+    wait_idle(200000, "drain after the windows");
+  endtask
+
+  // Low-power residency at 5% random read load on the 6400 set. The idle timers are values a user
+  // would program for a lightly loaded channel, not the package defaults, because a 64-cycle
+  // power-down timer with no wake hold never expires at one read per 40 cycles per channel:
+  // PWR_PD_IDLE 16, WAKE_AGE 320 cycles and WAKE_COUNT 4 (+PD_IDLE, +WAKE_AGE and +WAKE_COUNT
+  // override them). Refresh is all-bank, because a per-bank
+  // refresh every 97 cycles would wake a parked channel each time. The scheduler clock enable is
+  // read by hierarchical name (u_dut.g_ch[c].u_channel.sched_clk_en), the only internal signal used.
+  localparam int LP_PD_IDLE = 16;
+  localparam int LP_WAKE_AGE = 320;
+  localparam int LP_WAKE_COUNT = 4;
+  localparam int LP_SERVICE = 300;
+  localparam int LP_WARMUP = 10000;
+  localparam int LP_WINDOW = 120000;
+  localparam int LP_RES_TARGET = 70;
+  localparam int LP_GATE_TARGET = 60;
+
+  task automatic test_low_power();
+    bit [31:0] v;
+    bit gen_on = 1;
+    bit pass = 1;
+    longint clear_lo[NC];
+    longint clear_hi[NC];
+    longint read_lo[NC];
+    longint read_hi[NC];
+    int entries_clear[NC];
+    longint counted[NC];
+    longint active[NC];
+    int posted = 0;
+    int pd_idle = LP_PD_IDLE;
+    int wake_age = LP_WAKE_AGE;
+    int wake_count = LP_WAKE_COUNT;
+    chn_axi_txn measured[$];
+    longint posted_at[$];
+    longint t_window_start = -1;
+    longint latency_bound;
+    longint latency_max = 0;
+    longint latency_sum = 0;
+    int late = 0;
+    void'($value$plusargs("PD_IDLE=%d", pd_idle));
+    void'($value$plusargs("WAKE_AGE=%d", wake_age));
+    void'($value$plusargs("WAKE_COUNT=%d", wake_count));
+    $display("[%0t] low_power: 5%% random reads, PD idle %0d, wake hold age %0d count %0d", $time,
+             pd_idle, wake_age, wake_count);
+    bring_up(0, 1, 0, 1);
+
+    // Refresh debt must stay within its limit while the channels are parked (device check in
+    // sixteenths of an interval, two intervals of margin as in the channel testbench)
+    g_ch[0].u_phy.u_device.set_debt_bound((chn_dv_pkg::REF_DEBT_LIMIT + 2) * 16,
+                                          -(chn_dv_pkg::REF_CREDIT + 2) * 16 - 16);
+    g_ch[NC-1].u_phy.u_device.set_debt_bound((chn_dv_pkg::REF_DEBT_LIMIT + 2) * 16,
+                                             -(chn_dv_pkg::REF_CREDIT + 2) * 16 - 16);
+    u_apb.wr(CHN_REG_PWR_PD_IDLE, 32'(pd_idle));
+    u_apb.wr(CHN_REG_PWR_WAKE, 32'(wake_age | (wake_count << 16)));
+    set_traffic_knobs(0, 100, 64);
+    fork
+      // One line read per 20 cycles on average over both channels
+      while (gen_on) begin
+        @(posedge clk);
+        if ($urandom_range(0, 19) == 0) begin
+          bit [35:0] a = 36'h0400_0000 + (36'($urandom_range(0, 32'h000F_FFFF)) << 6);
+          chn_axi_txn t = make_txn(0, $urandom_range(0, NP - 1), 8'($urandom_range(0, 3)), a, 8'd1, 3'd5,
+                                   BURST_INCR);
+          post(t);
+          if (lp_on) begin
+            measured.push_back(t);
+            posted_at.push_back($time);
+          end
+          posted++;
+        end
+      end
+      begin
+        wait_cycles(LP_WARMUP);
+        for (int c = 0; c < NC; c++) clear_lo[c] = lp_low_total[c];
+        u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);
+        for (int c = 0; c < NC; c++) begin
+          clear_hi[c] = lp_low_total[c];
+          entries_clear[c] = lp_entries_total[c];
+          lp_low[c] = 0;
+          lp_gate_off[c] = 0;
+          lp_entries[c] = 0;
+          lp_reads[c] = 0;
+        end
+        lp_cycles = 0;
+        lp_on = 1;
+        for (int step = 0; step < LP_WINDOW / 20000; step++) begin
+          wait_cycles(20000);
+          $display("[%0t] low_power: %0d cycles measured, ch0 %0.1f%% parked, scheduler clock off %0.1f%%",
+                   $time, lp_cycles, 100.0 * real'(lp_low[0]) / real'(lp_cycles),
+                   100.0 * real'(lp_gate_off[0]) / real'(lp_cycles));
+        end
+        lp_on = 0;
+
+        // Residency counters, read while the counts go on
+        for (int c = 0; c < NC; c++) begin
+          bit [15:0] base = CHN_REG_CNT_CH_BASE + 16'(c) * CHN_REG_CNT_CH_STRIDE;
+          read_lo[c] = lp_low_total[c];
+          counted[c] = 0;
+          u_apb.rd(base + CHN_REG_CNT_RES_PD, v);
+          counted[c] += v;
+          u_apb.rd(base + CHN_REG_CNT_RES_SR, v);
+          counted[c] += v;
+          u_apb.rd(base + CHN_REG_CNT_RES_SRPD, v);
+          counted[c] += v;
+          u_apb.rd(base + CHN_REG_CNT_RES_DS, v);
+          counted[c] += v;
+          read_hi[c] = lp_low_total[c];
+          u_apb.rd(base + CHN_REG_CNT_RES_ACTIVE, v);
+          active[c] = v;
+        end
+        gen_on = 0;
+      end
+    join
+    wait_idle(200000, "reads of the window");
+
+    // The wake hold must release a parked channel once its oldest request is WAKE_AGE cycles old,
+    // so no read of the window may wait much longer than that from the time it was posted
+    latency_bound = wake_age + LP_SERVICE;
+    foreach (measured[i]) begin
+      longint lat = (measured[i].t_done - posted_at[i]) / CLK_PS;
+      latency_sum += lat;
+      if (lat > latency_max) latency_max = lat;
+      if (lat > latency_bound) late++;
+    end
+    $display("[%0t] low_power: %0d reads posted, %0d in the window, latency mean %0.1f max %0d cycles", $time,
+             posted, measured.size(), real'(latency_sum) / real'(measured.size() > 0 ? measured.size() : 1),
+             latency_max);
+    if (late > 0)
+      report_error($sformatf("low_power: %0d of %0d reads took longer than WAKE_AGE plus %0d cycles (%0d), longest %0d",
+                             late, measured.size(), LP_SERVICE, latency_bound, latency_max));
+    for (int c = 0; c < NC; c++) begin
+      real res = 100.0 * real'(lp_low[c]) / real'(lp_cycles);
+      real gate = 100.0 * real'(lp_gate_off[c]) / real'(lp_cycles);
+      longint lo, hi;
+      int slack;
+      $display("  channel %0d: %0d reads (%0.2f per 40 cycles), %0d power-down or self-refresh entries, %0d of %0d cycles parked",
+               c, lp_reads[c], 40.0 * real'(lp_reads[c]) / real'(lp_cycles), lp_entries[c], lp_low[c], lp_cycles);
+      $display("MEASURED low_power_residency ch%0d %0.1f target %0d", c, res, LP_RES_TARGET);
+      $display("MEASURED low_power_sched_clock_off ch%0d %0.1f target %0d", c, gate, LP_GATE_TARGET);
+      if (res < real'(LP_RES_TARGET)) begin
+        $display("FAIL low_power ch%0d: %0.1f%% of cycles in power-down or self-refresh, below %0d%%", c, res,
+                 LP_RES_TARGET);
+        pass = 0;
+      end
+      if (gate < real'(LP_GATE_TARGET)) begin
+        $display("FAIL low_power ch%0d: scheduler clock enable off %0.1f%% of cycles, below %0d%%", c, gate,
+                 LP_GATE_TARGET);
+        pass = 0;
+      end
+      if (late > 0)
+        $display("FAIL low_power ch%0d: the figures above do not count, because reads waited past the wake hold", c);
+
+      // Each state boundary may fall one cycle either way in the counters
+      lo = read_lo[c] - clear_hi[c];
+      hi = read_hi[c] - clear_lo[c];
+      slack = 2 * (lp_entries_total[c] - entries_clear[c]) + 4;
+      $display("  channel %0d: residency counters PD+SR+SRPD+DS %0d, ACTIVE %0d, DFI count between %0d and %0d (slack %0d)",
+               c, counted[c], active[c], lo, hi, slack);
+      if (counted[c] < lo - slack || counted[c] > hi + slack)
+        report_error($sformatf("low_power ch%0d: residency counters give %0d parked cycles, the DFI commands %0d to %0d",
+                               c, counted[c], lo, hi));
+    end
+    if (!pass) report_error("low_power: measured residency or clock gating below target");
+  endtask
+
+  // Channel, bank group, bank and column of a line under the map that bring_up programs
+  function automatic void line_place(bit [35:0] addr, output int ch, output int bg, output int ba,
+                                     output int col);
+    bit [29:0] line = addr[35:6];
+    if (NC == 1) begin
+      ch = 0;
+      bg = {line[1], line[0]};
+      ba = {line[3], line[2]};
+      col = int'(line[9:4]);
+    end else begin
+      ch = line[2];
+      bg = {line[1], line[0]};
+      ba = {line[4], line[3]};
+      col = int'(line[10:5]);
+    end
+  endfunction
+
+  // A read accepted after the B of a write to its line, from another port, while reads of other
+  // lines keep the read queue busy, so the write is usually still queued when the read arrives
+  localparam int RAB_ROUNDS = 12;
+
+  task automatic test_read_after_b_same_line();
+    int reached = 0;
+    $display("[%0t] read_after_b_same_line: read of a line right after the B of its write", $time);
+    bring_up();
+    set_traffic_knobs(0, 100, 32);
+    for (int round = 0; round < RAB_ROUNDS; round++) begin
+      bit [35:0] line = region_base(1) + 36'h0004_0000 + 36'(round) * 36'h0000_1040;
+      int reader = (round % 2) ? 2 : NP - 1;
+      chn_axi_txn w, r;
+
+      // Write old data to the line first
+      post(make_txn(1, 1, 8'h1, line, 8'd1, 3'd5, BURST_INCR));
+      wait_idle(20000, "first write of the line");
+
+      // Reads of other rows of the same bank and of other banks from two ports
+      for (int i = 1; i <= 24; i++) begin
+        post(make_txn(0, 0, 8'(i % 4), line + 36'(i) * 36'h0002_0000, 8'd1, 3'd5, BURST_INCR));
+        post(make_txn(0, 3 % NP, 8'(i % 4), line + 36'(i) * 36'h0002_0000 + 36'h200, 8'd1, 3'd5, BURST_INCR));
+      end
+      wait_cycles(60 + $urandom_range(0, 40));
+
+      // Partial write, then the read as soon as its B is back
+      w = make_txn(1, 1, 8'h2, line, 8'd1, 3'd5, BURST_INCR, 0);
+      line_place(line, wr_watch_ch, wr_watch_bg, wr_watch_ba, wr_watch_col);
+      wr_watch_time = -1;
+      wr_watch = 1;
+      post(w);
+      while (!w.done) @(posedge clk);
+      wait_cycles(round % 3);
+      r = make_txn(0, reader, 8'h7, line, 8'd1, 3'd5, BURST_INCR);
+      post(r);
+      wait_idle(50000, "read after B");
+      wr_watch = 0;
+      if (r.t_addr <= w.t_done) report_error("read_after_b_same_line: read accepted before the write's B");
+      if (wr_watch_time < 0) begin
+        report_error($sformatf("read_after_b_same_line: no WR to channel %0d bank group %0d bank %0d column %0d seen",
+                               wr_watch_ch, wr_watch_bg, wr_watch_ba, wr_watch_col));
+      end else begin
+        if (wr_watch_time > r.t_addr) reached++;
+        $display("[%0t] read_after_b_same_line: round %0d, B at %0t, read from port %0d accepted at %0t, WR issued at %0t (%s)",
+                 $time, round, w.t_done, reader, r.t_addr, wr_watch_time,
+                 wr_watch_time > r.t_addr ? "still queued at the read" : "already issued");
+      end
+    end
+    $display("read_after_b_same_line: the write was still queued when the read arrived in %0d of %0d rounds",
+             reached, RAB_ROUNDS);
+    if (reached == 0)
+      report_error("read_after_b_same_line: the write had issued before the read in every round, so the case was not reached");
+  endtask
+
+  // A best-effort port with the hard limit, a rate of one line per 65,536 cycles and an empty
+  // bucket holds reads in the active copies when a switch is requested. The bound covers a drain
+  // of full queues at one line per tRC, self-refresh, relock and exits, well under 3,000 cycles,
+  // and is far below the 65,536 cycles that one line of the held port needs at its rate.
+  localparam int HL_SWITCH_BOUND = 5000;
+  localparam int HL_HELD_LINES = 16;
+
+  function automatic bit others_idle(int held);
+    for (int p = 0; p < NP; p++) if (p != held && !ports[p].idle()) return 0;
+    return 1;
+  endfunction
+
+  task automatic wait_others_idle(int held, int limit, string what);
+    int waited = 0;
+    while (!others_idle(held) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!others_idle(held))
+      report_error($sformatf("switch_drain_hard_limit: %s not finished in %0d cycles on the other ports", what, limit));
+    else
+      $display("[%0t] switch_drain_hard_limit: %s finished on the other ports in %0d cycles", $time, what, waited);
+  endtask
+
+  task automatic post_others(int held, int per_port);
+    for (int p = 0; p < NP; p++) begin
+      if (p == held) continue;
+      for (int i = 0; i < per_port; i++)
+        post(rand_burst($urandom_range(0, 99) < 40, p, region_base(p), 8192, 0, 0, 7));
+    end
+  endtask
+
+  task automatic test_switch_drain_hard_limit();
+    int held = NP - 1;
+    int targets[2] = '{CHN_RATE_3200, CHN_RATE_6400};
+    bit [31:0] status;
+    $display("[%0t] switch_drain_hard_limit: port %0d held by its hard limit when a switch is armed", $time, held);
+    bring_up();
+    set_traffic_knobs(0, 100, 32);
+    u_apb.wr(port_reg(held, CHN_REG_PORT_CLASS), 32'h4);
+    u_apb.wr(port_reg(held, CHN_REG_PORT_RD_RATE), 32'h1);
+    u_apb.wr(port_reg(held, CHN_REG_PORT_RD_BURST), 32'h1);
+    for (int round = 0; round < 2; round++) begin
+      chn_axi_txn reads[$];
+      int served = 0;
+      int allowance = (round == 0) ? 5 : 0;
+      longint t_req, t_done;
+      longint sw_cycles;
+
+      // Held reads on both channels, next to traffic of the other ports
+      for (int i = 0; i < HL_HELD_LINES; i++) begin
+        chn_axi_txn t = make_txn(0, held, 8'(i % 4), region_base(held) + 36'(round * 4096 + i * 64), 8'd0, 3'd5,
+                                 BURST_INCR);
+        post(t);
+        reads.push_back(t);
+      end
+      post_others(held, 40);
+      wait_others_idle(held, 200000, "traffic beside the held port");
+      wait_cycles(500);
+      foreach (reads[i]) begin
+        if (reads[i].done) served++;
+        if (reads[i].t_addr < 0) report_error($sformatf("switch_drain_hard_limit: held read %0d not accepted before the switch", i));
+      end
+      $display("[%0t] switch_drain_hard_limit: round %0d, %0d of %0d held-port reads served before the switch", $time,
+               round, served, HL_HELD_LINES);
+      if (served > allowance)
+        report_error($sformatf("switch_drain_hard_limit: %0d reads of the hard-limited port served with an empty bucket, at most %0d allowed",
+                               served, allowance));
+      if (served == HL_HELD_LINES) report_error("switch_drain_hard_limit: no read held, so the case was not reached");
+
+      // Switch with more traffic on the other ports
+      post_others(held, 40);
+      wait_cycles(200);
+      t_req = cycle;
+      u_apb.wr(CHN_REG_SWITCH, 32'(targets[round]) | 32'h100);
+      forever begin
+        u_apb.rd(CHN_REG_STATUS, status);
+        if (!status[CHN_ST_SWITCH_BUSY] && status[CHN_ST_RATE+:2] == 2'(targets[round])) break;
+        if (cycle - t_req > 20 * HL_SWITCH_BOUND) break;
+      end
+      t_done = cycle;
+      sw_cycles = t_done - t_req;
+      $display("MEASURED switch_drain_hard_limit round%0d %0d target %0d", round, sw_cycles, HL_SWITCH_BOUND);
+      if (!(!status[CHN_ST_SWITCH_BUSY] && status[CHN_ST_RATE+:2] == 2'(targets[round]))) begin
+        $display("FAIL switch_drain_hard_limit: switch to rate %0d not done after %0d cycles (STATUS 0x%08h)",
+                 targets[round], sw_cycles, status);
+        report_error("switch_drain_hard_limit: the switch did not complete");
+        finish_test();
+      end
+      if (sw_cycles > HL_SWITCH_BOUND) begin
+        $display("FAIL switch_drain_hard_limit: switch took %0d cycles, bound %0d", sw_cycles, HL_SWITCH_BOUND);
+        report_error("switch_drain_hard_limit: switch over its bound");
+      end
+
+      // The drain served the held reads, and the other ports go on
+      wait_idle(20000, "held reads after the swap");
+      served = 0;
+      foreach (reads[i]) if (reads[i].done) served++;
+      if (served != HL_HELD_LINES)
+        report_error($sformatf("switch_drain_hard_limit: %0d of %0d held reads served", served, HL_HELD_LINES));
+      post_others(held, 20);
+      wait_others_idle(held, 200000, "traffic after the switch");
+    end
+  endtask
+
   // Test selection
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
@@ -1547,6 +2050,10 @@ module tb_top #(
       "switch_refresh_debt": test_switch_refresh_debt();
       "rfm_write_batch": test_rfm_write_batch();
       "bucket_reprogram": test_bucket_reprogram();
+      "regulation": test_regulation();
+      "low_power": test_low_power();
+      "read_after_b_same_line": test_read_after_b_same_line();
+      "switch_drain_hard_limit": test_switch_drain_hard_limit();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
