@@ -18,6 +18,7 @@ module chn_admit #(
     port_rd_hi,
     port_wr_hi,
     cfg_port,
+    adm_copy,
     adm_open,
     rd_full,
     wr_full,
@@ -55,11 +56,12 @@ module chn_admit #(
   input wire [NUM_PORTS-1:0] port_rd_hi;
   input wire [NUM_PORTS-1:0] port_wr_hi;
   input wire [NUM_PORTS*CHN_CP_W-1:0] cfg_port;
-  input wire adm_open;
-  input wire rd_full;
-  input wire wr_full;
-  input wire [NUM_PORTS*CNT_W-1:0] rd_port_count;
-  input wire [NUM_PORTS*CNT_W-1:0] wr_port_count;
+  input wire adm_copy;
+  input wire [1:0] adm_open;
+  input wire [1:0] rd_full;
+  input wire [1:0] wr_full;
+  input wire [2*NUM_PORTS*CNT_W-1:0] rd_port_count;
+  input wire [2*NUM_PORTS*CNT_W-1:0] wr_port_count;
   output wire adm_rd_en;
   output reg [CHN_PORT_W-1:0] adm_rd_port;
   output reg [CHN_LR_W-1:0] adm_rd_lr;
@@ -72,29 +74,37 @@ module chn_admit #(
   integer p;
   integer k;
 
-  // Ports under their cap in the admission copy
-  reg [NUM_PORTS-1:0] rd_room;
-  reg [NUM_PORTS-1:0] wr_room;
+  // Ports with room in each copy, selected by the admission copy last because the copy
+  // can change with the swap pulse of this cycle
+  reg [2*NUM_PORTS-1:0] rd_room;
+  reg [2*NUM_PORTS-1:0] wr_room;
+  integer c;
 
   always @(*) begin
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      rd_room[p] = ({{(CMP_W - CHN_CP_CAP_W) {1'b0}}, cfg_port[p*CHN_CP_W+CHN_CP_RD_CAP+:CHN_CP_CAP_W]} >
-                    {{(CMP_W - CNT_W) {1'b0}}, rd_port_count[p*CNT_W+:CNT_W]});
-      wr_room[p] = ({{(CMP_W - CHN_CP_CAP_W) {1'b0}}, cfg_port[p*CHN_CP_W+CHN_CP_WR_CAP+:CHN_CP_CAP_W]} >
-                    {{(CMP_W - CNT_W) {1'b0}}, wr_port_count[p*CNT_W+:CNT_W]});
+    for (c = 0; c < 2; c = c + 1) begin
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        rd_room[c*NUM_PORTS+p] = adm_open[c] & ~rd_full[c] &
+            ({{(CMP_W - CHN_CP_CAP_W) {1'b0}}, cfg_port[p*CHN_CP_W+CHN_CP_RD_CAP+:CHN_CP_CAP_W]} >
+             {{(CMP_W - CNT_W) {1'b0}}, rd_port_count[(c*NUM_PORTS+p)*CNT_W+:CNT_W]});
+        wr_room[c*NUM_PORTS+p] = adm_open[c] & ~wr_full[c] &
+            ({{(CMP_W - CHN_CP_CAP_W) {1'b0}}, cfg_port[p*CHN_CP_W+CHN_CP_WR_CAP+:CHN_CP_CAP_W]} >
+             {{(CMP_W - CNT_W) {1'b0}}, wr_port_count[(c*NUM_PORTS+p)*CNT_W+:CNT_W]});
+      end
     end
   end
 
-  wire [NUM_PORTS-1:0] rd_req = rd_req_valid & rd_room & {NUM_PORTS{adm_open & ~rd_full}};
-  wire [NUM_PORTS-1:0] wr_req = wr_req_valid & wr_room & {NUM_PORTS{adm_open & ~wr_full}};
+  wire [NUM_PORTS-1:0] rd_req = rd_req_valid &
+      (adm_copy ? rd_room[NUM_PORTS+:NUM_PORTS] : rd_room[0+:NUM_PORTS]);
+  wire [NUM_PORTS-1:0] wr_req = wr_req_valid &
+      (adm_copy ? wr_room[NUM_PORTS+:NUM_PORTS] : wr_room[0+:NUM_PORTS]);
 
   // Prefer the high regulator tier
   wire [NUM_PORTS-1:0] rd_pool = (|(rd_req & port_rd_hi)) ? (rd_req & port_rd_hi) : rd_req;
   wire [NUM_PORTS-1:0] wr_pool = (|(wr_req & port_wr_hi)) ? (wr_req & port_wr_hi) : wr_req;
 
   // Pools over the whole port field
-  reg  [PORT_SPAN-1:0] rd_pool_all;
-  reg  [PORT_SPAN-1:0] wr_pool_all;
+  reg [PORT_SPAN-1:0] rd_pool_all;
+  reg [PORT_SPAN-1:0] wr_pool_all;
 
   always @(*) begin
     rd_pool_all = {PORT_SPAN{1'b0}};

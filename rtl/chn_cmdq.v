@@ -313,11 +313,12 @@ module chn_cmdq #(
       .port_rd_hi(port_rd_hi),
       .port_wr_hi(port_wr_hi),
       .cfg_port(cfg_port),
-      .adm_open(copy_en[adm_copy]),
-      .rd_full(copy_rd_full[adm_copy]),
-      .wr_full(copy_wr_full[adm_copy]),
-      .rd_port_count(copy_rd_port_count[adm_copy*NUM_PORTS*CNT_W+:NUM_PORTS*CNT_W]),
-      .wr_port_count(copy_wr_port_count[adm_copy*NUM_PORTS*CNT_W+:NUM_PORTS*CNT_W]),
+      .adm_copy(adm_copy),
+      .adm_open(copy_en),
+      .rd_full(copy_rd_full),
+      .wr_full(copy_wr_full),
+      .rd_port_count(copy_rd_port_count),
+      .wr_port_count(copy_wr_port_count),
       .adm_rd_en(adm_rd_en),
       .adm_rd_port(adm_rd_port),
       .adm_rd_lr(adm_rd_lr),
@@ -331,14 +332,37 @@ module chn_cmdq #(
   // Write data and enables, one row per write slot of both copies
   wire [WD_W-1:0] wd_rd_line;
 
+  // Write the line one cycle after admission, which keeps the free-slot search and the port
+  // arbitration off the RAM inputs. A write issues no earlier than four cycles after its
+  // admission and its row was released before it was allocated, so nothing reads the row
+  // in between.
+  reg wd_wr_en_q;
+  reg [WD_ROW_W-1:0] wd_wr_row_q;
+  reg [WD_W-1:0] wd_wr_line_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wd_wr_en_q <= 1'b0;
+    end else begin
+      wd_wr_en_q <= adm_wr_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adm_wr_en) begin
+      wd_wr_row_q  <= {adm_copy, adm_wr_slot};
+      wd_wr_line_q <= adm_wr_line;
+    end
+  end
+
   chn_ram_1r1w #(
       .WIDTH(WD_W),
       .DEPTH(WD_ROWS)
   ) u_wdata (
       .clk(clk),
-      .wr_en(adm_wr_en),
-      .wr_addr({adm_copy, adm_wr_slot}),
-      .wr_data(adm_wr_line),
+      .wr_en(wd_wr_en_q),
+      .wr_addr(wd_wr_row_q),
+      .wr_data(wd_wr_line_q),
       .rd_en(wd_rd_en),
       .rd_addr(wd_rd_row),
       .rd_data(wd_rd_line)

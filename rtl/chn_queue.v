@@ -255,7 +255,6 @@ module chn_queue #(
   wire [LINE_W-1:0] new_wr_line = adm_wr_lr[CHN_LR_COL+:LINE_W];
   reg pend_rd_q;
   reg pend_wr_q;
-  reg pend_pair_q;
   reg [RQ_IDX_W-1:0] pend_rd_slot_q;
   reg [WQ_IDX_W-1:0] pend_wr_slot_q;
   reg [LINE_W-1:0] pend_rd_line_q;
@@ -263,13 +262,11 @@ module chn_queue #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_rd_q   <= 1'b0;
-      pend_wr_q   <= 1'b0;
-      pend_pair_q <= 1'b0;
+      pend_rd_q <= 1'b0;
+      pend_wr_q <= 1'b0;
     end else begin
-      pend_rd_q   <= adm_rd_en;
-      pend_wr_q   <= adm_wr_en;
-      pend_pair_q <= adm_rd_en & adm_wr_en & (new_rd_line == new_wr_line);
+      pend_rd_q <= adm_rd_en;
+      pend_wr_q <= adm_wr_en;
     end
   end
 
@@ -280,14 +277,17 @@ module chn_queue #(
     pend_wr_line_q <= new_wr_line;
   end
 
+  // A read and a write of one line admitted together, compared from the registered lines
+  // to keep the port arbitration out of the compare
+  wire pend_pair = pend_rd_q & pend_wr_q & (pend_rd_line_q == pend_wr_line_q);
   wire [RQ-1:0] pend_rd_oh = {{(RQ - 1) {1'b0}}, pend_rd_q} << pend_rd_slot_q;
   wire [WQ-1:0] pend_wr_oh = {{(WQ - 1) {1'b0}}, pend_wr_q} << pend_wr_slot_q;
 
   // Find the youngest entry of each pending line
-  reg  [RQ-1:0] rd_hit_by_rd;
-  reg  [RQ-1:0] rd_hit_by_wr;
-  reg  [WQ-1:0] wr_hit_by_rd;
-  reg  [WQ-1:0] wr_hit_by_wr;
+  reg [RQ-1:0] rd_hit_by_rd;
+  reg [RQ-1:0] rd_hit_by_wr;
+  reg [WQ-1:0] wr_hit_by_rd;
+  reg [WQ-1:0] wr_hit_by_wr;
 
   always @(*) begin
     for (i = 0; i < RQ; i = i + 1) begin
@@ -334,11 +334,11 @@ module chn_queue #(
   end
 
   // A read admitted with a write to its line is ordered behind that write
-  wire new_rd_link_v = pend_pair_q | (|rd_hit_by_rd) | (|wr_hit_by_rd);
-  wire new_rd_link_wr = pend_pair_q | rd_pred_wr;
-  wire [SLOT_W-1:0] new_rd_link_slot = pend_pair_q ?
+  wire new_rd_link_v = pend_pair | (|rd_hit_by_rd) | (|wr_hit_by_rd);
+  wire new_rd_link_wr = pend_pair | rd_pred_wr;
+  wire [SLOT_W-1:0] new_rd_link_slot = pend_pair ?
       {{(SLOT_W - WQ_IDX_W) {1'b0}}, pend_wr_slot_q} : rd_pred_slot;
-  wire new_rd_link_gen = pend_pair_q ? wr_gen_q[pend_wr_slot_q] : rd_pred_gen;
+  wire new_rd_link_gen = pend_pair ? wr_gen_q[pend_wr_slot_q] : rd_pred_gen;
   wire new_wr_link_v = (|rd_hit_by_wr) | (|wr_hit_by_wr);
   wire [RQ-1:0] rd_tail_clear = rd_hit_by_rd | rd_hit_by_wr;
   wire [WQ-1:0] wr_tail_clear = wr_hit_by_rd | wr_hit_by_wr;
@@ -416,7 +416,10 @@ module chn_queue #(
     end
   endgenerate
 
-  // Next ages and their flags
+  // Next ages and their flags. An entry allocated this cycle starts at age 0, which is never
+  // past a bound, so the compares run on the old entries' ports and ages alone.
+  wire [RQ-1:0] alloc_rd = rd_free_oh & {RQ{adm_rd_en}};
+  wire [WQ-1:0] alloc_wr = wr_free_oh & {WQ{adm_wr_en}};
   reg [RQ*AGE_W-1:0] rd_age_d;
   reg [WQ*AGE_W-1:0] wr_age_d;
   reg [RQ-1:0] rd_starve_d;
@@ -435,35 +438,27 @@ module chn_queue #(
     port_tmp = {CHN_PORT_W{1'b0}};
     for (i = 0; i < RQ; i = i + 1) begin
       age_tmp = rd_age_q[i*AGE_W+:AGE_W];
-      if (adm_rd_en && rd_free_oh[i]) begin
-        age_tmp  = {AGE_W{1'b0}};
-        port_tmp = adm_rd_port;
-      end else begin
-        if (age_tmp != AGE_MAX) begin
-          age_tmp = age_tmp + {{(AGE_W - 1) {1'b0}}, 1'b1};
-        end
-        port_tmp = rd_port_q[i*CHN_PORT_W+:CHN_PORT_W];
+      if (age_tmp != AGE_MAX) begin
+        age_tmp = age_tmp + {{(AGE_W - 1) {1'b0}}, 1'b1};
       end
-      rd_age_d[i*AGE_W+:AGE_W] = age_tmp;
-      rd_starve_d[i] = (age_tmp > starve_bound);
-      rd_urgent_d[i] = port_lat_crit[port_tmp] & (age_tmp > port_age_bound[port_tmp*AGE_W+:AGE_W]);
+      port_tmp = rd_port_q[i*CHN_PORT_W+:CHN_PORT_W];
+      rd_starve_d[i] = ~alloc_rd[i] & (age_tmp > starve_bound);
+      rd_urgent_d[i] = ~alloc_rd[i] & port_lat_crit[port_tmp] &
+          (age_tmp > port_age_bound[port_tmp*AGE_W+:AGE_W]);
+      rd_age_d[i*AGE_W+:AGE_W] = alloc_rd[i] ? {AGE_W{1'b0}} : age_tmp;
       rd_tier_d[i] = rd_hi_all[rd_port_q[i*CHN_PORT_W+:CHN_PORT_W]];
       rd_limited_d[i] = rd_limited_all[rd_port_q[i*CHN_PORT_W+:CHN_PORT_W]];
     end
     for (i = 0; i < WQ; i = i + 1) begin
       age_tmp = wr_age_q[i*AGE_W+:AGE_W];
-      if (adm_wr_en && wr_free_oh[i]) begin
-        age_tmp  = {AGE_W{1'b0}};
-        port_tmp = adm_wr_port;
-      end else begin
-        if (age_tmp != AGE_MAX) begin
-          age_tmp = age_tmp + {{(AGE_W - 1) {1'b0}}, 1'b1};
-        end
-        port_tmp = wr_port_q[i*CHN_PORT_W+:CHN_PORT_W];
+      if (age_tmp != AGE_MAX) begin
+        age_tmp = age_tmp + {{(AGE_W - 1) {1'b0}}, 1'b1};
       end
-      wr_age_d[i*AGE_W+:AGE_W] = age_tmp;
-      wr_starve_d[i] = (age_tmp > starve_bound);
-      wr_urgent_d[i] = port_lat_crit[port_tmp] & (age_tmp > port_age_bound[port_tmp*AGE_W+:AGE_W]);
+      port_tmp = wr_port_q[i*CHN_PORT_W+:CHN_PORT_W];
+      wr_starve_d[i] = ~alloc_wr[i] & (age_tmp > starve_bound);
+      wr_urgent_d[i] = ~alloc_wr[i] & port_lat_crit[port_tmp] &
+          (age_tmp > port_age_bound[port_tmp*AGE_W+:AGE_W]);
+      wr_age_d[i*AGE_W+:AGE_W] = alloc_wr[i] ? {AGE_W{1'b0}} : age_tmp;
       wr_tier_d[i] = wr_hi_all[wr_port_q[i*CHN_PORT_W+:CHN_PORT_W]];
       wr_limited_d[i] = wr_limited_all[wr_port_q[i*CHN_PORT_W+:CHN_PORT_W]];
     end
@@ -568,7 +563,7 @@ module chn_queue #(
             wr_v_q[i] <= 1'b0;
           end
           if (pend_wr_oh[i]) begin
-            wr_tail_q[i]   <= ~pend_pair_q;
+            wr_tail_q[i]   <= ~pend_pair;
             wr_link_v_q[i] <= new_wr_link_v;
           end else begin
             if (wr_tail_clear[i]) begin

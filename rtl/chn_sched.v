@@ -92,6 +92,8 @@ module chn_sched #(
   localparam [LEN_W-1:0] LEN_MAX = {LEN_W{1'b1}};
   localparam integer STALL_W = 5;
   localparam [STALL_W-1:0] STALL_MAX = {STALL_W{1'b1}};
+  localparam integer BLOCK_W = 3;
+  localparam [BLOCK_W-1:0] TAIL_STALL = 3;
 
   input wire clk;
   input wire rst_n;
@@ -168,6 +170,7 @@ module chn_sched #(
   reg batch_wr_q;
   reg [LEN_W-1:0] batch_len_q;
   reg [STALL_W-1:0] batch_stall_q;
+  reg [BLOCK_W-1:0] batch_block_q;
   reg [CHN_BG_W-1:0] last_bg_q;
   reg last_bg_v_q;
 
@@ -198,13 +201,38 @@ module chn_sched #(
   wire [CMD_SPAN-1:0] cmd_ok1 = {
     {(CMD_SPAN - CHN_NUM_CMDS) {1'b0}}, tm_cmd_ok[CHN_NUM_CMDS+:CHN_NUM_CMDS]
   };
-  wire [1:0] m_ok_raw = m_is_pre ? {pre_ok1[m_bank], pre_ok0[m_bank]} :
-      m_is_refpb ? {refpb_ok1[m_bank], refpb_ok0[m_bank]} :
-      m_is_rfm ? {rfm_ok1[m_bank], rfm_ok0[m_bank]} :
-      {cmd_ok1[m_cmd], cmd_ok0[m_cmd]};
+  // Look up each source's readiness before the priority select, which keeps the table
+  // reads off the path through the select
+  wire [3*CHN_CMD_W-1:0] src_cmd = {
+    osc_req_cd[CHN_CD_CMD+:CHN_CMD_W],
+    ref_req_cd[CHN_CD_CMD+:CHN_CMD_W],
+    seq_req_cd[CHN_CD_CMD+:CHN_CMD_W]
+  };
+  wire [3*NB_IDX_W-1:0] src_bank = {
+    osc_req_cd[CHN_CD_BANK+:NB_IDX_W],
+    ref_req_cd[CHN_CD_BANK+:NB_IDX_W],
+    seq_req_cd[CHN_CD_BANK+:NB_IDX_W]
+  };
+  wire [5:0] src_ok;
+
+  genvar s;
+  generate
+    for (s = 0; s < 3; s = s + 1) begin : g_src_ok
+      wire [CHN_CMD_W-1:0] cmd = src_cmd[s*CHN_CMD_W+:CHN_CMD_W];
+      wire [ NB_IDX_W-1:0] bank = src_bank[s*NB_IDX_W+:NB_IDX_W];
+      assign src_ok[2*s+:2] = (cmd == CHN_CMD_PRE) ? {pre_ok1[bank], pre_ok0[bank]} :
+          (cmd == CHN_CMD_REFPB) ? {refpb_ok1[bank], refpb_ok0[bank]} :
+          (cmd == CHN_CMD_RFMPB) ? {rfm_ok1[bank], rfm_ok0[bank]} :
+          {cmd_ok1[cmd], cmd_ok0[cmd]};
+    end
+  endgenerate
+
+  wire [1:0] m_ok_raw = seq_req_valid ? src_ok[1:0] : ref_req_valid ? src_ok[3:2] : src_ok[5:4];
   wire [1:0] m_ok = m_ok_raw & free;
 
-  wire m_fire = go & m_valid & (|m_ok);
+  // The sequencer issues while it owns the power state, so pwr_hold does not stop it
+  wire m_go = sched_en & ~upd_hold & (seq_req_valid | ~pwr_hold);
+  wire m_fire = m_go & m_valid & (|m_ok);
   wire m_phase = ~m_ok[0];
   wire [1:0] m_phase_oh = m_fire ? (m_ok[0] ? 2'b01 : 2'b10) : 2'b00;
 
@@ -221,58 +249,175 @@ module chn_sched #(
   // Column candidates of the batch direction
   wire col_wr = batch_wr_q;
   reg [NB-1:0] col_elig;
+  reg [NB-1:0] col_ready;
   reg [NB-1:0] col_ok0;
   reg [NB-1:0] col_ok1;
-  reg [NB*PKEY_W-1:0] col_key;
+  reg [NB-1:0] bg_other;
   reg [KEY_W-1:0] key_col;
-  reg [RANK_W-1:0] rank_col;
   reg hit_cand;
   reg base_ok;
 
   always @(*) begin
     key_col  = {KEY_W{1'b0}};
-    rank_col = {RANK_W{1'b0}};
     hit_cand = 1'b0;
     base_ok  = 1'b0;
     for (b = 0; b < NB; b = b + 1) begin
       key_col = col_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
-      rank_col = col_wr ? s1_wr_rank[b*RANK_W+:RANK_W] : s1_rd_rank[b*RANK_W+:RANK_W];
       hit_cand = (col_wr ? s1_wr_v[b] : s1_rd_v[b]) & key_col[K_HIT];
       base_ok = hit_cand & s1_fresh & ~touched_q[b] & (col_wr | rrb_avail);
       col_ok0[b] = free[0] & (col_wr ? tm_wr_ok[b] : tm_rd_ok[b]);
       col_ok1[b] = free[1] & (col_wr ? tm_wr_ok[NB+b] : tm_rd_ok[NB+b]);
       col_elig[b] = base_ok & (~tm_wck_synced | col_ok0[b] | col_ok1[b]);
-      col_key[b*PKEY_W+:PKEY_W] = {
-        rank_col[RANK_W-1-:3],
-        bg_interleave & last_bg_v_q & (bank_bg[b*CHN_BG_W+:CHN_BG_W] != last_bg_q),
-        rank_col[BUCKET_W-1:0]
-      };
+      col_ready[b] = base_ok & (col_wr ? (tm_wr_ok[b] | tm_wr_ok[NB+b]) :
+          (tm_rd_ok[b] | tm_rd_ok[NB+b]));
+      bg_other[b] = bg_interleave & last_bg_v_q & (bank_bg[b*CHN_BG_W+:CHN_BG_W] != last_bg_q);
     end
   end
 
-  wire c_found;
-  wire [NB_IDX_W-1:0] c_bank;
+  // A second bank group with a ready column command can take the next cycle's slot of the
+  // same phase, which pairs the halves of two BL32 bursts on the data bus
+  localparam integer NBG = (NB + (1 << CHN_BA_W) - 1) >> CHN_BA_W;
+  reg [NBG-1:0] bg_ready;
+  reg pair_next;
+  integer k;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  chn_sched_pick #(
-      .N(NB),
-      .KEY_W(PKEY_W),
-      .IDX_W(NB_IDX_W)
-  ) u_col_pick (
-      .valid(col_elig),
-      .key(col_key),
-      .found(c_found),
-      .index(c_bank),
-      .best_key()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always @(*) begin
+    bg_ready  = {NBG{1'b0}};
+    pair_next = 1'b0;
+    for (b = 0; b < NB; b = b + 1) begin
+      bg_ready[b>>CHN_BA_W] = bg_ready[b>>CHN_BA_W] | col_ready[b];
+    end
+    for (b = 0; b < NBG; b = b + 1) begin
+      for (k = b + 1; k < NBG; k = k + 1) begin
+        pair_next = pair_next | (bg_ready[b] & bg_ready[k]);
+      end
+    end
+  end
+
+  // Order the banks pairwise in both directions at once and let the batch direction choose
+  // the order, so that its fan-out runs beside the compares. Ties go to the lower bank.
+  wire [NB*NB-1:0] col_beats;
+  wire [NB*NB-1:0] row_beats;
+  reg [NB-1:0] rd_miss;
+  reg [NB-1:0] wr_miss;
+
+  always @(*) begin
+    for (b = 0; b < NB; b = b + 1) begin
+      rd_miss[b] = s1_rd_v[b] & ~s1_rd_key[b*KEY_W+K_HIT] & s1_fresh & ~touched_q[b];
+      wr_miss[b] = s1_wr_v[b] & ~s1_wr_key[b*KEY_W+K_HIT] & s1_fresh & ~touched_q[b];
+    end
+  end
+
+  wire [NB*PKEY_W-1:0] rd_col_key;
+  wire [NB*PKEY_W-1:0] wr_col_key;
+  wire [NB*PKEY_W-1:0] rd_row_key;
+  wire [NB*PKEY_W-1:0] wr_row_key;
+
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < NB; i = i + 1) begin : g_key
+      wire [RANK_W-1:0] rd_rank = s1_rd_rank[i*RANK_W+:RANK_W];
+      wire [RANK_W-1:0] wr_rank = s1_wr_rank[i*RANK_W+:RANK_W];
+      assign rd_col_key[i*PKEY_W+:PKEY_W] = {
+        rd_rank[RANK_W-1-:3], bg_other[i], rd_rank[BUCKET_W-1:0]
+      };
+      assign wr_col_key[i*PKEY_W+:PKEY_W] = {
+        wr_rank[RANK_W-1-:3], bg_other[i], wr_rank[BUCKET_W-1:0]
+      };
+      assign rd_row_key[i*PKEY_W+:PKEY_W] = rd_miss[i] ?
+          {rd_rank[RANK_W-1-:3], 1'b1, rd_rank[BUCKET_W-1:0]} : {PKEY_W{1'b0}};
+      assign wr_row_key[i*PKEY_W+:PKEY_W] = wr_miss[i] ?
+          {wr_rank[RANK_W-1-:3], 1'b1, wr_rank[BUCKET_W-1:0]} : {PKEY_W{1'b0}};
+    end
+
+    for (i = 0; i < NB; i = i + 1) begin : g_order
+      assign col_beats[i*NB+i] = 1'b1;
+      assign row_beats[i*NB+i] = 1'b1;
+      for (j = i + 1; j < NB; j = j + 1) begin : g_pair
+        wire col_first = col_wr ?
+            (wr_col_key[i*PKEY_W+:PKEY_W] >= wr_col_key[j*PKEY_W+:PKEY_W]) :
+            (rd_col_key[i*PKEY_W+:PKEY_W] >= rd_col_key[j*PKEY_W+:PKEY_W]);
+        wire row_first = col_wr ?
+            (wr_row_key[i*PKEY_W+:PKEY_W] >= wr_row_key[j*PKEY_W+:PKEY_W]) :
+            (rd_row_key[i*PKEY_W+:PKEY_W] >= rd_row_key[j*PKEY_W+:PKEY_W]);
+        assign col_beats[i*NB+j] = col_first;
+        assign col_beats[j*NB+i] = ~col_first;
+        assign row_beats[i*NB+j] = row_first;
+        assign row_beats[j*NB+i] = ~row_first;
+      end
+    end
+  endgenerate
+
+  // Pick the column command's bank
+  wire [NB-1:0] c_oh;
+  reg [NB_IDX_W-1:0] c_bank;
+  wire c_found = |col_elig;
+
+  generate
+    for (i = 0; i < NB; i = i + 1) begin : g_col_win
+      assign c_oh[i] = col_elig[i] & (&(col_beats[i*NB+:NB] | ~col_elig));
+    end
+  endgenerate
+
+  always @(*) begin
+    c_bank = {NB_IDX_W{1'b0}};
+    for (b = 0; b < NB; b = b + 1) begin
+      c_bank = c_bank | ({NB_IDX_W{c_oh[b]}} & b[NB_IDX_W-1:0]);
+    end
+  end
+
+  // Read the picked bank's fields through one-hot selects
+  reg [1:0] c_ok_bank;
+  reg c_m_bank;
+  reg [CHN_ROW_W-1:0] c_row;
+  reg [CHN_COL_W-1:0] c_col;
+  reg c_bl16;
+  reg c_half;
+  reg c_multi_hit;
+  reg [CHN_PORT_W-1:0] c_port;
+  reg [WQ_IDX_W-1:0] c_wr_slot;
+  reg [RQ_IDX_W-1:0] c_rd_slot;
+  reg [CHN_ROB_SLOT_W-1:0] c_rd_tag;
+
+  always @(*) begin
+    c_ok_bank = 2'b00;
+    c_m_bank = 1'b0;
+    c_row = {CHN_ROW_W{1'b0}};
+    c_col = {CHN_COL_W{1'b0}};
+    c_bl16 = 1'b0;
+    c_half = 1'b0;
+    c_multi_hit = 1'b0;
+    c_port = {CHN_PORT_W{1'b0}};
+    c_wr_slot = {WQ_IDX_W{1'b0}};
+    c_rd_slot = {RQ_IDX_W{1'b0}};
+    c_rd_tag = {CHN_ROB_SLOT_W{1'b0}};
+    for (b = 0; b < NB; b = b + 1) begin
+      c_ok_bank = c_ok_bank | ({2{c_oh[b]}} & {col_ok1[b], col_ok0[b]});
+      c_m_bank = c_m_bank | (c_oh[b] & (m_bank == b[NB_IDX_W-1:0]));
+      c_row = c_row | ({CHN_ROW_W{c_oh[b]}} & (col_wr ? s1_wr_row[b*CHN_ROW_W+:CHN_ROW_W] :
+          s1_rd_row[b*CHN_ROW_W+:CHN_ROW_W]));
+      c_col = c_col | ({CHN_COL_W{c_oh[b]}} & (col_wr ? s1_wr_col[b*CHN_COL_W+:CHN_COL_W] :
+          s1_rd_col[b*CHN_COL_W+:CHN_COL_W]));
+      c_bl16 = c_bl16 | (c_oh[b] & (col_wr ? s1_wr_bl16[b] : s1_rd_bl16[b]));
+      c_half = c_half | (c_oh[b] & (col_wr ? s1_wr_half[b] : s1_rd_half[b]));
+      c_multi_hit = c_multi_hit | (c_oh[b] & s1_multi_hit[b]);
+      c_port = c_port | ({CHN_PORT_W{c_oh[b]}} & (col_wr ?
+          s1_wr_port[b*CHN_PORT_W+:CHN_PORT_W] : s1_rd_port[b*CHN_PORT_W+:CHN_PORT_W]));
+      c_wr_slot = c_wr_slot | ({WQ_IDX_W{c_oh[b]}} & s1_wr_slot[b*WQ_IDX_W+:WQ_IDX_W]);
+      c_rd_slot = c_rd_slot | ({RQ_IDX_W{c_oh[b]}} & s1_rd_slot[b*RQ_IDX_W+:RQ_IDX_W]);
+      c_rd_tag = c_rd_tag | ({CHN_ROB_SLOT_W{c_oh[b]}} &
+          s1_rd_tag[b*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W]);
+    end
+  end
 
   // The pick gives way to a maintenance command on its bank, or one that needs the cycle
-  wire m_conflict = m_fire & (~m_bank_type | (m_bank == c_bank));
+  wire m_conflict = m_fire & (~m_bank_type | c_m_bank);
   wire [1:0] casws_ok = free & {cmd_ok1[CHN_CMD_CASWS], cmd_ok0[CHN_CMD_CASWS]};
   wire c_cas = ~tm_wck_synced;
-  wire [1:0] c_ok = (c_cas ? casws_ok : {col_ok1[c_bank], col_ok0[c_bank]}) & ~m_phase_oh;
-  wire c_fire = go & c_found & ~m_conflict & (|c_ok);
+  wire [1:0] c_ok = (c_cas ? casws_ok : c_ok_bank) & ~m_phase_oh;
+  wire act_first;
+  wire c_fire = go & c_found & ~m_conflict & (|c_ok) & ~act_first;
   wire c_phase = ~c_ok[0];
   wire c_issue = c_fire & ~c_cas;
 
@@ -283,15 +428,13 @@ module chn_sched #(
   reg [NB-1:0] row_none;
   reg [NB-1:0] row_c0;
   reg [NB-1:0] row_c1;
-  reg [NB*PKEY_W-1:0] row_key;
+  reg [NB-1:0] row_ph1;
   reg [KEY_W-1:0] key_row;
-  reg [RANK_W-1:0] rank_row;
   reg miss_cand;
   reg open_cand;
 
   always @(*) begin
     key_row   = {KEY_W{1'b0}};
-    rank_row  = {RANK_W{1'b0}};
     miss_cand = 1'b0;
     open_cand = 1'b0;
     for (b = 0; b < NB; b = b + 1) begin
@@ -302,95 +445,67 @@ module chn_sched #(
       want_pre[b] = (miss_cand & open_cand) |
           (close_policy & tm_bank_open[b] & ~s1_bank_busy[b] & s1_fresh & ~touched_q[b]);
       act0[b] = want_act[b] & tm_act_ok[b] & free[0];
-      row_c0[b] = free[1] & ((want_act[b] & tm_act_ok[NB+b]) | (want_pre[b] & tm_pre_ok[NB+b]));
+      row_c0[b] = free[1] & ((want_act[b] & tm_act_ok[NB+b] & ~pair_next) |
+          (want_pre[b] & tm_pre_ok[NB+b]));
       row_c1[b] = free[0] & want_pre[b] & tm_pre_ok[b];
       row_none[b] = act0[b] | row_c0[b] | row_c1[b];
-      rank_row = col_wr ? s1_wr_rank[b*RANK_W+:RANK_W] : s1_rd_rank[b*RANK_W+:RANK_W];
-      row_key[b*PKEY_W+:PKEY_W] = miss_cand ?
-          {rank_row[RANK_W-1-:3], 1'b1, rank_row[BUCKET_W-1:0]} : {PKEY_W{1'b0}};
+      row_ph1[b] = ~(act0[b] | row_c1[b]);
     end
   end
 
-  wire rn_found;
-  wire [NB_IDX_W-1:0] rn_bank;
-  wire r0_found;
-  wire [NB_IDX_W-1:0] r0_bank;
-  wire r1_found;
-  wire [NB_IDX_W-1:0] r1_bank;
+  // Pick the row command's bank, once per placement of the column command
+  wire rn_found = |row_none;
+  wire r0_found = |row_c0;
+  wire r1_found = |row_c1;
+  wire [NB-1:0] rn_oh;
+  wire [NB-1:0] r0_oh;
+  wire [NB-1:0] r1_oh;
 
-  // Row picks, one per placement of the column command
-  /* verilator lint_off PINCONNECTEMPTY */
-  chn_sched_pick #(
-      .N(NB),
-      .KEY_W(PKEY_W),
-      .IDX_W(NB_IDX_W)
-  ) u_row_pick_none (
-      .valid(row_none),
-      .key(row_key),
-      .found(rn_found),
-      .index(rn_bank),
-      .best_key()
-  );
+  generate
+    for (i = 0; i < NB; i = i + 1) begin : g_row_win
+      assign rn_oh[i] = row_none[i] & (&(row_beats[i*NB+:NB] | ~row_none));
+      assign r0_oh[i] = row_c0[i] & (&(row_beats[i*NB+:NB] | ~row_c0));
+      assign r1_oh[i] = row_c1[i] & (&(row_beats[i*NB+:NB] | ~row_c1));
+    end
+  endgenerate
 
-  chn_sched_pick #(
-      .N(NB),
-      .KEY_W(PKEY_W),
-      .IDX_W(NB_IDX_W)
-  ) u_row_pick_c0 (
-      .valid(row_c0),
-      .key(row_key),
-      .found(r0_found),
-      .index(r0_bank),
-      .best_key()
-  );
-
-  chn_sched_pick #(
-      .N(NB),
-      .KEY_W(PKEY_W),
-      .IDX_W(NB_IDX_W)
-  ) u_row_pick_c1 (
-      .valid(row_c1),
-      .key(row_key),
-      .found(r1_found),
-      .index(r1_bank),
-      .best_key()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // A column command that fits only on phase 1 gives way to an ACT on phase 0, because the
+  // ACT rate, not the column slots, bounds bank-spread traffic
+  assign act_first = two_phase & ~c_cas & (c_ok_bank == 2'b10) & ~m_fire & rn_found &
+      (|(rn_oh & act0)) & ~seq_req_valid;
 
   // Place the row command around the column command
-  reg r_found;
+  wire use_r0 = c_fire & ~c_phase;
+  wire use_r1 = c_fire & c_phase;
+  wire r_found = use_r0 ? r0_found : use_r1 ? r1_found : rn_found;
+  wire [NB-1:0] r_oh = use_r0 ? r0_oh : use_r1 ? r1_oh : rn_oh;
+  wire r_phase = use_r0 | (~use_r1 & (|(rn_oh & row_ph1)));
+
+  // Hold new ACTs while the sequencer waits, so that its PREA or MRW is not starved
+  wire r_act = |(r_oh & want_act);
+  wire r_fire = go & ~m_fire & r_found & ~(r_act & seq_req_valid);
+  wire spill_new = r_fire & r_act & (r_phase | ~two_phase);
+
+  // Read the row command's bank and row
   reg [NB_IDX_W-1:0] r_bank;
-  reg r_phase;
+  reg [CHN_ROW_W-1:0] r_row;
 
   always @(*) begin
-    if (c_fire && !c_phase) begin
-      r_found = r0_found;
-      r_bank  = r0_bank;
-      r_phase = 1'b1;
-    end else if (c_fire && c_phase) begin
-      r_found = r1_found;
-      r_bank  = r1_bank;
-      r_phase = 1'b0;
-    end else begin
-      r_found = rn_found;
-      r_bank  = rn_bank;
-      r_phase = ~(act0[rn_bank] | (want_pre[rn_bank] & row_c1[rn_bank]));
+    r_bank = {NB_IDX_W{1'b0}};
+    r_row  = {CHN_ROW_W{1'b0}};
+    for (b = 0; b < NB; b = b + 1) begin
+      r_bank = r_bank | ({NB_IDX_W{r_oh[b]}} & b[NB_IDX_W-1:0]);
+      r_row = r_row | ({CHN_ROW_W{r_oh[b]}} & (col_wr ? s1_wr_row[b*CHN_ROW_W+:CHN_ROW_W] :
+          s1_rd_row[b*CHN_ROW_W+:CHN_ROW_W]));
     end
   end
-
-  wire r_fire = go & ~m_fire & r_found;
-  wire r_act = want_act[r_bank];
-  wire spill_new = r_fire & r_act & (r_phase | ~two_phase);
 
   // Column command descriptor
   wire [CHN_BANK_W-1:0] c_bank_full = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, c_bank};
   wire [CHN_BANK_W-1:0] r_bank_full = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, r_bank};
-  wire [CHN_PORT_W-1:0] c_port = col_wr ? s1_wr_port[c_bank*CHN_PORT_W+:CHN_PORT_W] :
-      s1_rd_port[c_bank*CHN_PORT_W+:CHN_PORT_W];
-  wire [WQ_IDX_W-1:0] c_wr_slot = s1_wr_slot[c_bank*WQ_IDX_W+:WQ_IDX_W];
   wire [CHN_TAG_W-1:0] c_tag = col_wr ?
       {{(CHN_TAG_W - WQ_IDX_W - 1) {1'b0}}, active_sel, c_wr_slot} :
-      s1_rd_tag[c_bank*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W];
+      c_rd_tag;
   reg [CHN_CD_W-1:0] col_cd;
   reg [CHN_CD_W-1:0] row_cd;
 
@@ -403,13 +518,11 @@ module chn_sched #(
     end else begin
       col_cd[CHN_CD_CMD+:CHN_CMD_W] = col_wr ? CHN_CMD_WR : CHN_CMD_RD;
       col_cd[CHN_CD_BANK+:CHN_BANK_W] = c_bank_full;
-      col_cd[CHN_CD_ROW+:CHN_ROW_W] = col_wr ? s1_wr_row[c_bank*CHN_ROW_W+:CHN_ROW_W] :
-          s1_rd_row[c_bank*CHN_ROW_W+:CHN_ROW_W];
-      col_cd[CHN_CD_COL+:CHN_COL_W] = col_wr ? s1_wr_col[c_bank*CHN_COL_W+:CHN_COL_W] :
-          s1_rd_col[c_bank*CHN_COL_W+:CHN_COL_W];
-      col_cd[CHN_CD_BL16] = col_wr ? s1_wr_bl16[c_bank] : s1_rd_bl16[c_bank];
-      col_cd[CHN_CD_HALF] = col_wr ? s1_wr_half[c_bank] : s1_rd_half[c_bank];
-      col_cd[CHN_CD_AP] = close_policy & ~s1_multi_hit[c_bank];
+      col_cd[CHN_CD_ROW+:CHN_ROW_W] = c_row;
+      col_cd[CHN_CD_COL+:CHN_COL_W] = c_col;
+      col_cd[CHN_CD_BL16] = c_bl16;
+      col_cd[CHN_CD_HALF] = c_half;
+      col_cd[CHN_CD_AP] = close_policy & ~c_multi_hit;
       col_cd[CHN_CD_PORT+:CHN_PORT_W] = c_port;
       col_cd[CHN_CD_TAG+:CHN_TAG_W] = c_tag;
     end
@@ -417,8 +530,7 @@ module chn_sched #(
     row_cd[CHN_CD_V] = 1'b1;
     row_cd[CHN_CD_CMD+:CHN_CMD_W] = r_act ? CHN_CMD_ACT : CHN_CMD_PRE;
     row_cd[CHN_CD_BANK+:CHN_BANK_W] = r_bank_full;
-    row_cd[CHN_CD_ROW+:CHN_ROW_W] = col_wr ? s1_wr_row[r_bank*CHN_ROW_W+:CHN_ROW_W] :
-        s1_rd_row[r_bank*CHN_ROW_W+:CHN_ROW_W];
+    row_cd[CHN_CD_ROW+:CHN_ROW_W] = r_row;
   end
 
   // Merge the picks onto the phases
@@ -439,7 +551,7 @@ module chn_sched #(
   // Queue and regulator outputs
   assign iss_rd_en   = c_issue & ~col_wr;
   assign iss_wr_en   = c_issue & col_wr;
-  assign iss_rd_slot = s1_rd_slot[c_bank*RQ_IDX_W+:RQ_IDX_W];
+  assign iss_rd_slot = c_rd_slot;
   assign iss_wr_slot = c_wr_slot;
 
   generate
@@ -495,11 +607,17 @@ module chn_sched #(
   // can wait on timing or a refresh for longer than the other direction should
   wire stalled = (batch_stall_q == STALL_MAX);
 
+  // Past its minimum length a write batch whose writes can issue nothing, neither a column
+  // nor a row command, for a few cycles gives way, because its last writes tend to wait on
+  // row cycles in few banks while the reads could use the bus
+  wire tail_idle = batch_wr_q & (batch_len_q >= wr_min) & (batch_block_q == TAIL_STALL);
+  wire blocked = go & ~(|col_elig) & ~(|row_none);
+
   wire to_write = ~batch_wr_q & (wr_elig != {WCNT_W{1'b0}}) &
       ((rd_elig == {RCNT_W{1'b0}}) | stalled | (batch_len_q >= rd_max) |
        ((batch_len_q >= rd_min) & ((wr_elig >= {1'b0, wr_high}) | (wr_pri & ~rd_pri))));
   wire to_read = batch_wr_q & (rd_elig != {RCNT_W{1'b0}}) &
-      ((wr_elig == {WCNT_W{1'b0}}) | stalled | (batch_len_q >= wr_max) |
+      ((wr_elig == {WCNT_W{1'b0}}) | stalled | tail_idle | (batch_len_q >= wr_max) |
        ((batch_len_q >= wr_min) & ((wr_elig <= {1'b0, wr_low}) | (rd_pri & ~wr_pri))));
 
   // Register the cycle's outcome
@@ -510,6 +628,7 @@ module chn_sched #(
       batch_wr_q <= 1'b0;
       batch_len_q <= {LEN_W{1'b0}};
       batch_stall_q <= {STALL_W{1'b0}};
+      batch_block_q <= {BLOCK_W{1'b0}};
       last_bg_q <= {CHN_BG_W{1'b0}};
       last_bg_v_q <= 1'b0;
     end else begin
@@ -519,7 +638,13 @@ module chn_sched #(
         batch_wr_q <= ~batch_wr_q;
         batch_len_q <= {LEN_W{1'b0}};
         batch_stall_q <= {STALL_W{1'b0}};
+        batch_block_q <= {BLOCK_W{1'b0}};
       end else begin
+        if (!blocked) begin
+          batch_block_q <= {BLOCK_W{1'b0}};
+        end else if (batch_block_q != TAIL_STALL) begin
+          batch_block_q <= batch_block_q + {{(BLOCK_W - 1) {1'b0}}, 1'b1};
+        end
         batch_len_q <= len_next;
         if (c_issue || !go) begin
           batch_stall_q <= {STALL_W{1'b0}};

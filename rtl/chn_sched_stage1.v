@@ -198,11 +198,50 @@ module chn_sched_stage1 #(
   wire [NB*WGROUPS*WQ_IDX_W-1:0] wr_grp_slot;
   wire [NB*WGROUPS*KEY_W-1:0] wr_grp_key;
   wire [NB-1:0] multi_hit;
+
+  // Page hits are counted to two in groups of entries, then over the groups
+  localparam integer HGROUP = ((RQ + WQ) % 8 == 0) ? 8 : (RQ + WQ);
+  localparam integer HGROUPS = (RQ + WQ) / HGROUP;
+  localparam [HGROUP-1:0] GROUP_ONE = 1;
+  localparam [HGROUPS-1:0] GROUPS_ONE = 1;
   wire [NB-1:0] bank_busy;
 
   genvar b;
   genvar e;
   genvar g;
+
+  // Order the entries of each group pairwise once for all banks, so that a bank's group
+  // winner is one AND level behind the compares. Ties go to the lower slot.
+  wire [RQ*RGROUP-1:0] rd_beats;
+  wire [WQ*WGROUP-1:0] wr_beats;
+
+  generate
+    for (g = 0; g < RGROUPS; g = g + 1) begin : g_rd_order
+      for (e = 0; e < RGROUP; e = e + 1) begin : g_row
+        localparam integer I = g * RGROUP + e;
+        assign rd_beats[I*RGROUP+e] = 1'b1;
+        for (b = e + 1; b < RGROUP; b = b + 1) begin : g_pair
+          localparam integer J = g * RGROUP + b;
+          wire first_wins = rd_key[I*KEY_W+:KEY_W] >= rd_key[J*KEY_W+:KEY_W];
+          assign rd_beats[I*RGROUP+b] = first_wins;
+          assign rd_beats[J*RGROUP+e] = ~first_wins;
+        end
+      end
+    end
+    for (g = 0; g < WGROUPS; g = g + 1) begin : g_wr_order
+      for (e = 0; e < WGROUP; e = e + 1) begin : g_row
+        localparam integer I = g * WGROUP + e;
+        assign wr_beats[I*WGROUP+e] = 1'b1;
+        for (b = e + 1; b < WGROUP; b = b + 1) begin : g_pair
+          localparam integer J = g * WGROUP + b;
+          wire first_wins = wr_key[I*KEY_W+:KEY_W] >= wr_key[J*KEY_W+:KEY_W];
+          assign wr_beats[I*WGROUP+b] = first_wins;
+          assign wr_beats[J*WGROUP+e] = ~first_wins;
+        end
+      end
+    end
+  endgenerate
+
   generate
     for (b = 0; b < NB; b = b + 1) begin : g_bank
       wire [RQ-1:0] rd_in_bank;
@@ -218,45 +257,64 @@ module chn_sched_stage1 #(
 
       for (g = 0; g < RGROUPS; g = g + 1) begin : g_rd_grp
         localparam integer GI = b * RGROUPS + g;
-        wire [RL_IDX_W-1:0] local_idx;
-        chn_sched_pick #(
-            .N(RGROUP),
-            .KEY_W(KEY_W),
-            .IDX_W(RL_IDX_W)
-        ) u_pick (
-            .valid(rd_cand[g*RGROUP+:RGROUP]),
-            .key(rd_key[g*RGROUP*KEY_W+:RGROUP*KEY_W]),
-            .found(rd_grp_found[GI]),
-            .index(local_idx),
-            .best_key(rd_grp_key[GI*KEY_W+:KEY_W])
-        );
         localparam integer BASE = g * RGROUP;
+        wire [RGROUP-1:0] cand = rd_cand[BASE+:RGROUP];
+        wire [RGROUP-1:0] win;
+        reg [RL_IDX_W-1:0] local_idx;
+        reg [KEY_W-1:0] win_key;
+        integer k;
+        for (e = 0; e < RGROUP; e = e + 1) begin : g_win
+          assign win[e] = cand[e] & (&(rd_beats[(BASE+e)*RGROUP+:RGROUP] | ~cand));
+        end
+        always @(*) begin
+          local_idx = {RL_IDX_W{1'b0}};
+          win_key   = {KEY_W{1'b0}};
+          for (k = 0; k < RGROUP; k = k + 1) begin
+            local_idx = local_idx | ({RL_IDX_W{win[k]}} & k[RL_IDX_W-1:0]);
+            win_key   = win_key | ({KEY_W{win[k]}} & rd_key[(BASE+k)*KEY_W+:KEY_W]);
+          end
+        end
+        assign rd_grp_found[GI] = |cand;
+        assign rd_grp_key[GI*KEY_W+:KEY_W] = win_key;
         assign rd_grp_slot[GI*RQ_IDX_W+:RQ_IDX_W] = BASE[RQ_IDX_W-1:0] |
             {{(RQ_IDX_W - RL_IDX_W) {1'b0}}, local_idx};
       end
 
       for (g = 0; g < WGROUPS; g = g + 1) begin : g_wr_grp
         localparam integer GI = b * WGROUPS + g;
-        wire [WL_IDX_W-1:0] local_idx;
-        chn_sched_pick #(
-            .N(WGROUP),
-            .KEY_W(KEY_W),
-            .IDX_W(WL_IDX_W)
-        ) u_pick (
-            .valid(wr_cand[g*WGROUP+:WGROUP]),
-            .key(wr_key[g*WGROUP*KEY_W+:WGROUP*KEY_W]),
-            .found(wr_grp_found[GI]),
-            .index(local_idx),
-            .best_key(wr_grp_key[GI*KEY_W+:KEY_W])
-        );
         localparam integer BASE = g * WGROUP;
+        wire [WGROUP-1:0] cand = wr_cand[BASE+:WGROUP];
+        wire [WGROUP-1:0] win;
+        reg [WL_IDX_W-1:0] local_idx;
+        reg [KEY_W-1:0] win_key;
+        integer k;
+        for (e = 0; e < WGROUP; e = e + 1) begin : g_win
+          assign win[e] = cand[e] & (&(wr_beats[(BASE+e)*WGROUP+:WGROUP] | ~cand));
+        end
+        always @(*) begin
+          local_idx = {WL_IDX_W{1'b0}};
+          win_key   = {KEY_W{1'b0}};
+          for (k = 0; k < WGROUP; k = k + 1) begin
+            local_idx = local_idx | ({WL_IDX_W{win[k]}} & k[WL_IDX_W-1:0]);
+            win_key   = win_key | ({KEY_W{win[k]}} & wr_key[(BASE+k)*KEY_W+:KEY_W]);
+          end
+        end
+        assign wr_grp_found[GI] = |cand;
+        assign wr_grp_key[GI*KEY_W+:KEY_W] = win_key;
         assign wr_grp_slot[GI*WQ_IDX_W+:WQ_IDX_W] = BASE[WQ_IDX_W-1:0] |
             {{(WQ_IDX_W - WL_IDX_W) {1'b0}}, local_idx};
       end
 
       // Two or more page hits queued in this bank
-      wire [RQ+WQ-1:0] hits = {wr_valid & wr_hit & wr_in_bank, rd_valid & rd_hit & rd_in_bank};
-      assign multi_hit[b] = |(hits & (hits -{{(RQ + WQ - 1) {1'b0}}, 1'b1}));
+      wire [  RQ+WQ-1:0] hits = {wr_valid & wr_hit & wr_in_bank, rd_valid & rd_hit & rd_in_bank};
+      wire [HGROUPS-1:0] hit_any;
+      wire [HGROUPS-1:0] hit_two;
+      for (g = 0; g < HGROUPS; g = g + 1) begin : g_hit_grp
+        wire [HGROUP-1:0] part = hits[g*HGROUP+:HGROUP];
+        assign hit_any[g] = |part;
+        assign hit_two[g] = |(part & (part - GROUP_ONE));
+      end
+      assign multi_hit[b] = (|hit_two) | (|(hit_any & (hit_any - GROUPS_ONE)));
       assign bank_busy[b] = |(rd_valid & rd_in_bank) | (|(wr_valid & wr_in_bank));
     end
   endgenerate
@@ -294,6 +352,7 @@ module chn_sched_stage1 #(
   wire [NB*WQ_IDX_W-1:0] wr_pick;
   wire [NB*KEY_W-1:0] wr_pick_key;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   generate
     for (b = 0; b < NB; b = b + 1) begin : g_bank_1b
       wire [RG_IDX_W-1:0] rd_grp;
@@ -301,23 +360,27 @@ module chn_sched_stage1 #(
       chn_sched_pick #(
           .N(RGROUPS),
           .KEY_W(KEY_W),
-          .IDX_W(RG_IDX_W)
+          .IDX_W(RG_IDX_W),
+          .FLAT(1)
       ) u_rd_pick (
           .valid(s1a_rd_v[b*RGROUPS+:RGROUPS]),
           .key(s1a_rd_key[b*RGROUPS*KEY_W+:RGROUPS*KEY_W]),
           .found(rd_found[b]),
           .index(rd_grp),
+          .onehot(),
           .best_key(rd_pick_key[b*KEY_W+:KEY_W])
       );
       chn_sched_pick #(
           .N(WGROUPS),
           .KEY_W(KEY_W),
-          .IDX_W(WG_IDX_W)
+          .IDX_W(WG_IDX_W),
+          .FLAT(1)
       ) u_wr_pick (
           .valid(s1a_wr_v[b*WGROUPS+:WGROUPS]),
           .key(s1a_wr_key[b*WGROUPS*KEY_W+:WGROUPS*KEY_W]),
           .found(wr_found[b]),
           .index(wr_grp),
+          .onehot(),
           .best_key(wr_pick_key[b*KEY_W+:KEY_W])
       );
       wire [RQ_IDX_W-1:0] rd_slots[0:RGROUPS-1];
@@ -332,6 +395,7 @@ module chn_sched_stage1 #(
       assign wr_pick[b*WQ_IDX_W+:WQ_IDX_W] = wr_slots[wr_grp];
     end
   endgenerate
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Oldest entry of the copy, in two steps like the candidates
   localparam integer ALL = RQ + WQ;
@@ -353,12 +417,14 @@ module chn_sched_stage1 #(
       chn_sched_pick #(
           .N(OGROUP),
           .KEY_W(AGE_W),
-          .IDX_W(OL_IDX_W)
+          .IDX_W(OL_IDX_W),
+          .FLAT(1)
       ) u_pick (
           .valid(all_valid[g*OGROUP+:OGROUP]),
           .key(all_age[g*OGROUP*AGE_W+:OGROUP*AGE_W]),
           .found(old_grp_found[g]),
           .index(),
+          .onehot(),
           .best_key(old_grp_age[g*AGE_W+:AGE_W])
       );
     end
@@ -380,12 +446,14 @@ module chn_sched_stage1 #(
   chn_sched_pick #(
       .N(OGROUPS),
       .KEY_W(AGE_W),
-      .IDX_W(OG_IDX_W)
+      .IDX_W(OG_IDX_W),
+      .FLAT(1)
   ) u_oldest (
       .valid(s1a_old_v),
       .key(s1a_old_age),
       .found(oldest_found),
       .index(),
+      .onehot(),
       .best_key(oldest_age)
   );
   /* verilator lint_on PINCONNECTEMPTY */

@@ -10,6 +10,8 @@ module chn_sched_chk #(
     sch_cd,
     pwr_hold,
     upd_hold,
+    seq_req_valid,
+    seq_req_ready,
     tm_phase_mask,
     tm_wck_synced,
     rrb_avail,
@@ -36,6 +38,8 @@ module chn_sched_chk #(
   input wire [2*CHN_CD_W-1:0] sch_cd;
   input wire pwr_hold;
   input wire upd_hold;
+  input wire seq_req_valid;
+  input wire seq_req_ready;
   input wire [1:0] tm_phase_mask;
   input wire tm_wck_synced;
   input wire rrb_avail;
@@ -106,8 +110,22 @@ module chn_sched_chk #(
   else $error("sched: all-bank or mode-register command with a column command");
 
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) (pwr_hold || upd_hold) |-> valid == 2'b00)
-  else $error("sched: command issued under a hold");
+  assert property (@(posedge clk) disable iff (!rst_n) upd_hold |-> valid == 2'b00)
+  else $error("sched: command issued under an update hold");
+
+  a_pwr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pwr_hold |-> (valid == 2'b00) || (seq_req_ready && $onehot(
+      valid
+  )))
+  else $error("sched: command other than the sequencer's issued under a power hold");
+
+  a_seq_no_act :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_req_valid |-> act == 2'b00 ||
+    (seq_req_ready && $onehot(
+      valid
+  )))
+  else $error("sched: ACT issued while a sequencer request waits");
 
   a_phase_mask :
   assert property (@(posedge clk) disable iff (!rst_n) (valid & ~tm_phase_mask) == 2'b00)
@@ -157,6 +175,8 @@ bind chn_cmdq chn_sched_chk #(
     .sch_cd(sch_cd),
     .pwr_hold(pwr_hold),
     .upd_hold(upd_hold),
+    .seq_req_valid(seq_req_valid),
+    .seq_req_ready(seq_req_ready),
     .tm_phase_mask(tm_phase_mask),
     .tm_wck_synced(tm_wck_synced),
     .rrb_avail(rrb_avail),

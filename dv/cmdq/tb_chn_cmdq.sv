@@ -1111,6 +1111,38 @@ module tb_chn_cmdq;
     end_test();
   endtask
 
+  // Sequencer requests pass a power hold and stop new ACTs while they wait
+  task automatic test_seq_priority();
+    int n;
+    int acts;
+    begin_test("seq_priority");
+    for (int k = 0; k < 6; k++) begin
+      for (int i = 0; i < 32; i++) void'(new_req(0, i % NUM_PORTS, i % NB, k + 1, i % 8));
+      step(8 + k);
+      hold_left   = 40;
+      hold_is_pwr = 1;
+      seq_q.push_back(make_cd(CHN_CMD_MRW, 0));
+      n = 0;
+      acts = 0;
+      while (seq_q.size() > 0 && n < 400) begin
+        @(posedge clk);
+        for (int p = 0; p < 2; p++) begin
+          if (seq_req_valid && !seq_req_ready && sch_cd[p*CHN_CD_W+CHN_CD_V] &&
+              sch_cd[p*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_ACT)
+            acts++;
+        end
+        @(negedge clk);
+        n++;
+      end
+      if (seq_q.size() > 0) fail("sequencer request not issued under a power hold");
+      else if (n > 40)
+        fail($sformatf("sequencer request waited %0d cycles past the power hold", n));
+      if (acts != 0) fail($sformatf("%0d ACTs issued while a sequencer request waited", acts));
+      drain(5000);
+    end
+    end_test();
+  endtask
+
   // Precharge requested for a bank that keeps serving page hits
   task automatic test_maint_bank();
     int n;
@@ -1401,6 +1433,7 @@ module tb_chn_cmdq;
     test_same_line();
     test_dr1();
     test_dr2();
+    test_seq_priority();
     test_maint_bank();
     test_dr3();
     test_case1();
