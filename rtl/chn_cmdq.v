@@ -218,9 +218,15 @@ module chn_cmdq #(
   // active copy holds entries or a maintenance request waits. Admission, the role and the
   // write-row release state run on the free clock.
   wire gate_test_en = 1'b0;
-  wire sched_en = sched_clk_en | active_nonempty | seq_req_valid | ref_req_valid | osc_req_valid;
-  wire [1:0] copy_role_en = active_sel_q ? {sched_clk_en, shadow_clk_en} :
-      {shadow_clk_en, sched_clk_en};
+  wire adm_pending = (|rd_req_valid) | (|wr_req_valid);
+
+  // A parked channel under the wake hold keeps admitting into its active copy, so that the
+  // hold sees queue count and age, while stage 1 and stage 2 stay off until the wake.
+  wire sched_en = sched_clk_en | (active_nonempty & ~pwr_hold) | seq_req_valid |
+      ref_req_valid | osc_req_valid;
+  wire active_role_en = sched_clk_en | adm_pending;
+  wire [1:0] copy_role_en = active_sel_q ? {active_role_en, shadow_clk_en} :
+      {shadow_clk_en, active_role_en};
   wire [1:0] copy_en = copy_role_en | copy_nonempty | copy_settling;
   wire [1:0] copy_clk;
   wire sched_clk;

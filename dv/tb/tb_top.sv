@@ -537,9 +537,10 @@ module tb_top #(
   int lp_reads[NC];
   logic [NC-1:0] sched_clk_en;
 
-  // The scheduler clock enable is internal to the channel wrapper, so it is read by name
+  // The enable of the scheduler's clock gate is internal to the command queue, so it is read
+  // by name
   for (genvar c = 0; c < NC; c++) begin : g_clk_en
-    assign sched_clk_en[c] = u_dut.g_ch[c].u_channel.sched_clk_en;
+    assign sched_clk_en[c] = u_dut.g_ch[c].u_channel.u_cmdq.sched_en;
   end
 
   initial begin
@@ -1682,13 +1683,14 @@ module tb_top #(
   // Low-power residency at 5% random read load on the 6400 set. The idle timers are values a user
   // would program for a lightly loaded channel, not the package defaults, because a 64-cycle
   // power-down timer with no wake hold never expires at one read per 40 cycles per channel:
-  // PWR_PD_IDLE 16, WAKE_AGE 320 cycles and WAKE_COUNT 4 (+PD_IDLE, +WAKE_AGE and +WAKE_COUNT
-  // override them). Refresh is all-bank, because a per-bank
-  // refresh every 97 cycles would wake a parked channel each time. The scheduler clock enable is
-  // read by hierarchical name (u_dut.g_ch[c].u_channel.sched_clk_en), the only internal signal used.
-  localparam int LP_PD_IDLE = 16;
+  // PWR_PD_IDLE 8, WAKE_AGE 320 cycles and WAKE_COUNT 6, the README's low-load settings
+  // (+PD_IDLE, +WAKE_AGE and +WAKE_COUNT override them). Refresh is all-bank, because a per-bank
+  // refresh every 97 cycles would wake a parked channel each time. The enable of the scheduler's
+  // clock gate is read by hierarchical name (u_dut.g_ch[c].u_channel.u_cmdq.sched_en), the only
+  // internal signal used.
+  localparam int LP_PD_IDLE = 8;
   localparam int LP_WAKE_AGE = 320;
-  localparam int LP_WAKE_COUNT = 4;
+  localparam int LP_WAKE_COUNT = 6;
   localparam int LP_SERVICE = 300;
   localparam int LP_WARMUP = 10000;
   localparam int LP_WINDOW = 120000;
