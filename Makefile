@@ -59,9 +59,34 @@ elab: | $(RESULTS)
 synth:
 	@bash tools/synth.sh large $(BUILD)/synth_large
 
+# Formal proofs at small sizes
+formal: | $(RESULTS)
+	@bash formal/run.sh $(BUILD)/formal | tee $(BUILD)/formal.log
+	@grep -E "^(PASS|FAIL) " $(BUILD)/formal.log > $(RESULTS)/formal.txt
+	@tail -1 $(BUILD)/formal.log | grep -q " 0 failed"
+
 # Ordering models, outside CI
 model:
 	@bash model/run.sh $(BUILD)/model
 
 clean:
 	rm -rf $(BUILD)
+
+# Line, branch and cover-point coverage under Verilator
+.PHONY: coverage
+coverage: | $(RESULTS)
+	@python3 dv/coverage.py --list dv/tests.list --known dv/known_issues.list \
+	  --waivers dv/coverage_waivers.txt --outdir $(BUILD)/coverage --jobs $(JOBS) \
+	  $(foreach b,$(BUILDS),--census $(b)=rtl/$(b).f) --macros $(MACROS) \
+	  --result $(RESULTS)/coverage.txt $(if $(ONLY),--only $(ONLY))
+
+# Planted one-line faults, each run against the tests that must catch it
+.PHONY: mutants
+mutants: | $(RESULTS)
+	@python3 mutants/run.py --table mutants/table.tsv --waivers mutants/waivers.tsv \
+	  --added mutants/added_tests.tsv --tests dv/tests.list --template '$(SIM_TEMPLATE)' \
+	  --outdir $(BUILD)/mutants --jobs $(JOBS) $(if $(MUTANT_SCRATCH),--scratch $(MUTANT_SCRATCH)) \
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(ONLY),--only $(ONLY)) \
+	  | tee $(BUILD)/mutants.log
+	@grep -E "^(PASS|FAIL|WAIVED) " $(BUILD)/mutants.log | awk '{print $$1, $$2}' > $(RESULTS)/mutants.txt
+	@tail -1 $(BUILD)/mutants.log | grep -q " 0 failed"

@@ -15,7 +15,10 @@ module chn_ram_1r1w #(
 
   localparam integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer FLOP_LIMIT = 4096;
-  localparam integer USE_MACRO = (WIDTH * DEPTH > FLOP_LIMIT) ? 1 : 0;
+  localparam integer MIN_MACRO_DEPTH = 32;
+
+  // Arrays shallower than the smallest macro stay in flops, as at the proof sizes
+  localparam integer USE_MACRO = (WIDTH * DEPTH > FLOP_LIMIT && DEPTH >= MIN_MACRO_DEPTH) ? 1 : 0;
 
   // Macro shape by depth
   localparam integer MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;

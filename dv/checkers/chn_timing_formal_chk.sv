@@ -1,0 +1,450 @@
+// Command timing and power-state rules
+
+module chn_timing_formal_chk #(
+    parameter int NUM_BANKS = 16,
+    parameter int NV = 38
+) (
+    clk,
+    rst_n,
+    cur_rate,
+    iss_cd,
+    tp
+);
+
+  `include "chn_defs.vh"
+
+  localparam int NB = NUM_BANKS;
+  localparam int BI_W = (NB > 1) ? $clog2(NB) : 1;
+  localparam int NBG = (NB > 4) ? (NB / 4) : 1;
+  localparam longint NEVER = -64'sd1000000;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [CHN_RATE_W-1:0] cur_rate;
+  input logic [2*CHN_CD_W-1:0] iss_cd;
+  input logic [CHN_TP_W-1:0] tp[0:NV-1];
+
+  // CK of phase 0 in this cycle
+  longint ck;
+  logic odd;
+  wire [1:0] step = (cur_rate == CHN_RATE_6400) ? 2'd2 : (odd ? 2'd0 : 2'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ck  <= 0;
+      odd <= 1'b0;
+    end else begin
+      ck  <= ck + step;
+      odd <= (cur_rate == CHN_RATE_1600) & ~odd;
+    end
+  end
+
+  // Decode both phases
+  logic [1:0] v;
+  logic [CHN_CMD_W-1:0] cmd[2];
+  logic [BI_W-1:0] bank[2];
+  logic [1:0] ap;
+  logic [CHN_MA_W-1:0] ma[2];
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      v[q] = iss_cd[q*CHN_CD_W+CHN_CD_V] &&
+          (iss_cd[q*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] != CHN_CMD_NOP);
+      cmd[q] = iss_cd[q*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W];
+      bank[q] = iss_cd[q*CHN_CD_W+CHN_CD_BANK+:BI_W];
+      ap[q] = iss_cd[q*CHN_CD_W+CHN_CD_AP];
+      ma[q] = iss_cd[q*CHN_CD_W+CHN_CD_MA+:CHN_MA_W];
+    end
+  end
+
+  function automatic int bg_of(input int b);
+    return (NBG > 1) ? (b / 4) : 0;
+  endfunction
+
+  function automatic logic is_bank_cmd(input logic [CHN_CMD_W-1:0] c);
+    return (c == CHN_CMD_ACT) || (c == CHN_CMD_RD) || (c == CHN_CMD_WR) ||
+        (c == CHN_CMD_PRE) || (c == CHN_CMD_REFPB) || (c == CHN_CMD_RFMPB);
+  endfunction
+
+  function automatic logic is_col(input logic [CHN_CMD_W-1:0] c);
+    return (c == CHN_CMD_RD) || (c == CHN_CMD_WR) || (c == CHN_CMD_CASWS);
+  endfunction
+
+  function automatic logic is_row(input logic [CHN_CMD_W-1:0] c);
+    return (c == CHN_CMD_ACT) || (c == CHN_CMD_PRE) || (c == CHN_CMD_REFPB) || (c == CHN_CMD_RFMPB);
+  endfunction
+
+  // Last CK of every event
+  longint t_act[NB], t_rd[NB], t_wr[NB], t_pre[NB], t_refpb[NB], t_rfm[NB];
+  longint t_rdap[NB], t_wrap[NB];
+  longint t_rd_bg[NBG], t_wr_bg[NBG];
+  longint t_faw[4];
+  longint t_prea, t_refab, t_refpb_any, t_pde, t_pdx, t_sre, t_srx, t_mrw, t_mrr;
+  longint t_zqs, t_zql, t_cas, t_fc, t_any;
+  logic [NB-1:0] open, ap_closed;
+  logic [2:0] pst;
+
+  // Rule breaches of this cycle
+  typedef enum int {
+    R_PHASE,
+    R_PST,
+    R_BANK,
+    R_RCD,
+    R_RP,
+    R_RAS,
+    R_RC,
+    R_RRD,
+    R_FAW,
+    R_CCD,
+    R_WTR,
+    R_RTW,
+    R_RTP,
+    R_WRPRE,
+    R_RFCAB,
+    R_RFCPB,
+    R_PBR2PBR,
+    R_PBR2ACT,
+    R_MRW,
+    R_MRD,
+    R_MRR,
+    R_ZQLAT,
+    R_ZQCAL,
+    R_CKE,
+    R_XP,
+    R_SR,
+    R_XSR,
+    R_CMDPD,
+    R_WCKENL,
+    R_RFMPB,
+    R_FC,
+    R_PAIR,
+    R_NUM
+  } rule_e;
+  logic [R_NUM-1:0] bad;
+
+  function automatic longint p(input int idx);
+    return longint'(tp[idx]);
+  endfunction
+
+  always_comb begin
+    longint now;
+    now = 0;
+    bad = '0;
+    for (int q = 0; q < 2; q++) begin
+      if (v[q]) begin
+        now = ck + q;
+        if (!((q == 0 && step != 0) || (q == 1 && step == 2))) bad[R_PHASE] = 1'b1;
+        case (pst)
+          CHN_PST_ACTIVE:
+          if (cmd[q] inside {CHN_CMD_PDX, CHN_CMD_SRX, CHN_CMD_DSX, CHN_CMD_DSE}) bad[R_PST] = 1'b1;
+          CHN_PST_PD, CHN_PST_SRPD: if (cmd[q] != CHN_CMD_PDX) bad[R_PST] = 1'b1;
+          CHN_PST_SR:
+          if (!(cmd[q] inside {CHN_CMD_SRX, CHN_CMD_PDE, CHN_CMD_DSE, CHN_CMD_MRW, CHN_CMD_MRR}))
+            bad[R_PST] = 1'b1;
+          CHN_PST_DS: if (cmd[q] != CHN_CMD_DSX) bad[R_PST] = 1'b1;
+          default: bad[R_PST] = 1'b1;
+        endcase
+        if (cmd[q] == CHN_CMD_ACT && open[bank[q]]) bad[R_BANK] = 1'b1;
+        if ((cmd[q] == CHN_CMD_RD || cmd[q] == CHN_CMD_WR) && !open[bank[q]]) bad[R_BANK] = 1'b1;
+        if ((cmd[q] == CHN_CMD_REFPB || cmd[q] == CHN_CMD_RFMPB) && open[bank[q]])
+          bad[R_BANK] = 1'b1;
+        if ((cmd[q] == CHN_CMD_REFAB || cmd[q] == CHN_CMD_SRE) && open != '0) bad[R_BANK] = 1'b1;
+
+        if (now - t_refab < p(CHN_TP_TRFCAB)) bad[R_RFCAB] = 1'b1;
+        if (now - t_pdx < p(CHN_TP_TXP)) bad[R_XP] = 1'b1;
+        if (now - t_srx < p(CHN_TP_TXSR)) bad[R_XSR] = 1'b1;
+        if (now - t_mrr < p(CHN_TP_TMRR)) bad[R_MRR] = 1'b1;
+        if (now - t_zql < p(CHN_TP_TZQLAT)) bad[R_ZQLAT] = 1'b1;
+        if (cmd[q] == CHN_CMD_MRW) begin
+          if (now - t_mrw < p(CHN_TP_TMRW)) bad[R_MRW] = 1'b1;
+        end else if (now - t_mrw < p(CHN_TP_TMRD)) bad[R_MRD] = 1'b1;
+
+        if (cmd[q] inside {CHN_CMD_PDE, CHN_CMD_SRE, CHN_CMD_DSE} && now - t_any < p(CHN_TP_TCMDPD))
+          bad[R_CMDPD] = 1'b1;
+        if (cmd[q] == CHN_CMD_PDX && now - t_pde < p(CHN_TP_TCKE)) bad[R_CKE] = 1'b1;
+        if ((cmd[q] == CHN_CMD_SRX || (cmd[q] == CHN_CMD_PDE && pst == CHN_PST_SR)) &&
+            now - t_sre < p(
+                CHN_TP_TSR
+            ))
+          bad[R_SR] = 1'b1;
+        if (cmd[q] == CHN_CMD_SRX && now - t_fc < p(CHN_TP_TFC)) bad[R_FC] = 1'b1;
+        if (cmd[q] == CHN_CMD_ZQLATCH && now - t_zqs < p(CHN_TP_TZQCAL)) bad[R_ZQCAL] = 1'b1;
+
+        if (cmd[q] == CHN_CMD_ACT) begin
+          if (now - t_act[bank[q]] < p(CHN_TP_TRC)) bad[R_RC] = 1'b1;
+          if (now - t_pre[bank[q]] < p(CHN_TP_TRPPB)) bad[R_RP] = 1'b1;
+          if (now - t_prea < p(CHN_TP_TRPAB)) bad[R_RP] = 1'b1;
+          if (now - t_refpb[bank[q]] < p(CHN_TP_TRFCPB)) bad[R_RFCPB] = 1'b1;
+          if (now - t_faw[3] < p(CHN_TP_TFAW)) bad[R_FAW] = 1'b1;
+          if (ap_closed[bank[q]]) begin
+            if (now - t_rdap[bank[q]] < p(CHN_TP_TRTP) + p(CHN_TP_TRPPB)) bad[R_RTP] = 1'b1;
+            if (now - t_wrap[bank[q]] < p(CHN_TP_TWRPRE) + p(CHN_TP_TRPPB)) bad[R_WRPRE] = 1'b1;
+            if (now - t_act[bank[q]] < p(CHN_TP_TRAS) + p(CHN_TP_TRPPB)) bad[R_RAS] = 1'b1;
+          end
+          for (int b = 0; b < NB; b++) begin
+            if (b != bank[q]) begin
+              if (now - t_act[b] < p(CHN_TP_TRRD)) bad[R_RRD] = 1'b1;
+              if (now - t_refpb[b] < p(CHN_TP_TPBR2ACT)) bad[R_PBR2ACT] = 1'b1;
+            end
+          end
+        end
+        if (cmd[q] == CHN_CMD_PRE) begin
+          if (now - t_act[bank[q]] < p(CHN_TP_TRAS)) bad[R_RAS] = 1'b1;
+          if (now - t_rd[bank[q]] < p(CHN_TP_TRTP)) bad[R_RTP] = 1'b1;
+          if (now - t_wr[bank[q]] < p(CHN_TP_TWRPRE)) bad[R_WRPRE] = 1'b1;
+        end
+        if (cmd[q] == CHN_CMD_PREA) begin
+          for (int b = 0; b < NB; b++) begin
+            if (open[b]) begin
+              if (now - t_act[b] < p(CHN_TP_TRAS)) bad[R_RAS] = 1'b1;
+              if (now - t_rd[b] < p(CHN_TP_TRTP)) bad[R_RTP] = 1'b1;
+              if (now - t_wr[b] < p(CHN_TP_TWRPRE)) bad[R_WRPRE] = 1'b1;
+            end
+          end
+        end
+        if (cmd[q] == CHN_CMD_REFPB) begin
+          if (now - t_refpb[bank[q]] < p(CHN_TP_TRFCPB)) bad[R_RFCPB] = 1'b1;
+          if (now - t_refpb_any < p(CHN_TP_TPBR2PBR)) bad[R_PBR2PBR] = 1'b1;
+        end
+        if (is_bank_cmd(cmd[q]) && now - t_rfm[bank[q]] < p(CHN_TP_TRFMPB)) bad[R_RFMPB] = 1'b1;
+
+        if (cmd[q] == CHN_CMD_RD || cmd[q] == CHN_CMD_WR) begin
+          if (now - t_act[bank[q]] < p(CHN_TP_TRCD)) bad[R_RCD] = 1'b1;
+          if (now - t_cas < p(CHN_TP_TWCKENL)) bad[R_WCKENL] = 1'b1;
+          for (int g = 0; g < NBG; g++) begin
+            if (cmd[q] == CHN_CMD_RD) begin
+              if (now - t_rd_bg[g] < p((g == bg_of(bank[q])) ? CHN_TP_TCCDL : CHN_TP_TCCDS))
+                bad[R_CCD] = 1'b1;
+              if (now - t_wr_bg[g] < p((g == bg_of(bank[q])) ? CHN_TP_TWTRL : CHN_TP_TWTRS))
+                bad[R_WTR] = 1'b1;
+            end else begin
+              if (now - t_wr_bg[g] < p((g == bg_of(bank[q])) ? CHN_TP_TCCDL : CHN_TP_TCCDS))
+                bad[R_CCD] = 1'b1;
+              if (now - t_rd_bg[g] < p(CHN_TP_TRTW)) bad[R_RTW] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    // Phase-1 checks do not see the phase-0 command, which the pair rule keeps unrelated
+    if (v[0] && v[1]) begin
+      if (!((is_col(cmd[0]) && is_row(cmd[1])) || (is_row(cmd[0]) && is_col(cmd[1]))))
+        bad[R_PAIR] = 1'b1;
+      if (cmd[0] != CHN_CMD_CASWS && cmd[1] != CHN_CMD_CASWS && bank[0] == bank[1])
+        bad[R_PAIR] = 1'b1;
+      if (cmd[0] == CHN_CMD_ACT) bad[R_PAIR] = 1'b1;
+    end
+  end
+
+  // Record the events and the device state, phase 0 first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NB; b++) begin
+        t_act[b] <= NEVER;
+        t_rd[b] <= NEVER;
+        t_wr[b] <= NEVER;
+        t_pre[b] <= NEVER;
+        t_refpb[b] <= NEVER;
+        t_rfm[b] <= NEVER;
+        t_rdap[b] <= NEVER;
+        t_wrap[b] <= NEVER;
+      end
+      for (int g = 0; g < NBG; g++) begin
+        t_rd_bg[g] <= NEVER;
+        t_wr_bg[g] <= NEVER;
+      end
+      for (int i = 0; i < 4; i++) t_faw[i] <= NEVER;
+      {t_prea, t_refab, t_refpb_any, t_pde, t_pdx, t_sre, t_srx} <= {7{NEVER}};
+      {t_mrw, t_mrr, t_zqs, t_zql, t_cas, t_fc, t_any} <= {7{NEVER}};
+      open <= '0;
+      ap_closed <= '0;
+      pst <= CHN_PST_ACTIVE;
+    end else begin
+      for (int q = 0; q < 2; q++) begin
+        if (v[q]) begin
+          longint now;
+          now = ck + q;
+          t_any <= now;
+          case (cmd[q])
+            CHN_CMD_ACT: begin
+              t_act[bank[q]] <= now;
+              t_faw[0] <= now;
+              t_faw[1] <= t_faw[0];
+              t_faw[2] <= t_faw[1];
+              t_faw[3] <= t_faw[2];
+              open[bank[q]] <= 1'b1;
+              ap_closed[bank[q]] <= 1'b0;
+            end
+            CHN_CMD_RD, CHN_CMD_WR: begin
+              if (cmd[q] == CHN_CMD_RD) begin
+                t_rd[bank[q]] <= now;
+                t_rd_bg[bg_of(bank[q])] <= now;
+                if (ap[q]) t_rdap[bank[q]] <= now;
+              end else begin
+                t_wr[bank[q]] <= now;
+                t_wr_bg[bg_of(bank[q])] <= now;
+                if (ap[q]) t_wrap[bank[q]] <= now;
+              end
+              if (ap[q]) begin
+                open[bank[q]] <= 1'b0;
+                ap_closed[bank[q]] <= 1'b1;
+              end
+            end
+            CHN_CMD_PRE: begin
+              t_pre[bank[q]] <= now;
+              open[bank[q]] <= 1'b0;
+              ap_closed[bank[q]] <= 1'b0;
+            end
+            CHN_CMD_PREA: begin
+              t_prea <= now;
+              open <= '0;
+              ap_closed <= '0;
+            end
+            CHN_CMD_REFAB: t_refab <= now;
+            CHN_CMD_REFPB: begin
+              t_refpb[bank[q]] <= now;
+              t_refpb_any <= now;
+            end
+            CHN_CMD_RFMPB: t_rfm[bank[q]] <= now;
+            CHN_CMD_MRW, CHN_CMD_OSCSTART: begin
+              t_mrw <= now;
+              if (cmd[q] == CHN_CMD_MRW && ma[q] == CHN_MR_FSP && pst == CHN_PST_SR) t_fc <= now;
+            end
+            CHN_CMD_MRR: t_mrr <= now;
+            CHN_CMD_ZQSTART: t_zqs <= now;
+            CHN_CMD_ZQLATCH: t_zql <= now;
+            CHN_CMD_CASWS: t_cas <= now;
+            CHN_CMD_PDE: begin
+              t_pde <= now;
+              pst   <= (pst == CHN_PST_SR) ? CHN_PST_SRPD : CHN_PST_PD;
+            end
+            CHN_CMD_PDX: begin
+              t_pdx <= now;
+              pst   <= (pst == CHN_PST_SRPD) ? CHN_PST_SR : CHN_PST_ACTIVE;
+            end
+            CHN_CMD_SRE: begin
+              t_sre <= now;
+              pst   <= CHN_PST_SR;
+            end
+            CHN_CMD_SRX: begin
+              t_srx <= now;
+              pst   <= CHN_PST_ACTIVE;
+            end
+            CHN_CMD_DSE: pst <= CHN_PST_DS;
+            CHN_CMD_DSX: pst <= CHN_PST_SR;
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  a_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_PHASE])
+  else $error("timing: command on a phase the rate does not use");
+  a_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_PAIR])
+  else $error("timing: two commands in one cycle that may not share it");
+  a_power_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_PST])
+  else $error("timing: command illegal in power state %0d", pst);
+  a_bank_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_BANK])
+  else $error("timing: command illegal for the bank state");
+  a_trcd :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_RCD])
+  else $error("timing: tRCD");
+  a_trp :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_RP])
+  else $error("timing: tRPpb or tRPab");
+  a_tras :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_RAS])
+  else $error("timing: tRAS");
+  a_trc :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_RC])
+  else $error("timing: tRC");
+  a_trrd :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_RRD])
+  else $error("timing: tRRD");
+  a_tfaw :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_FAW])
+  else $error("timing: tFAW");
+  a_tccd :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_CCD])
+  else $error("timing: tCCD");
+  a_twtr :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_WTR])
+  else $error("timing: tWTR");
+  a_trtw :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_RTW])
+  else $error("timing: tRTW");
+  a_trtp :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_RTP])
+  else $error("timing: tRTP");
+  a_twrpre :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_WRPRE])
+  else $error("timing: tWRPRE");
+  a_trfcab :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_RFCAB])
+  else $error("timing: tRFCab");
+  a_trfcpb :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_RFCPB])
+  else $error("timing: tRFCpb");
+  a_tpbr2pbr :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_PBR2PBR])
+  else $error("timing: tpbR2pbR");
+  a_tpbr2act :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_PBR2ACT])
+  else $error("timing: tpbR2act");
+  a_tmrw :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_MRW])
+  else $error("timing: tMRW");
+  a_tmrd :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_MRD])
+  else $error("timing: tMRD");
+  a_tmrr :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_MRR])
+  else $error("timing: tMRR");
+  a_tzqlat :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_ZQLAT])
+  else $error("timing: tZQLAT");
+  a_tzqcal :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_ZQCAL])
+  else $error("timing: tZQCAL");
+  a_tcke :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_CKE])
+  else $error("timing: tCKE");
+  a_txp :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_XP])
+  else $error("timing: tXP");
+  a_tsr :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_SR])
+  else $error("timing: tSR");
+  a_txsr :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_XSR])
+  else $error("timing: tXSR");
+  a_tcmdpd :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_CMDPD])
+  else $error("timing: tCMDPD");
+  a_twckenl :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_WCKENL])
+  else $error("timing: tWCKENL");
+  a_trfmpb :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_RFMPB])
+  else $error("timing: tRFMpb");
+  a_tfc :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_FC])
+  else $error("timing: tFC");
+
+endmodule
+
+bind chn_timing chn_timing_formal_chk #(
+    .NUM_BANKS(NUM_BANKS),
+    .NV(NV)
+) u_timing_formal_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cur_rate(cur_rate),
+    .iss_cd(iss_cd),
+    .tp(tp)
+);

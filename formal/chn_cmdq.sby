@@ -1,0 +1,51 @@
+# Queue swap neither loses nor duplicates an entry (4-entry queues, two banks)
+# Bounded proofs of 16 cycles from reset, with two ports and with one port
+[tasks]
+bmc two_ports
+bmc_one_port
+cover two_ports
+
+[options]
+bmc: mode bmc
+bmc: depth 16
+bmc_one_port: mode bmc
+bmc_one_port: depth 16
+cover: mode cover
+cover: depth 30
+
+[engines]
+bmc: smtbmc yices
+bmc_one_port: smtbmc yices
+cover: smtbmc yices
+
+[script]
+two_ports: read_slang -I rtl/include -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv
+bmc_one_port: read_slang -I rtl/include -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv -G NUM_PORTS=1
+prep -top chn_cmdq_fv
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+rtl/include/chn_defs.vh ../rtl/include/chn_defs.vh
+rtl/include/chn_regs.vh ../rtl/include/chn_regs.vh
+rtl/chn_cmdq.v ../rtl/chn_cmdq.v
+rtl/chn_admit.v ../rtl/chn_admit.v
+rtl/chn_queue.v ../rtl/chn_queue.v
+rtl/chn_queue_tag.v ../rtl/chn_queue_tag.v
+rtl/chn_sched.v ../rtl/chn_sched.v
+rtl/chn_sched_pick.v ../rtl/chn_sched_pick.v
+rtl/chn_sched_stage1.v ../rtl/chn_sched_stage1.v
+formal/chn_clock_gate_stub.v chn_clock_gate_stub.v
+formal/chn_ram_1r1w_stub.v chn_ram_1r1w_stub.v
+formal/chn_cmdq_fv.sv chn_cmdq_fv.sv
+
+[file files.f]
+rtl/chn_cmdq.v
+rtl/chn_admit.v
+rtl/chn_queue.v
+rtl/chn_queue_tag.v
+rtl/chn_sched.v
+rtl/chn_sched_pick.v
+rtl/chn_sched_stage1.v
+formal/chn_clock_gate_stub.v
+formal/chn_ram_1r1w_stub.v

@@ -1,0 +1,478 @@
+// Queue swap proof: no entry lost or duplicated
+
+module chn_cmdq_fv #(
+    parameter integer NUM_PORTS = 2,
+    parameter integer RQ_DEPTH  = 4,
+    parameter integer WQ_DEPTH  = 4,
+    parameter integer NUM_BANKS = 2,
+    parameter integer FIXED_CFG = 1
+) (
+    clk,
+    rst_n,
+    rd_req_valid,
+    rd_req_lr,
+    rd_req_slot,
+    wr_req_valid,
+    wr_req_lr,
+    wr_req_data,
+    wr_req_be,
+    port_rd_hi,
+    port_wr_hi,
+    port_rd_limited,
+    port_wr_limited,
+    cfg_port,
+    cfg_sched,
+    sw_armed,
+    sw_swap,
+    seq_req_valid,
+    seq_req_cd,
+    ref_req_valid,
+    ref_req_cd,
+    osc_req_valid,
+    osc_req_cd,
+    ref_block_act,
+    pwr_hold,
+    upd_hold,
+    tm_act_ok,
+    tm_rd_ok,
+    tm_wr_ok,
+    tm_pre_ok,
+    tm_refpb_ok,
+    tm_rfm_ok,
+    tm_cmd_ok,
+    tm_bank_open,
+    tm_bank_row,
+    tm_phase_mask,
+    tm_wck_synced,
+    rrb_avail,
+    wd_rd_en,
+    wd_rd_row,
+    wd_release,
+    wd_release_row,
+    watch_rd_port,
+    watch_rd_slot,
+    watch_wr_line
+);
+
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
+
+  localparam integer NP = NUM_PORTS;
+  localparam integer NB = NUM_BANKS;
+  localparam integer RQ = RQ_DEPTH;
+  localparam integer WQ = WQ_DEPTH;
+  localparam integer RQ_IDX_W = $clog2(RQ);
+  localparam integer WQ_IDX_W = $clog2(WQ);
+  localparam integer WD_ROWS = 2 * WQ;
+  localparam integer WD_ROW_W = $clog2(WD_ROWS);
+  localparam integer LINE_W = CHN_BANK_W + CHN_ROW_W + CHN_COL_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NP-1:0] rd_req_valid;
+  input wire [NP*CHN_LR_W-1:0] rd_req_lr;
+  input wire [NP*CHN_ROB_SLOT_W-1:0] rd_req_slot;
+  input wire [NP-1:0] wr_req_valid;
+  input wire [NP*CHN_LR_W-1:0] wr_req_lr;
+  input wire [NP*CHN_LINE_W-1:0] wr_req_data;
+  input wire [NP*CHN_LINE_BE_W-1:0] wr_req_be;
+  input wire [NP-1:0] port_rd_hi;
+  input wire [NP-1:0] port_wr_hi;
+  input wire [NP-1:0] port_rd_limited;
+  input wire [NP-1:0] port_wr_limited;
+  input wire [NP*CHN_CP_W-1:0] cfg_port;
+  input wire [CHN_CS_W-1:0] cfg_sched;
+  input wire sw_armed;
+  input wire sw_swap;
+  input wire seq_req_valid;
+  input wire [CHN_CD_W-1:0] seq_req_cd;
+  input wire ref_req_valid;
+  input wire [CHN_CD_W-1:0] ref_req_cd;
+  input wire osc_req_valid;
+  input wire [CHN_CD_W-1:0] osc_req_cd;
+  input wire [NB-1:0] ref_block_act;
+  input wire pwr_hold;
+  input wire upd_hold;
+  input wire [2*NB-1:0] tm_act_ok;
+  input wire [2*NB-1:0] tm_rd_ok;
+  input wire [2*NB-1:0] tm_wr_ok;
+  input wire [2*NB-1:0] tm_pre_ok;
+  input wire [2*NB-1:0] tm_refpb_ok;
+  input wire [2*NB-1:0] tm_rfm_ok;
+  input wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
+  input wire [NB-1:0] tm_bank_open;
+  input wire [NB*CHN_ROW_W-1:0] tm_bank_row;
+  input wire [1:0] tm_phase_mask;
+  input wire tm_wck_synced;
+  input wire rrb_avail;
+  input wire wd_rd_en;
+  input wire [WD_ROW_W-1:0] wd_rd_row;
+  input wire wd_release;
+  input wire [WD_ROW_W-1:0] wd_release_row;
+  input wire [CHN_PORT_W-1:0] watch_rd_port;
+  input wire [CHN_ROB_SLOT_W-1:0] watch_rd_slot;
+  input wire [LINE_W-1:0] watch_wr_line;
+
+  wire [NP-1:0] rd_req_ready;
+  wire [NP-1:0] wr_req_ready;
+  wire [NP-1:0] rd_issue;
+  wire [NP-1:0] wr_issue;
+  wire seq_req_ready;
+  wire ref_req_ready;
+  wire osc_req_ready;
+  wire [CHN_LINE_W-1:0] wd_rd_data;
+  wire [CHN_LINE_BE_W-1:0] wd_rd_be;
+  wire [2*CHN_CD_W-1:0] sch_cd;
+  wire active_empty;
+  wire q_empty;
+  wire [7:0] q_count;
+  wire [11:0] q_oldest_age;
+  wire q_latcrit_pending;
+  wire q_busy;
+
+  // Scheduler output is the issued command, as with no power-manager command
+  wire [2*CHN_CD_W-1:0] iss_cd = sch_cd;
+
+  // Clock gates held open: gating is outside this proof
+  chn_cmdq #(
+      .NUM_PORTS(NP),
+      .RQ_DEPTH (RQ),
+      .WQ_DEPTH (WQ),
+      .NUM_BANKS(NB)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_clk_en(1'b1),
+      .shadow_clk_en(1'b1),
+      .rd_req_valid(rd_req_valid),
+      .rd_req_ready(rd_req_ready),
+      .rd_req_lr(rd_req_lr),
+      .rd_req_slot(rd_req_slot),
+      .wr_req_valid(wr_req_valid),
+      .wr_req_ready(wr_req_ready),
+      .wr_req_lr(wr_req_lr),
+      .wr_req_data(wr_req_data),
+      .wr_req_be(wr_req_be),
+      .port_rd_hi(port_rd_hi),
+      .port_wr_hi(port_wr_hi),
+      .port_rd_limited(port_rd_limited),
+      .port_wr_limited(port_wr_limited),
+      .rd_issue(rd_issue),
+      .wr_issue(wr_issue),
+      .cfg_port(cfg_port),
+      .cfg_sched(cfg_sched),
+      .sw_armed(sw_armed),
+      .sw_swap(sw_swap),
+      .seq_req_valid(seq_req_valid),
+      .seq_req_cd(seq_req_cd),
+      .seq_req_ready(seq_req_ready),
+      .ref_req_valid(ref_req_valid),
+      .ref_req_cd(ref_req_cd),
+      .ref_req_ready(ref_req_ready),
+      .osc_req_valid(osc_req_valid),
+      .osc_req_cd(osc_req_cd),
+      .osc_req_ready(osc_req_ready),
+      .ref_block_act(ref_block_act),
+      .pwr_hold(pwr_hold),
+      .upd_hold(upd_hold),
+      .tm_act_ok(tm_act_ok),
+      .tm_rd_ok(tm_rd_ok),
+      .tm_wr_ok(tm_wr_ok),
+      .tm_pre_ok(tm_pre_ok),
+      .tm_refpb_ok(tm_refpb_ok),
+      .tm_rfm_ok(tm_rfm_ok),
+      .tm_cmd_ok(tm_cmd_ok),
+      .tm_bank_open(tm_bank_open),
+      .tm_bank_row(tm_bank_row),
+      .tm_phase_mask(tm_phase_mask),
+      .tm_wck_synced(tm_wck_synced),
+      .rrb_avail(rrb_avail),
+      .wd_rd_en(wd_rd_en),
+      .wd_rd_row(wd_rd_row),
+      .wd_rd_data(wd_rd_data),
+      .wd_rd_be(wd_rd_be),
+      .wd_release(wd_release),
+      .wd_release_row(wd_release_row),
+      .iss_cd(iss_cd),
+      .sch_cd(sch_cd),
+      .active_empty(active_empty),
+      .q_empty(q_empty),
+      .q_count(q_count),
+      .q_oldest_age(q_oldest_age),
+      .q_latcrit_pending(q_latcrit_pending),
+      .q_busy(q_busy)
+  );
+
+  // Start in reset
+  reg init_q = 1'b1;
+  always @(posedge clk) init_q <= 1'b0;
+  always @(*) if (init_q) assume (!rst_n);
+
+  // Settings and the watched request are fixed after reset
+  reg [NP*CHN_CP_W-1:0] cfg_port_q;
+  reg [CHN_CS_W-1:0] cfg_sched_q;
+  reg [CHN_PORT_W-1:0] watch_rd_port_q;
+  reg [CHN_ROB_SLOT_W-1:0] watch_rd_slot_q;
+  reg [LINE_W-1:0] watch_wr_line_q;
+  always @(posedge clk) begin
+    cfg_port_q <= cfg_port;
+    cfg_sched_q <= cfg_sched;
+    watch_rd_port_q <= watch_rd_port;
+    watch_rd_slot_q <= watch_rd_slot;
+    watch_wr_line_q <= watch_wr_line;
+  end
+  always @(*) begin
+    if (!init_q) begin
+      assume (cfg_port == cfg_port_q);
+      assume (cfg_sched == cfg_sched_q);
+      assume (watch_rd_port == watch_rd_port_q);
+      assume (watch_rd_slot == watch_rd_slot_q);
+      assume (watch_wr_line == watch_wr_line_q);
+    end
+    assume (watch_rd_port < NP);
+  end
+
+  // With FIXED_CFG the scheduler and port settings are concrete small values (the class
+  // bits stay free), which keeps the age and batch comparisons cheap for the solver
+  localparam [CHN_CS_W-1:0] SCHED_FIXED = (7'd2 << CHN_CS_WR_HI) | (7'd1 << CHN_CS_WR_LO) |
+      (8'd1 << CHN_CS_RD_MIN) | (8'd4 << CHN_CS_RD_MAX) | (8'd1 << CHN_CS_WR_MIN) |
+      (8'd4 << CHN_CS_WR_MAX) | (12'd16 << CHN_CS_STARVE) | (1'b1 << CHN_CS_CLOSE_PAGE) |
+      (1'b1 << CHN_CS_BG_INTERLEAVE);
+  genvar gc;
+  generate
+    for (gc = 0; gc < NP; gc = gc + 1) begin : g_cfg
+      wire [CHN_CP_W-1:0] cp = cfg_port[gc*CHN_CP_W+:CHN_CP_W];
+      always @(*) begin
+        if (FIXED_CFG != 0) begin
+          assume (cp[CHN_CP_RD_RATE+:CHN_CP_RATE_W] == 16'h4000);
+          assume (cp[CHN_CP_RD_BURST+:CHN_CP_BURST_W] == 8'd4);
+          assume (cp[CHN_CP_WR_RATE+:CHN_CP_RATE_W] == 16'h4000);
+          assume (cp[CHN_CP_WR_BURST+:CHN_CP_BURST_W] == 8'd4);
+          assume (cp[CHN_CP_AGE_BOUND+:CHN_CP_AGE_W] == 12'd8);
+          assume (cp[CHN_CP_RD_CAP+:CHN_CP_CAP_W] == 7'd4);
+          assume (cp[CHN_CP_WR_CAP+:CHN_CP_CAP_W] == 7'd4);
+        end
+      end
+    end
+  endgenerate
+  always @(*) if (FIXED_CFG != 0) assume (cfg_sched == SCHED_FIXED);
+
+  // Line requests on two banks, two rows and two columns, so that lines collide
+  genvar gp;
+  generate
+    for (gp = 0; gp < NP; gp = gp + 1) begin : g_port
+      wire [CHN_LR_W-1:0] rlr = rd_req_lr[gp*CHN_LR_W+:CHN_LR_W];
+      wire [CHN_LR_W-1:0] wlr = wr_req_lr[gp*CHN_LR_W+:CHN_LR_W];
+      always @(*) begin
+        assume (rlr[CHN_LR_BANK+:CHN_BANK_W] < NB && rlr[CHN_LR_ROW+:CHN_ROW_W] < 2 &&
+                rlr[CHN_LR_COL+:CHN_COL_W] < 2);
+        assume (wlr[CHN_LR_BANK+:CHN_BANK_W] < NB && wlr[CHN_LR_ROW+:CHN_ROW_W] < 2 &&
+                wlr[CHN_LR_COL+:CHN_COL_W] < 2);
+      end
+    end
+  endgenerate
+
+  // Maintenance requests carry no column command
+  wire [CHN_CMD_W-1:0] seq_cmd = seq_req_cd[CHN_CD_CMD+:CHN_CMD_W];
+  wire [CHN_CMD_W-1:0] ref_cmd = ref_req_cd[CHN_CD_CMD+:CHN_CMD_W];
+  wire [CHN_CMD_W-1:0] osc_cmd = osc_req_cd[CHN_CD_CMD+:CHN_CMD_W];
+  always @(*) begin
+    assume (seq_cmd != CHN_CMD_RD && seq_cmd != CHN_CMD_WR && seq_cmd < CHN_NUM_CMDS);
+    assume (ref_cmd != CHN_CMD_RD && ref_cmd != CHN_CMD_WR && ref_cmd < CHN_NUM_CMDS);
+    assume (osc_cmd != CHN_CMD_RD && osc_cmd != CHN_CMD_WR && osc_cmd < CHN_NUM_CMDS);
+  end
+
+  // Write rows are released only once held
+  always @(*) if (wd_release) assume (dut.wd_held_q[wd_release_row]);
+
+  // Switch: armed until the swap, and the swap only with the active copy empty
+  reg armed_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b0;
+    else armed_q <= sw_armed & ~sw_swap;
+  end
+  always @(*) begin
+    if (!rst_n) assume (!sw_armed && !sw_swap);
+    if (armed_q) assume (sw_armed);
+    if (sw_swap) assume (active_empty);
+  end
+
+  // Decode the issued column commands
+  integer ph;
+  reg rd_watch_iss;
+  reg wr_watch_iss;
+  reg [1:0] rd_col_count;
+  reg [1:0] wr_col_count;
+  reg [CHN_CD_W-1:0] rd_col_cd;
+  reg [CHN_CD_W-1:0] wr_col_cd;
+  reg [CHN_CD_W-1:0] cd;
+  always @(*) begin
+    rd_watch_iss = 1'b0;
+    wr_watch_iss = 1'b0;
+    rd_col_count = 2'd0;
+    wr_col_count = 2'd0;
+    rd_col_cd = {CHN_CD_W{1'b0}};
+    wr_col_cd = {CHN_CD_W{1'b0}};
+    for (ph = 0; ph < 2; ph = ph + 1) begin
+      cd = iss_cd[ph*CHN_CD_W+:CHN_CD_W];
+      if (cd[CHN_CD_V] && cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_RD) begin
+        rd_col_count = rd_col_count + 2'd1;
+        rd_col_cd = cd;
+        if (cd[CHN_CD_PORT+:CHN_PORT_W] == watch_rd_port &&
+            cd[CHN_CD_TAG+:CHN_ROB_SLOT_W] == watch_rd_slot) begin
+          rd_watch_iss = 1'b1;
+        end
+      end
+      if (cd[CHN_CD_V] && cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_WR) begin
+        wr_col_count = wr_col_count + 2'd1;
+        wr_col_cd = cd;
+        if (cd[CHN_CD_BANK+:CHN_BANK_W] == watch_wr_line[CHN_LR_BANK-CHN_LR_COL+:CHN_BANK_W] &&
+            cd[CHN_CD_ROW+:CHN_ROW_W] == watch_wr_line[CHN_LR_ROW-CHN_LR_COL+:CHN_ROW_W] &&
+            cd[CHN_CD_COL+:CHN_COL_W] == watch_wr_line[0+:CHN_COL_W]) begin
+          wr_watch_iss = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Admission of the watched requests
+  integer p;
+  reg rd_watch_adm;
+  reg wr_watch_adm;
+  reg rd_watch_offer;
+  reg wr_watch_offer;
+  always @(*) begin
+    rd_watch_adm   = 1'b0;
+    wr_watch_adm   = 1'b0;
+    rd_watch_offer = 1'b0;
+    wr_watch_offer = 1'b0;
+    for (p = 0; p < NP; p = p + 1) begin
+      if (rd_req_valid[p] && p == watch_rd_port &&
+          rd_req_slot[p*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W] == watch_rd_slot) begin
+        rd_watch_offer = 1'b1;
+        rd_watch_adm   = rd_req_ready[p];
+      end
+      if (wr_req_valid[p] && wr_req_lr[p*CHN_LR_W+CHN_LR_COL+:LINE_W] == watch_wr_line) begin
+        wr_watch_offer = 1'b1;
+        wr_watch_adm   = wr_watch_adm | wr_req_ready[p];
+      end
+    end
+  end
+
+  // Outstanding watched requests, admitted and not yet issued
+  reg [1:0] rd_pend_q;
+  reg [1:0] wr_pend_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pend_q <= 2'd0;
+      wr_pend_q <= 2'd0;
+    end else begin
+      rd_pend_q <= rd_pend_q + {1'b0, rd_watch_adm} - {1'b0, rd_watch_iss};
+      wr_pend_q <= wr_pend_q + {1'b0, wr_watch_adm} - {1'b0, wr_watch_iss};
+    end
+  end
+
+  // A reorder slot and a watched line are offered again only once issued
+  always @(*) begin
+    if (rd_pend_q != 2'd0) assume (!rd_watch_offer);
+    if (wr_pend_q != 2'd0) assume (!wr_watch_offer);
+  end
+
+  // Count copies of the watched requests held in each queue copy
+  wire a = dut.active_sel_q;
+  integer c;
+  integer i;
+  reg [2:0] rd_held[0:1];
+  reg [2:0] wr_held[0:1];
+  always @(*) begin
+    for (c = 0; c < 2; c = c + 1) begin
+      rd_held[c] = 3'd0;
+      wr_held[c] = 3'd0;
+      for (i = 0; i < RQ; i = i + 1) begin
+        if (dut.copy_rd_valid[c*RQ+i] &&
+            dut.copy_rd_port[(c*RQ+i)*CHN_PORT_W+:CHN_PORT_W] == watch_rd_port &&
+            dut.copy_rd_tag[(c*RQ+i)*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W] == watch_rd_slot) begin
+          rd_held[c] = rd_held[c] + 3'd1;
+        end
+      end
+      for (i = 0; i < WQ; i = i + 1) begin
+        if (dut.copy_wr_valid[c*WQ+i] &&
+            dut.copy_wr_bank[(c*WQ+i)*CHN_BANK_W+:CHN_BANK_W] ==
+            watch_wr_line[CHN_LR_BANK-CHN_LR_COL+:CHN_BANK_W] &&
+            dut.copy_wr_row[(c*WQ+i)*CHN_ROW_W+:CHN_ROW_W] ==
+            watch_wr_line[CHN_LR_ROW-CHN_LR_COL+:CHN_ROW_W] &&
+            dut.copy_wr_col[(c*WQ+i)*CHN_COL_W+:CHN_COL_W] == watch_wr_line[0+:CHN_COL_W]) begin
+          wr_held[c] = wr_held[c] + 3'd1;
+        end
+      end
+    end
+  end
+
+  // Entry at the issued slots of the active copy
+  wire [RQ_IDX_W-1:0] rd_slot = dut.sch_iss_rd_slot;
+  wire [WQ_IDX_W-1:0] wr_slot = dut.sch_iss_wr_slot;
+  wire rd_slot_valid = dut.copy_rd_valid[a*RQ+rd_slot];
+  wire wr_slot_valid = dut.copy_wr_valid[a*WQ+wr_slot];
+  wire [CHN_ROB_SLOT_W-1:0] rd_slot_tag =
+      dut.copy_rd_tag[(a*RQ+rd_slot)*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W];
+  wire [CHN_PORT_W-1:0] rd_slot_port = dut.copy_rd_port[(a*RQ+rd_slot)*CHN_PORT_W+:CHN_PORT_W];
+  wire [CHN_BANK_W-1:0] wr_slot_bank = dut.copy_wr_bank[(a*WQ+wr_slot)*CHN_BANK_W+:CHN_BANK_W];
+  wire [CHN_ROW_W-1:0] wr_slot_row = dut.copy_wr_row[(a*WQ+wr_slot)*CHN_ROW_W+:CHN_ROW_W];
+  wire [CHN_COL_W-1:0] wr_slot_col = dut.copy_wr_col[(a*WQ+wr_slot)*CHN_COL_W+:CHN_COL_W];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // The watched read issues once, from the active copy, after its admission
+      a_rd_once : assert (!rd_watch_iss || rd_pend_q == 2'd1);
+      a_rd_held : assert ({1'b0, rd_pend_q} == rd_held[0] + rd_held[1]);
+      a_rd_active : assert (!rd_watch_iss || rd_held[a] == 3'd1);
+
+      // The watched write likewise
+      a_wr_once : assert (!wr_watch_iss || wr_pend_q == 2'd1);
+      a_wr_held : assert ({1'b0, wr_pend_q} == wr_held[0] + wr_held[1]);
+      a_wr_active : assert (!wr_watch_iss || wr_held[a] == 3'd1);
+
+      // Every column command matches one valid entry of the active copy
+      a_rd_count : assert (rd_col_count == {1'b0, dut.sch_iss_rd_en});
+      a_wr_count : assert (wr_col_count == {1'b0, dut.sch_iss_wr_en});
+      a_rd_entry :
+      assert (!dut.sch_iss_rd_en || (rd_slot_valid &&
+          rd_col_cd[CHN_CD_TAG+:CHN_ROB_SLOT_W] == rd_slot_tag &&
+          rd_col_cd[CHN_CD_PORT+:CHN_PORT_W] == rd_slot_port));
+      a_wr_entry :
+      assert (!dut.sch_iss_wr_en || (wr_slot_valid &&
+          wr_col_cd[CHN_CD_TAG+:CHN_TAG_W] == {{(CHN_TAG_W - WQ_IDX_W - 1) {1'b0}}, a, wr_slot} &&
+          wr_col_cd[CHN_CD_BANK+:CHN_BANK_W] == wr_slot_bank &&
+          wr_col_cd[CHN_CD_ROW+:CHN_ROW_W] == wr_slot_row &&
+          wr_col_cd[CHN_CD_COL+:CHN_COL_W] == wr_slot_col));
+    end
+  end
+
+  // Line of the watched read, for the cross-copy cover
+  reg [LINE_W-1:0] rd_line_q;
+  always @(posedge clk) begin
+    for (p = 0; p < NP; p = p + 1) begin
+      if (rd_req_valid[p] && rd_req_ready[p] && p == watch_rd_port &&
+          rd_req_slot[p*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W] == watch_rd_slot) begin
+        rd_line_q <= rd_req_lr[p*CHN_LR_W+CHN_LR_COL+:LINE_W];
+      end
+    end
+  end
+
+  // Reach an issue of each watched request after a swap
+  reg swapped_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) swapped_q <= 1'b0;
+    else if (sw_swap) swapped_q <= 1'b1;
+  end
+  always @(posedge clk) begin
+    if (rst_n) begin
+      c_rd_after_swap : cover (swapped_q && rd_watch_iss);
+      c_wr_after_swap : cover (swapped_q && wr_watch_iss);
+      c_shadow_held : cover (sw_armed && rd_held[~a] == 3'd1 && wr_held[~a] == 3'd1);
+      c_both_copies :
+      cover (sw_armed && rd_held[~a] == 3'd1 && wr_held[a] == 3'd1 && watch_wr_line == rd_line_q);
+    end
+  end
+
+endmodule

@@ -1,0 +1,249 @@
+// Refresh debt bound proof
+
+module chn_refresh_fv #(
+    parameter integer NUM_BANKS = 2,
+    parameter integer GRANT_MAX = 4,
+    parameter integer WAKE_MAX = 4,
+    parameter integer SWAP_MAX = 16,
+    parameter integer PERIOD_MIN = 24,
+    parameter integer MARGIN = 2,
+    parameter integer LIMIT_MIN = 1
+) (
+    clk,
+    rst_n,
+    cfg_ref,
+    init_done,
+    sw_armed,
+    pstate,
+    q_empty,
+    active_empty,
+    env_cd,
+    mrr_valid,
+    mrr_tag,
+    mrr_data,
+    ref_req_ready
+);
+
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CHN_CR_W-1:0] cfg_ref;
+  input wire init_done;
+  input wire sw_armed;
+  input wire [CHN_PST_W-1:0] pstate;
+  input wire q_empty;
+  input wire active_empty;
+  input wire [2*CHN_CD_W-1:0] env_cd;
+  input wire mrr_valid;
+  input wire [CHN_TAG_W-1:0] mrr_tag;
+  input wire [CHN_OP_W-1:0] mrr_data;
+  input wire ref_req_ready;
+
+  localparam integer NB = NUM_BANKS;
+  localparam integer BI_W = (NB > 1) ? $clog2(NB) : 1;
+
+  wire ref_req_valid;
+  wire [CHN_CD_W-1:0] ref_req_cd;
+  wire [NB-1:0] ref_block_act;
+  wire ref_due;
+  wire ref_clear;
+  wire [CHN_CR_DEBT_W-1:0] ref_debt;
+  wire mr4_alarm;
+  reg [NB-1:0] bank_open_q;
+  wire [2*CHN_CD_W-1:0] iss_cd;
+
+  chn_refresh #(
+      .NUM_BANKS(NB)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_ref      (cfg_ref),
+      .init_done    (init_done),
+      .sw_armed     (sw_armed),
+      .pstate       (pstate),
+      .q_empty      (q_empty),
+      .active_empty (active_empty),
+      .iss_cd       (iss_cd),
+      .tm_bank_open (bank_open_q),
+      .mrr_valid    (mrr_valid),
+      .mrr_tag      (mrr_tag),
+      .mrr_data     (mrr_data),
+      .ref_req_valid(ref_req_valid),
+      .ref_req_cd   (ref_req_cd),
+      .ref_req_ready(ref_req_ready),
+      .ref_block_act(ref_block_act),
+      .ref_due      (ref_due),
+      .ref_clear    (ref_clear),
+      .ref_debt     (ref_debt),
+      .mr4_alarm    (mr4_alarm)
+  );
+
+  // Start in reset
+  reg init_q = 1'b1;
+  always @(posedge clk) init_q <= 1'b0;
+  always @(*) if (init_q) assume (!rst_n);
+
+  // Settings
+  wire cfg_enable = cfg_ref[CHN_CR_ENABLE];
+  wire [CHN_CR_INTERVAL_W-1:0] cfg_interval = cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W];
+  wire [CHN_CR_DEBT_W-1:0] cfg_limit = cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W];
+  wire [CHN_CR_DEBT_W-1:0] switch_thr = (cfg_limit > MARGIN) ? cfg_limit - MARGIN : 0;
+
+  // Hold the settings after reset, with the shortest MR4-scaled interval above the bound
+  reg [CHN_CR_W-1:0] cfg_q;
+  always @(posedge clk) cfg_q <= cfg_ref;
+  always @(*) begin
+    if (!init_q) assume (cfg_ref == cfg_q);
+    assume ((cfg_interval >> 2) >= PERIOD_MIN);
+    assume (cfg_limit >= LIMIT_MIN);
+  end
+
+  // Initialization completes once
+  reg init_done_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) init_done_q <= 1'b0;
+    else init_done_q <= init_done;
+  end
+  always @(*) if (!rst_n || init_done_q) assume (init_done == init_done_q || init_done);
+
+  // Grant the request on phase 0, other traffic on the remaining phases
+  wire grant = ref_req_valid & ref_req_ready;
+  assign iss_cd[CHN_CD_W-1:0] = grant ? ref_req_cd : env_cd[CHN_CD_W-1:0];
+  assign iss_cd[2*CHN_CD_W-1:CHN_CD_W] = env_cd[2*CHN_CD_W-1:CHN_CD_W];
+
+  // Other traffic never refreshes and never activates a blocked or open bank
+  genvar ph;
+  generate
+    for (ph = 0; ph < 2; ph = ph + 1) begin : g_env
+      wire valid = env_cd[ph*CHN_CD_W+CHN_CD_V];
+      wire [CHN_CMD_W-1:0] cmd = env_cd[ph*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W];
+      wire [CHN_BANK_W-1:0] bank = env_cd[ph*CHN_CD_W+CHN_CD_BANK+:CHN_BANK_W];
+      always @(*) begin
+        if (valid) begin
+          assume (cmd != CHN_CMD_REFAB && cmd != CHN_CMD_REFPB && cmd != CHN_CMD_RFMPB);
+          assume (bank < NB);
+          if (cmd == CHN_CMD_ACT) begin
+            assume (!ref_block_act[bank[BI_W-1:0]]);
+            assume (!bank_open_q[bank[BI_W-1:0]]);
+          end
+        end
+        if (ph == 0 && grant) assume (!valid);
+      end
+    end
+  endgenerate
+
+  // Track which banks are open
+  integer b;
+  integer p;
+  reg [NB-1:0] bank_open_d;
+  always @(*) begin
+    bank_open_d = bank_open_q;
+    for (p = 0; p < 2; p = p + 1) begin
+      if (iss_cd[p*CHN_CD_W+CHN_CD_V]) begin
+        for (b = 0; b < NB; b = b + 1) begin
+          if (iss_cd[p*CHN_CD_W+CHN_CD_BANK+:BI_W] == b) begin
+            if (iss_cd[p*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_ACT) bank_open_d[b] = 1'b1;
+            if (iss_cd[p*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_PRE) bank_open_d[b] = 1'b0;
+          end
+        end
+        if (iss_cd[p*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_PREA) bank_open_d = {NB{1'b0}};
+      end
+    end
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bank_open_q <= {NB{1'b0}};
+    else bank_open_q <= bank_open_d;
+  end
+
+  // Device power state: legal steps only, self-refresh entered with banks closed
+  reg [2:0] pst_q;
+  reg armed_q;
+  reg armed_exit_q;
+  reg ref_due_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_due_q <= 1'b0;
+      pst_q <= CHN_PST_ACTIVE;
+      armed_q <= 1'b0;
+      armed_exit_q <= 1'b0;
+    end else begin
+      ref_due_q <= ref_due;
+      pst_q <= pstate;
+      armed_q <= sw_armed;
+      if (!sw_armed) armed_exit_q <= 1'b0;
+      else if (pst_q != CHN_PST_ACTIVE && pstate == CHN_PST_ACTIVE) armed_exit_q <= 1'b1;
+    end
+  end
+
+  wire self_state = (pstate == CHN_PST_SR) | (pstate == CHN_PST_SRPD) | (pstate == CHN_PST_DS);
+  always @(*) begin
+    if (!rst_n)
+      assume (pstate == CHN_PST_ACTIVE);
+      else begin
+        case (pst_q)
+          CHN_PST_ACTIVE: begin
+            assume (pstate == CHN_PST_ACTIVE || pstate == CHN_PST_PD || pstate == CHN_PST_SR);
+            if (pstate == CHN_PST_SR) assume (bank_open_q == {NB{1'b0}});
+            // The sequencer enters self-refresh only below the limit less its margin
+            if (pstate == CHN_PST_SR && sw_armed) assume (ref_debt <= switch_thr);
+            // The power manager parks the device only with nothing due
+            if (pstate == CHN_PST_PD) assume (!ref_due_q && !sw_armed);
+            if (pstate == CHN_PST_SR && !sw_armed) assume (!ref_due_q);
+          end
+          CHN_PST_PD: assume (pstate == CHN_PST_PD || pstate == CHN_PST_ACTIVE);
+          CHN_PST_SR:
+          assume (pstate == CHN_PST_SR || pstate == CHN_PST_ACTIVE || pstate == CHN_PST_SRPD ||
+                pstate == CHN_PST_DS);
+          CHN_PST_SRPD: assume (pstate == CHN_PST_SRPD || pstate == CHN_PST_SR);
+          CHN_PST_DS: assume (pstate == CHN_PST_DS || pstate == CHN_PST_SR);
+          default: assume (1'b0);
+        endcase
+        // The switch arms and swaps with the device active, and self-refresh once per switch
+        if (sw_armed != armed_q) assume (pst_q == CHN_PST_ACTIVE);
+        if (armed_exit_q) assume (pstate == CHN_PST_ACTIVE);
+      end
+  end
+
+  // Fairness: grant within GRANT_MAX, wake from power-down within WAKE_MAX, swap within
+  // SWAP_MAX of the self-refresh exit
+  reg [7:0] wait_grant_q;
+  reg [7:0] wait_wake_q;
+  reg [7:0] wait_swap_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_grant_q <= 8'd0;
+      wait_wake_q  <= 8'd0;
+      wait_swap_q  <= 8'd0;
+    end else begin
+      wait_grant_q <= (ref_req_valid && !ref_req_ready) ? wait_grant_q + 8'd1 : 8'd0;
+      wait_wake_q  <= (pstate == CHN_PST_PD && ref_due) ? wait_wake_q + 8'd1 : 8'd0;
+      wait_swap_q  <= (armed_exit_q && sw_armed) ? wait_swap_q + 8'd1 : 8'd0;
+    end
+  end
+  always @(*) begin
+    assume (wait_grant_q < GRANT_MAX);
+    assume (wait_wake_q < WAKE_MAX);
+    assume (wait_swap_q < SWAP_MAX);
+  end
+
+  // Debt never passes its limit
+  wire signed [6:0] debt = dut.debt_q;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_debt_limit : assert (debt <= $signed({3'b000, cfg_limit}));
+      a_debt_status : assert (ref_debt <= cfg_limit);
+    end
+  end
+
+  // Reach the limit, a switch across self-refresh at the threshold, and a late swap
+  always @(posedge clk) begin
+    if (rst_n) begin
+      c_at_limit : cover (cfg_enable && debt == $signed({3'b000, cfg_limit}) && cfg_limit > 2);
+      c_switch_exit :
+      cover (armed_exit_q && cfg_limit > MARGIN + 1 && debt > $signed({3'b000, switch_thr}));
+    end
+  end
+
+endmodule
