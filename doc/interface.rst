@@ -943,7 +943,8 @@ Global registers
      - REQ
      - W1P
      -
-     - Requests a switch to TARGET. Ignored until INIT_DONE.
+     - Requests a switch to TARGET. Ignored until INIT_DONE, and ignored
+       when TARGET is 3.
    * - INIT_CFG
      - 1:0
      - BOOT_PROFILE
