@@ -659,12 +659,12 @@ module tb_chn_port #(
       end
 
       // Crossbar alternates between channels that return to one port together
-      if (NUM_CH > 1 && ret_valid[0] && ret_valid[1]) begin
+      if (NUM_CH > 1 && ret_valid[0] && ret_valid[NUM_CH-1]) begin
         n_clash++;
-        if (ret_ready[0] == ret_ready[1]) fail("crossbar clash without exactly one grant");
-        else if (last_clash_winner == int'(ret_ready[1]))
+        if (ret_ready[0] == ret_ready[NUM_CH-1]) fail("crossbar clash without exactly one grant");
+        else if (last_clash_winner == int'(ret_ready[NUM_CH-1]))
           fail("crossbar gave one channel two clashes in a row");
-        last_clash_winner = int'(ret_ready[1]);
+        last_clash_winner = int'(ret_ready[NUM_CH-1]);
       end
 
       // Channel: line returns through the crossbar
