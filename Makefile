@@ -12,7 +12,7 @@ MACROS = dv/models/macros.f
 
 all: lint test elab
 
-ci: lint test elab
+ci: lint test elab formal mutants
 
 $(RESULTS):
 	@mkdir -p $@
