@@ -2,8 +2,8 @@
 
 module chn_channel #(
     parameter integer NUM_PORTS = 6,
-    parameter integer RQ_DEPTH = 64,
-    parameter integer WQ_DEPTH = 32,
+    parameter integer RQ_DEPTH  = 64,
+    parameter integer WQ_DEPTH  = 32,
     parameter integer NUM_BANKS = 16,
     parameter integer RRB_LINES = 32
 ) (
@@ -88,8 +88,8 @@ module chn_channel #(
     dfi_wck_en
 );
 
-`include "chn_defs.vh"
-`include "chn_regs.vh"
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -260,8 +260,8 @@ module chn_channel #(
   // Command queues and scheduler
   chn_cmdq #(
       .NUM_PORTS(NUM_PORTS),
-      .RQ_DEPTH(RQ_DEPTH),
-      .WQ_DEPTH(WQ_DEPTH),
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH),
       .NUM_BANKS(NB)
   ) u_cmdq (
       .clk(clk),
@@ -362,7 +362,7 @@ module chn_channel #(
   // PHY interface and read return buffer
   chn_phy_if #(
       .NUM_BANKS(NB),
-      .WD_ROWS(WD_ROWS),
+      .WD_ROWS  (WD_ROWS),
       .RRB_LINES(RRB_LINES)
   ) u_phy_if (
       .clk(clk),

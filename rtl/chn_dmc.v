@@ -93,8 +93,8 @@ module chn_dmc #(
     dfi_wck_en
 );
 
-`include "chn_defs.vh"
-`include "chn_regs.vh"
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
 
   // Core clock and reset
   input wire clk;
@@ -567,8 +567,8 @@ module chn_dmc #(
 
       chn_channel #(
           .NUM_PORTS(NP),
-          .RQ_DEPTH(RQ_DEPTH),
-          .WQ_DEPTH(WQ_DEPTH),
+          .RQ_DEPTH (RQ_DEPTH),
+          .WQ_DEPTH (WQ_DEPTH),
           .NUM_BANKS(NUM_BANKS),
           .RRB_LINES(RRB_LINES)
       ) u_channel (
