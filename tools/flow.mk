@@ -8,9 +8,6 @@ EQ_EXE ?= eqcheck
 # Simulator: compile and run one testbench; $(1) file list, $(2) top, $(3) seed, $(4) plusargs
 SIM_RUN = $(SIM_EXE) sim -f $(1) --top $(2) --seed $(3) $(4)
 
-# Simulator with a random start state in the design under test
-SIM_RUN_RANDOM = $(SIM_EXE) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module chn_dmc $(4)
-
 # Synthesis lint: latches, loops, undriven and multiply driven nets
 ELAB_RUN = $(SYN_EXE) lint --top chn_dmc --rules chip --no-latches --blackbox chn_clock_gate $(1)
 
@@ -18,4 +15,7 @@ export SIM_EXE SYN_EXE PNR_EXE EQ_EXE
 
 # Templates for the test runner
 SIM_TEMPLATE = $(SIM_EXE) sim -f {list} --top {top} --seed {seed} {args}
-SIM_TEMPLATE_RANDOM = $(SIM_EXE) sim -f {list} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} {args}
+
+# Random start state, for the random_start=MODULE,... word of a test line
+SIM_RANDOM_START = --two-state=random:{seed}
+SIM_RANDOM_MODULE = --two-state-module {module}
