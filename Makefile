@@ -39,6 +39,7 @@ lint: | $(RESULTS)
 test: | $(RESULTS)
 	@python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list \
 	  --template '$(SIM_TEMPLATE)' --outdir $(BUILD)/test --jobs $(JOBS) \
+	  --random-start='$(SIM_RANDOM_START)' --random-module='$(SIM_RANDOM_MODULE)' \
 	  $(if $(ONLY),--only $(ONLY)) | tee $(BUILD)/test.log
 	@grep -E "^(PASS|FAIL) " $(BUILD)/test.log | awk '{print $$1, $$2}' > $(RESULTS)/test.txt
 	@tail -1 $(BUILD)/test.log | grep -q " 0 failed"
@@ -85,6 +86,7 @@ coverage: | $(RESULTS)
 mutants: | $(RESULTS)
 	@python3 mutants/run.py --table mutants/table.tsv --waivers mutants/waivers.tsv \
 	  --added mutants/added_tests.tsv --tests dv/tests.list --template '$(SIM_TEMPLATE)' \
+	  --random-start='$(SIM_RANDOM_START)' --random-module='$(SIM_RANDOM_MODULE)' \
 	  --outdir $(BUILD)/mutants --jobs $(JOBS) $(if $(MUTANT_SCRATCH),--scratch $(MUTANT_SCRATCH)) \
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(ONLY),--only $(ONLY)) \
 	  | tee $(BUILD)/mutants.log

@@ -132,19 +132,9 @@ def translate(extra, seed, root):
             build_args.append(word)
         elif word.startswith("+"):
             run_args.append(word)
-        elif word.startswith("--two-state=random"):
+        elif word.startswith("random_start="):
             run_args.append("+verilator+rand+reset+2")
-            start_seed = word.rpartition(":")[2]
-            if start_seed not in ("random", seed):
-                notes.append("random start seed %s folded into seed %s" % (start_seed, seed))
-        elif word in ("--two-state=0", "--two-state=1"):
-            run_args.append("+verilator+rand+reset+" + word[-1])
-        elif word == "--two-state-module" and index + 1 < len(words):
-            notes.append("start state set in the whole model, not only %s" % words[index + 1])
-            index += 1
-        elif word.startswith("--two-state-module="):
-            notes.append("start state set in the whole model, not only %s"
-                         % word.partition("=")[2])
+            notes.append("start state set in the whole model, not only %s" % word.partition("=")[2])
         else:
             return None, None, notes, "extra argument not translated: %s" % word
         index += 1

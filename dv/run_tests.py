@@ -36,8 +36,22 @@ def read_known(path):
     return known
 
 
-def run_one(test, template, outdir, timeout):
+def expand_args(args, seed, start_template, module_template):
+    """Replace a random_start=MODULE,... word by the simulator's own options."""
+    words = []
+    for word in shlex.split(args):
+        if word.startswith("random_start="):
+            words.append(start_template.format(seed=seed))
+            for module in word.partition("=")[2].split(","):
+                words.append(module_template.format(module=module))
+        else:
+            words.append(word)
+    return " ".join(words)
+
+
+def run_one(test, template, outdir, timeout, start_template, module_template):
     name, filelist, top, seed, args = test
+    args = expand_args(args, seed, start_template, module_template)
     command = template.format(list=filelist, top=top, seed=seed, args=args, dut="chn_dmc")
     log_path = os.path.join(outdir, name + ".log")
     start = time.time()
@@ -64,6 +78,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="")
+    parser.add_argument("--random-start", default="")
+    parser.add_argument("--random-module", default="")
     opts = parser.parse_args()
 
     os.makedirs(opts.outdir, exist_ok=True)
@@ -80,7 +96,8 @@ def main():
     failed = passed = known_failed = 0
     with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         for name, ok, code, seconds, log in pool.map(
-                lambda t: run_one(t, opts.template, opts.outdir, opts.timeout), tests):
+                lambda t: run_one(t, opts.template, opts.outdir, opts.timeout, opts.random_start,
+                                 opts.random_module), tests):
             if ok:
                 passed += 1
                 print("PASS        %-28s %6.1f s" % (name, seconds), flush=True)

@@ -13,6 +13,9 @@ import tempfile
 import time
 from concurrent.futures import ThreadPoolExecutor
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
+from run_tests import expand_args  # noqa: E402
+
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test"]
 COPIED = ["rtl", "dv", "sw"]
 
@@ -111,6 +114,7 @@ def baseline(opts, tests, names):
 
     def one(test):
         filelist, top, seed, args = tests[test]
+        args = expand_args(args, seed, opts.random_start, opts.random_module)
         command = opts.template.format(list=filelist, top=top, seed=seed, args=args, dut=top)
         code, text = run(command, work, os.path.join(opts.outdir, "baseline.%s.log" % test),
                          opts.timeout)
@@ -182,6 +186,7 @@ def judge(row, opts, tests):
                 return name, "no-baseline", "%s fails without the fault" % test, \
                     time.time() - start
             filelist, top, seed, args = tests[test]
+            args = expand_args(args, seed, opts.random_start, opts.random_module)
             command = opts.template.format(list=filelist, top=top, seed=seed, args=args,
                                            dut=module)
             log_path = os.path.join(opts.outdir, "%s.%s.log" % (name, test))
@@ -208,6 +213,8 @@ def main():
                         help="tests written after a fault survived its table test")
     parser.add_argument("--tests", default="dv/tests.list")
     parser.add_argument("--template", required=True)
+    parser.add_argument("--random-start", default="")
+    parser.add_argument("--random-module", default="")
     parser.add_argument("--outdir", required=True)
     parser.add_argument("--scratch", default="",
                         help="folder for the faulted copies, outside the repository")
