@@ -2121,16 +2121,16 @@ each names the directed test that carries its case in the testbench.
      - Deadlock, the switch never drains past a held entry
      - Hard limit ignored during the drain and behind a link. Command queue tests
        ``case2_limit_drain`` and ``case2_limit_follower``, top-level case
-       ``switch_drain_hard_limit`` (not yet written)
+       ``switch_drain_hard_limit``
    * - Error responses not held in ID order (``error_out_of_order``)
      - An error read overtakes an older read of its ID
      - Error bursts keep their place. Port test (errors on one ID), top-level
        test ``errors``
    * - No links across the read and write queues (``no_cross_queue_link``)
      - A read after a write's B returns the old data
-     - Links across queues. Top-level case ``read_after_b_same_line`` (not
-       yet written): a write of a line, its B, then a read of the line from
-       another port while reads of other lines keep the read queue busy
+     - Links across queues. Top-level case ``read_after_b_same_line``: a write
+       of a line, its B, then a read of the line from another port while
+       reads of other lines keep the read queue busy
    * - Link kept after it is satisfied (``link_not_cleared``)
      - After its predecessor issued, a request's link matches a new entry of
        its own line that took the slot with the same generation, so the two
