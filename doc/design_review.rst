@@ -160,7 +160,8 @@ run plants the failing case and must be caught.
        and for entries another entry is linked behind. Their lines are
        charged as debt.
      - Command queue test ``case2_limit_follower``, ``case2_limit_drain``.
-       Regulator unit test (debt bound). Model ``ordering_switch`` and fault
+       Regulator unit test (debt bound). Top-level test
+       ``switch_drain_hard_limit``. Model ``ordering_switch`` and fault
        ``no_limit_exception``
    * - DR15
      - The governor arms a switch to a profile that software has only half
@@ -189,4 +190,6 @@ run plants the failing case and must be caught.
        registers written and the refresh debt paid down. No refresh that is
        not mandatory starts once a channel's active copy has emptied.
      - Switch unit test (debt at limit, blackout). Top-level test
-       ``switch_refresh_debt``
+       ``switch_refresh_debt``. The blackout still exceeds its budget when
+       the PHY relocks faster than tFC, a known issue shown by
+       ``switch_unit_fast_relock``
