@@ -14,7 +14,7 @@ import time
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import read_known, read_list  # noqa: E402
+from run_tests import read_known, read_list, test_passed  # noqa: E402
 
 TARGET_PERCENT = 90.0
 
@@ -215,8 +215,7 @@ def run_task(task, build, opts):
     if task["census"]:
         passed = code == 0
     else:
-        passed = (code == 0 and re.search(r"^(\[\w+\] )?PASS\b", text, re.M) is not None
-                  and re.search(r"^(\[\w+\] )?FAIL\b", text, re.M) is None)
+        passed = test_passed(code, text)
     if passed and not os.path.exists(data_path):
         passed = False
         task["error"] = "no coverage data written, log %s" % run_log

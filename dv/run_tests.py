@@ -36,6 +36,12 @@ def read_known(path):
     return known
 
 
+def test_passed(code, text):
+    """A test passes with exit code 0, a PASS line and no FAIL line."""
+    return (code == 0 and re.search(r"^(\[\w+\] )?PASS\b", text, re.M) is not None
+            and re.search(r"^(\[\w+\] )?FAIL\b", text, re.M) is None)
+
+
 def expand_args(args, seed, start_template, module_template):
     """Replace a random_start=MODULE,... word by the simulator's own options."""
     words = []
@@ -64,9 +70,7 @@ def run_one(test, template, outdir, timeout, start_template, module_template):
         code = "timeout"
     with open(log_path, errors="replace") as log:
         text = log.read()
-    passed = (code == 0 and re.search(r"^(\[\w+\] )?PASS\b", text, re.M) is not None
-              and re.search(r"^(\[\w+\] )?FAIL\b", text, re.M) is None)
-    return name, passed, code, time.time() - start, log_path
+    return name, test_passed(code, text), code, time.time() - start, log_path
 
 
 def main():

@@ -14,7 +14,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
-from run_tests import expand_args  # noqa: E402
+from run_tests import expand_args, read_list, test_passed  # noqa: E402
 
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test"]
 COPIED = ["rtl", "dv", "sw"]
@@ -41,16 +41,6 @@ def read_rows(path, width):
                                  % (path, number, width, len(fields)))
             rows.append(fields + [commit])
     return rows
-
-
-def read_tests(path):
-    tests = {}
-    with open(path) as handle:
-        for line in handle:
-            words = line.split("#", 1)[0].split()
-            if len(words) >= 4:
-                tests[words[0]] = (words[1], words[2], words[3], " ".join(words[4:]))
-    return tests
 
 
 def first_reason(text):
@@ -94,12 +84,6 @@ def locate(source, path, lines, number, old, commit):
     if index < len(lines) and lines[index].strip() == old:
         return index
     return None
-
-
-def test_passed(code, text):
-    """Judge a test as the test runner does."""
-    return (code == 0 and re.search(r"^(\[\w+\] )?PASS\b", text, re.M) is not None
-            and re.search(r"^(\[\w+\] )?FAIL\b", text, re.M) is None)
 
 
 def baseline(opts, tests, names):
@@ -261,7 +245,7 @@ def main():
         print("mutants: no mutant selected")
         print("0 passed, 1 failed")
         return 1
-    tests = read_tests(opts.tests)
+    tests = {test[0]: test[1:] for test in read_list(opts.tests)}
 
     print("mutants: %d faults on %d jobs, copies in %s" % (len(rows), opts.jobs, opts.scratch),
           flush=True)
