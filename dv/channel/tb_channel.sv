@@ -533,6 +533,274 @@ module tb_channel
     end
   end
 
+  // Lost data slots of the measurement window by cause. The monitor keeps its own record of
+  // the DFI commands, the data enables and the admissions, and judges every idle data slot
+  // against the timing set alone.
+  typedef enum int {
+    LOSS_TURNAROUND,
+    LOSS_COLUMN,
+    LOSS_NO_ROW,
+    LOSS_NO_ROW_TURN,
+    LOSS_ACT_RATE,
+    LOSS_BANK_BUSY,
+    LOSS_REFRESH,
+    LOSS_EMPTY,
+    LOSS_OTHER,
+    LOSS_KINDS
+  } loss_e;
+
+  typedef struct {
+    longint tick;
+    int cmd;
+    int bank;
+  } dfi_event_t;
+
+  bit loss_rec;
+  bit loss_win;
+  longint loss_cycle;
+  dfi_event_t loss_cmds[$];
+  longint loss_idle[$];
+  longint loss_rd_adm[$];
+  longint loss_wr_adm[$];
+  longint loss_busy;
+  longint loss_win_rd;
+  longint loss_win_wr;
+  longint loss_turns;
+  bit loss_last_wr;
+  longint loss_count[LOSS_KINDS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loss_cycle <= 0;
+    end else begin
+      loss_cycle <= loss_cycle + 1;
+      if (loss_rec) begin
+        for (int ph = 0; ph < CHN_PHASES; ph++) begin
+          dfi_event_t e;
+          e.tick = 2 * loss_cycle + ph;
+          e.cmd = int'(dfi_cmd[ph*CHN_CMD_W+:CHN_CMD_W]);
+          e.bank =
+              bank_of(int'(dfi_bg[ph*CHN_BG_W+:CHN_BG_W]), int'(dfi_ba[ph*CHN_BA_W+:CHN_BA_W]));
+          if (e.cmd != CHN_CMD_NOP) loss_cmds.push_back(e);
+          if (loss_win && (e.cmd == CHN_CMD_RD)) loss_win_rd++;
+          if (loss_win && (e.cmd == CHN_CMD_WR)) loss_win_wr++;
+          if (loss_win && (e.cmd == CHN_CMD_RD) && loss_last_wr) loss_turns++;
+          if (e.cmd == CHN_CMD_RD || e.cmd == CHN_CMD_WR) loss_last_wr = (e.cmd == CHN_CMD_WR);
+          if (loss_win && (dfi_rddata_en[ph] || dfi_wrdata_en[ph])) loss_busy++;
+          else if (loss_win) loss_idle.push_back(2 * loss_cycle + ph);
+        end
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (rd_req_valid[p] && rd_req_ready[p]) loss_rd_adm.push_back(2 * loss_cycle);
+          if (wr_req_valid[p] && wr_req_ready[p]) loss_wr_adm.push_back(2 * loss_cycle);
+        end
+      end
+    end
+  end
+
+  task automatic loss_start();
+    loss_cmds.delete();
+    loss_idle.delete();
+    loss_rd_adm.delete();
+    loss_wr_adm.delete();
+    loss_busy = 0;
+    loss_win_rd = 0;
+    loss_win_wr = 0;
+    loss_turns = 0;
+    loss_win = 1'b0;
+    loss_rec = 1'b1;
+  endtask
+
+  function automatic longint ck_ticks(int idx);
+    return longint'(tp(RATE, idx)) * longint'(ticks_per_ck(RATE));
+  endfunction
+
+  // Entries of a sorted tick list before a tick
+  function automatic int count_before(ref longint list[$], input longint tick);
+    int lo;
+    int hi;
+    lo = 0;
+    hi = list.size();
+    while (lo < hi) begin
+      int mid;
+      mid = (lo + hi) / 2;
+      if (list[mid] < tick) lo = mid + 1;
+      else hi = mid;
+    end
+    return lo;
+  endfunction
+
+  function automatic string loss_name(loss_e k);
+    case (k)
+      LOSS_TURNAROUND: return "read/write turnaround (tWTR, tRTW)";
+      LOSS_COLUMN: return "column spacing (tCCD)";
+      LOSS_NO_ROW: return "no open row, within a batch";
+      LOSS_NO_ROW_TURN: return "no open row, after a turnaround";
+      LOSS_ACT_RATE: return "tRRD/tFAW";
+      LOSS_BANK_BUSY: return "bank busy (tRC, tRAS, tWRPRE, tRTP, tRP)";
+      LOSS_REFRESH: return "refresh";
+      LOSS_EMPTY: return "empty queue";
+      default: return "other (row open, command not picked)";
+    endcase
+  endfunction
+
+  // Judge one idle data slot by the command that next filled the bus
+  function automatic loss_e judge_slot(longint slot, ref int col_idx[$],
+                                       ref longint rd_issue_ticks[$], ref longint wr_issue_ticks[$],
+                                       input int next);
+    dfi_event_t n;
+    bit n_rd;
+    longint t;
+    longint u;
+    longint bound;
+    longint turn_end;
+    int ni;
+    int last_act;
+    int prev_act;
+    int acts;
+    if (next < 0) return LOSS_OTHER;
+    ni = col_idx[next];
+    n = loss_cmds[ni];
+    n_rd = (n.cmd == CHN_CMD_RD);
+    t = slot - (n_rd ? ck_ticks(CHN_TP_PHYRDEN) : ck_ticks(CHN_TP_PHYWRDATA));
+
+    // Nothing of the filling command's direction waited at the time it was needed
+    if (n_rd && count_before(loss_rd_adm, t + 1) <= count_before(rd_issue_ticks, t))
+      return LOSS_EMPTY;
+    if (!n_rd && count_before(loss_wr_adm, t + 1) <= count_before(wr_issue_ticks, t))
+      return LOSS_EMPTY;
+
+    // Column rules against the earlier column commands
+    turn_end = -1;
+    bound = -1;
+    for (int k = ni - 1; k >= 0 && loss_cmds[k].tick > n.tick - 256; k--) begin
+      dfi_event_t x;
+      bit same_bg;
+      x = loss_cmds[k];
+      if (x.cmd != CHN_CMD_RD && x.cmd != CHN_CMD_WR) continue;
+      same_bg = (x.bank >> CHN_BA_W) == (n.bank >> CHN_BA_W);
+      if (x.cmd != n.cmd) begin
+        longint e;
+        e = x.tick + (x.cmd == CHN_CMD_WR ? ck_ticks(same_bg ? CHN_TP_TWTRL : CHN_TP_TWTRS) :
+                      ck_ticks(CHN_TP_TRTW));
+        if (e > turn_end) turn_end = e;
+      end else begin
+        longint e;
+        e = x.tick + ck_ticks(same_bg ? CHN_TP_TCCDL : CHN_TP_TCCDS);
+        if (e > bound) bound = e;
+      end
+    end
+    if (t < turn_end) return LOSS_TURNAROUND;
+    if (t < bound) return LOSS_COLUMN;
+
+    // The row of the filling command and the ACT that opened it
+    last_act = -1;
+    for (int k = ni - 1; k >= 0; k--)
+    if (loss_cmds[k].cmd == CHN_CMD_ACT && loss_cmds[k].bank == n.bank) begin
+      last_act = k;
+      break;
+    end
+    if (last_act < 0 || t >= loss_cmds[last_act].tick + ck_ticks(CHN_TP_TRCD)) return LOSS_OTHER;
+
+    // Why that ACT did not come early enough, judged at the latest time it would have had to
+    u = t - ck_ticks(CHN_TP_TRCD);
+    prev_act = -1;
+    for (int k = last_act - 1; k >= 0; k--) begin
+      dfi_event_t x;
+      x = loss_cmds[k];
+      if ((x.cmd == CHN_CMD_REFPB || x.cmd == CHN_CMD_RFMPB) && x.bank == n.bank &&
+          x.tick + ck_ticks(
+              CHN_TP_TRFCPB
+          ) > u)
+        return LOSS_REFRESH;
+      if (x.cmd == CHN_CMD_REFAB && x.tick + ck_ticks(CHN_TP_TRFCAB) > u) return LOSS_REFRESH;
+      if (x.cmd == CHN_CMD_ACT && x.bank == n.bank) begin
+        prev_act = k;
+        break;
+      end
+    end
+    if (prev_act >= 0) begin
+      longint pre_at;
+      pre_at = loss_cmds[prev_act].tick + ck_ticks(CHN_TP_TRAS);
+      if (u < loss_cmds[prev_act].tick + ck_ticks(CHN_TP_TRC)) return LOSS_BANK_BUSY;
+      for (int k = prev_act + 1; k < last_act; k++) begin
+        dfi_event_t x;
+        longint e;
+        x = loss_cmds[k];
+        if (x.bank != n.bank) continue;
+        e = (x.cmd == CHN_CMD_RD) ? x.tick + ck_ticks(CHN_TP_TRTP) : (x.cmd == CHN_CMD_WR) ?
+            x.tick + ck_ticks(CHN_TP_TWRPRE) : -1;
+        if (e > pre_at) pre_at = e;
+      end
+      if (u < pre_at + ck_ticks(CHN_TP_TRPPB)) return LOSS_BANK_BUSY;
+    end
+    acts = 0;
+    for (int k = last_act - 1; k >= 0 && loss_cmds[k].tick > u - ck_ticks(CHN_TP_TFAW); k--)
+    if (loss_cmds[k].cmd == CHN_CMD_ACT && loss_cmds[k].tick <= u) begin
+      if (loss_cmds[k].tick > u - ck_ticks(CHN_TP_TRRD)) return LOSS_ACT_RATE;
+      acts++;
+    end
+    if (acts >= 4) return LOSS_ACT_RATE;
+    if (t < turn_end + ck_ticks(CHN_TP_TRCD) + 64) return LOSS_NO_ROW_TURN;
+    return LOSS_NO_ROW;
+  endfunction
+
+  // Print the breakdown of the window
+  task automatic loss_report();
+    int col_idx[$];
+    longint col_data[$];
+    longint col_tick[$];
+    longint rd_issue_ticks[$];
+    longint wr_issue_ticks[$];
+    int next;
+    longint lost;
+    loss_rec = 1'b0;
+    for (int k = 0; k < LOSS_KINDS; k++) loss_count[k] = 0;
+    foreach (loss_cmds[k]) begin
+      if (loss_cmds[k].cmd == CHN_CMD_RD) begin
+        col_idx.push_back(k);
+        col_tick.push_back(loss_cmds[k].tick);
+        col_data.push_back(loss_cmds[k].tick + ck_ticks(CHN_TP_PHYRDEN));
+        rd_issue_ticks.push_back(loss_cmds[k].tick);
+      end else if (loss_cmds[k].cmd == CHN_CMD_WR) begin
+        col_idx.push_back(k);
+        col_tick.push_back(loss_cmds[k].tick);
+        col_data.push_back(loss_cmds[k].tick + ck_ticks(CHN_TP_PHYWRDATA));
+        wr_issue_ticks.push_back(loss_cmds[k].tick);
+      end
+    end
+
+    // Each idle slot goes to the column command whose data starts next
+    foreach (loss_idle[s]) begin
+      longint best;
+      next = -1;
+      best = -1;
+      for (int k = count_before(col_tick, loss_idle[s] - 32); k < col_data.size(); k++) begin
+        if (next >= 0 && col_tick[k] > best) break;
+        if (col_data[k] >= loss_idle[s] && (next < 0 || col_data[k] < best)) begin
+          next = k;
+          best = col_data[k];
+        end
+      end
+      loss_count[judge_slot(loss_idle[s], col_idx, rd_issue_ticks, wr_issue_ticks, next)]++;
+    end
+    lost = loss_idle.size();
+    $display("[tb_channel] %s: window mix %0d reads, %0d writes (%0.2f reads per write)",
+             case_name, loss_win_rd, loss_win_wr,
+             loss_win_wr == 0 ? 0.0 : real'(loss_win_rd) / real'(loss_win_wr));
+    $display("[tb_channel] %s: %0d busy and %0d idle data slots in the window", case_name,
+             loss_busy, lost);
+    $display("[tb_channel] %s: %0d write batches, %0.1f writes and %0.1f reads per batch pair",
+             case_name, loss_turns, real'(loss_win_wr) / real'(loss_turns > 0 ? loss_turns : 1),
+             real'(loss_win_rd) / real'(loss_turns > 0 ? loss_turns : 1));
+    for (int k = 0; k < LOSS_KINDS; k++) begin
+      string name;
+      name = loss_name(loss_e'(k));
+      while (name.len() < 44) name = {name, " "};
+      $display("[tb_channel] %s:   lost to %s %6d slots, %5.1f%% of the window", case_name, name,
+               loss_count[k], 100.0 * real'(loss_count[k]) / real'(loss_busy + lost));
+    end
+  endtask
+
   // Configuration defaults of every case
   task automatic configure();
     for (int p = 0; p < NUM_PORTS; p++)
@@ -710,15 +978,22 @@ module tb_channel
   // Measure data-bus utilization over a window with the queues kept full
   task automatic measure(int target);
     real util;
+    loss_start();
     repeat (WARMUP_CYCLES) @(posedge clk);
     u_phy.util_reset();
+    loss_win = 1'b1;
     for (int k = 0; k < MEASURE_CYCLES / 1000; k++) begin
       repeat (1000) @(posedge clk);
       $display("[tb_channel] %s cycle %0d: utilization so far %0.1f%%", case_name, cycle,
                u_phy.util_percent());
     end
     util = u_phy.util_percent();
+    loss_win = 1'b0;
     if (pending_requests() == 0) error("request supply ran out inside the measurement window");
+
+    // Let the commands that fill the last idle slots of the window issue, then judge the slots
+    repeat (200) @(posedge clk);
+    loss_report();
     if (RATE != CHN_RATE_6400) begin
       $display("[tb_channel] %s: utilization %0.1f%% (targets apply at 6400 only)", case_name,
                util);
