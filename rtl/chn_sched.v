@@ -94,6 +94,9 @@ module chn_sched #(
   localparam [STALL_W-1:0] STALL_MAX = {STALL_W{1'b1}};
   localparam integer BLOCK_W = 3;
   localparam [BLOCK_W-1:0] TAIL_STALL = 3;
+  localparam [LEN_W-1:0] PREP_TAIL = 4;
+  localparam [RCNT_W-1:0] PREP_TAIL_RD = 4;
+  localparam [WCNT_W-1:0] PREP_TAIL_WR = 4;
 
   input wire clk;
   input wire rst_n;
@@ -173,6 +176,9 @@ module chn_sched #(
   reg [BLOCK_W-1:0] batch_block_q;
   reg [CHN_BG_W-1:0] last_bg_q;
   reg last_bg_v_q;
+  reg prep_v_q;
+  reg [NB-1:0] prep_oh_q;
+  reg [CHN_ROW_W-1:0] prep_row_q;
 
   // Command slots of this cycle
   wire two_phase = tm_phase_mask[1];
@@ -484,7 +490,19 @@ module chn_sched #(
   // Hold new ACTs while the sequencer waits, so that its PREA or MRW is not starved
   wire r_act = |(r_oh & want_act);
   wire r_fire = go & ~m_fire & r_found & ~(r_act & seq_req_valid);
-  wire spill_new = r_fire & r_act & (r_phase | ~two_phase);
+
+  // Open the row of the other direction's registered choice in a row slot that the batch
+  // direction leaves empty. The bank must still be closed, untouched and without a candidate of
+  // the batch direction, so that the pair rules hold as for the batch direction's own ACT.
+  wire [NB-1:0] batch_v = col_wr ? s1_wr_v : s1_rd_v;
+  wire [NB-1:0] prep_bank_ok = prep_oh_q & ~tm_bank_open & ~ref_block_act & ~touched_q & ~batch_v;
+  wire prep_ok0 = free[0] & (|(prep_bank_ok & tm_act_ok[0+:NB]));
+  wire prep_ok1 = free[1] & ~pair_next & (|(prep_bank_ok & tm_act_ok[NB+:NB]));
+  wire prep_phase = c_fire | ~prep_ok0;
+  wire prep_fire = go & ~m_fire & ~r_fire & ~seq_req_valid & prep_v_q & s1_fresh &
+      ~use_r1 & ((~use_r0 & prep_ok0) | prep_ok1);
+  wire spill_new = (r_fire & r_act & (r_phase | ~two_phase)) |
+      (prep_fire & (prep_phase | ~two_phase));
 
   // Read the row command's bank and row
   reg [NB_IDX_W-1:0] r_bank;
@@ -500,6 +518,15 @@ module chn_sched #(
     end
   end
 
+  reg [NB_IDX_W-1:0] prep_bank;
+
+  always @(*) begin
+    prep_bank = {NB_IDX_W{1'b0}};
+    for (b = 0; b < NB; b = b + 1) begin
+      prep_bank = prep_bank | ({NB_IDX_W{prep_oh_q[b]}} & b[NB_IDX_W-1:0]);
+    end
+  end
+
   // Column command descriptor
   wire [CHN_BANK_W-1:0] c_bank_full = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, c_bank};
   wire [CHN_BANK_W-1:0] r_bank_full = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, r_bank};
@@ -508,6 +535,7 @@ module chn_sched #(
       c_rd_tag;
   reg [CHN_CD_W-1:0] col_cd;
   reg [CHN_CD_W-1:0] row_cd;
+  reg [CHN_CD_W-1:0] prep_cd;
 
   always @(*) begin
     col_cd = {CHN_CD_W{1'b0}};
@@ -531,6 +559,11 @@ module chn_sched #(
     row_cd[CHN_CD_CMD+:CHN_CMD_W] = r_act ? CHN_CMD_ACT : CHN_CMD_PRE;
     row_cd[CHN_CD_BANK+:CHN_BANK_W] = r_bank_full;
     row_cd[CHN_CD_ROW+:CHN_ROW_W] = r_row;
+    prep_cd = {CHN_CD_W{1'b0}};
+    prep_cd[CHN_CD_V] = 1'b1;
+    prep_cd[CHN_CD_CMD+:CHN_CMD_W] = CHN_CMD_ACT;
+    prep_cd[CHN_CD_BANK+:CHN_BANK_W] = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, prep_bank};
+    prep_cd[CHN_CD_ROW+:CHN_ROW_W] = prep_row_q;
   end
 
   // Merge the picks onto the phases
@@ -542,6 +575,8 @@ module chn_sched #(
         sch_cd[p*CHN_CD_W+:CHN_CD_W] = col_cd;
       end else if (r_fire && (r_phase == p[0])) begin
         sch_cd[p*CHN_CD_W+:CHN_CD_W] = row_cd;
+      end else if (prep_fire && (prep_phase == p[0])) begin
+        sch_cd[p*CHN_CD_W+:CHN_CD_W] = prep_cd;
       end else begin
         sch_cd[p*CHN_CD_W+:CHN_CD_W] = {CHN_CD_W{1'b0}};
       end
@@ -603,15 +638,31 @@ module chn_sched #(
   wire [LEN_W-1:0] len_next = (c_issue && (batch_len_q != LEN_MAX)) ?
       batch_len_q + {{(LEN_W - 1) {1'b0}}, 1'b1} : batch_len_q;
 
+  // Candidates of the batch direction by row state, and the other direction's banks to prepare
+  reg [NB-1:0] prep_want;
+  reg [NB-1:0] batch_miss;
+  reg [NB-1:0] batch_hit;
+
+  always @(*) begin
+    for (b = 0; b < NB; b = b + 1) begin
+      prep_want[b] = (col_wr ? (s1_rd_v[b] & ~s1_rd_key[b*KEY_W+K_HIT] & ~s1_rd_open[b]) :
+          (s1_wr_v[b] & ~s1_wr_key[b*KEY_W+K_HIT] & ~s1_wr_open[b])) & ~batch_v[b] &
+          ~tm_bank_open[b] & ~ref_block_act[b] & s1_fresh & ~touched_q[b];
+      batch_hit[b] = col_wr ? s1_wr_key[b*KEY_W+K_HIT] : s1_rd_key[b*KEY_W+K_HIT];
+      batch_miss[b] = batch_v[b] & ~batch_hit[b];
+    end
+  end
+
   // A batch whose direction has issued nothing for a while gives way, because its entries
   // can wait on timing or a refresh for longer than the other direction should
   wire stalled = (batch_stall_q == STALL_MAX);
 
   // Past its minimum length a write batch whose writes can issue nothing, neither a column
   // nor a row command, for a few cycles gives way, because its last writes tend to wait on
-  // row cycles in few banks while the reads could use the bus
+  // row cycles in few banks while the reads could use the bus. A write whose row is open or
+  // opening keeps the batch, because a turnaround costs more than the wait for tRCD.
   wire tail_idle = batch_wr_q & (batch_len_q >= wr_min) & (batch_block_q == TAIL_STALL);
-  wire blocked = go & ~(|col_elig) & ~(|row_none);
+  wire blocked = go & ~(|(batch_v & batch_hit)) & ~(|row_none);
 
   wire to_write = ~batch_wr_q & (wr_elig != {WCNT_W{1'b0}}) &
       ((rd_elig == {RCNT_W{1'b0}}) | stalled | (batch_len_q >= rd_max) |
@@ -619,6 +670,46 @@ module chn_sched #(
   wire to_read = batch_wr_q & (rd_elig != {RCNT_W{1'b0}}) &
       ((wr_elig == {WCNT_W{1'b0}}) | stalled | tail_idle | (batch_len_q >= wr_max) |
        ((batch_len_q >= wr_min) & ((wr_elig <= {1'b0, wr_low}) | (rd_pri & ~wr_pri))));
+
+  // Choose the other direction's bank to prepare. The choice is registered and checked again
+  // when it fires. It is made while the batch direction has no row work of its own, and in the
+  // last part of a batch, where the next direction's rows pay off.
+  wire prep_found;
+  wire [NB-1:0] prep_oh;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  chn_sched_pick #(
+      .N(NB),
+      .KEY_W(RANK_W),
+      .IDX_W(NB_IDX_W),
+      .FLAT(0)
+  ) u_prep_pick (
+      .valid(prep_want),
+      .key(col_wr ? s1_rd_rank : s1_wr_rank),
+      .found(prep_found),
+      .index(),
+      .onehot(prep_oh),
+      .best_key()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  reg [CHN_ROW_W-1:0] prep_row;
+
+  always @(*) begin
+    prep_row = {CHN_ROW_W{1'b0}};
+    for (b = 0; b < NB; b = b + 1) begin
+      prep_row = prep_row | ({CHN_ROW_W{prep_oh[b]}} & (col_wr ?
+          s1_rd_row[b*CHN_ROW_W+:CHN_ROW_W] : s1_wr_row[b*CHN_ROW_W+:CHN_ROW_W]));
+    end
+  end
+
+  // Last part of a batch
+  wire [LEN_W:0] len_tail = {1'b0, batch_len_q} + {1'b0, PREP_TAIL};
+  wire near_end = batch_wr_q ?
+      ((len_tail >= {1'b0, wr_max}) | (wr_elig <= {1'b0, wr_low} + PREP_TAIL_WR)) :
+      ((len_tail >= {1'b0, rd_max}) | (rd_elig <= PREP_TAIL_RD) |
+       ((len_tail >= {1'b0, rd_min}) & (wr_elig >= {1'b0, wr_high})));
+  wire prep_v = prep_found & (~(|batch_miss) | near_end) & ~(to_write | to_read);
 
   // Register the cycle's outcome
   always @(posedge clk or negedge rst_n) begin
@@ -631,8 +722,14 @@ module chn_sched #(
       batch_block_q <= {BLOCK_W{1'b0}};
       last_bg_q <= {CHN_BG_W{1'b0}};
       last_bg_v_q <= 1'b0;
+      prep_v_q <= 1'b0;
+      prep_oh_q <= {NB{1'b0}};
+      prep_row_q <= {CHN_ROW_W{1'b0}};
     end else begin
-      spill_q   <= spill_new | (spill_q & ~tm_phase_mask[0]);
+      prep_v_q <= prep_v;
+      prep_oh_q <= prep_oh;
+      prep_row_q <= prep_row;
+      spill_q <= spill_new | (spill_q & ~tm_phase_mask[0]);
       touched_q <= touched_d;
       if (to_write || to_read) begin
         batch_wr_q <= ~batch_wr_q;
