@@ -1339,8 +1339,17 @@ module tb_top #(
     int per_port = 0;
     int lines_per_port;
     bit pass = 1;
+    longint rd_cmds[NC];
+    longint wr_cmds[NC];
     $display("[%0t] %s: bring-up at 6400 with per-bank refresh", $time, name);
     bring_up();
+
+    // Both queues stay full under this traffic, so the batch lengths set the mix: read batches
+    // of at least 32 and write batches of at most 16 give two reads per write
+    if (kind == 2) begin
+      $display("[%0t] %s: read batches of 32 to 64, write batches of 8 to 16", $time, name);
+      u_apb.wr(CHN_REG_SCHED_BATCH, 32'(32 | (64 << 8) | (8 << 16) | (16 << 24)));
+    end
     set_traffic_knobs(0, 100, 64);
     lines_per_port = ((warmup + window) * NC) / (2 * NP) + 400;
     for (int i = 0; i < lines_per_port; i++) begin
@@ -1362,15 +1371,37 @@ module tb_top #(
     for (int c = 0; c < NC; c++) util_busy[c] = 0;
     for (int c = 0; c < NC; c++) ref_count[c] = 0;
     util_on = 1;
-    wait_cycles(window);
+
+    // Count the column commands of the window on the DFI
+    for (int c = 0; c < NC; c++) begin
+      rd_cmds[c] = 0;
+      wr_cmds[c] = 0;
+    end
+    for (int n = 0; n < window; n++) begin
+      @(posedge clk);
+      for (int c = 0; c < NC; c++)
+      for (int ph = 0; ph < 2; ph++) begin
+        if (dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_RD) rd_cmds[c]++;
+        if (dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_WR) wr_cmds[c]++;
+      end
+      if ((n + 1) % 10000 == 0) $display("[%0t] %s: %0d of %0d window cycles", $time, name, n + 1, window);
+    end
     util_on = 0;
     for (int c = 0; c < NC; c++) begin
       real pct = 100.0 * real'(util_busy[c]) / (2.0 * real'(util_cycles));
+      real mix = (wr_cmds[c] == 0) ? 0.0 : real'(rd_cmds[c]) / real'(wr_cmds[c]);
       $display("MEASURED %s ch%0d %0.1f target %0d", name, c, pct, target);
       $display("  channel %0d: %0d busy data slots in %0d cycles, %0d refresh commands in the window", c,
                util_busy[c], util_cycles, ref_count[c]);
+      $display("  channel %0d: %0d reads and %0d writes in the window, %0.2f reads per write", c,
+               rd_cmds[c], wr_cmds[c], mix);
       if (pct < real'(target)) begin
         $display("FAIL %s ch%0d: %0.1f%% below the target of %0d%%", name, c, pct, target);
+        pass = 0;
+      end
+      // The 2:1 figure counts only with two reads per write, within 10%
+      if (kind == 2 && (mix < 1.8 || mix > 2.2)) begin
+        $display("FAIL %s ch%0d: %0.2f reads per write, outside 2:1 within 10%%", name, c, mix);
         pass = 0;
       end
     end
