@@ -193,3 +193,20 @@ run plants the failing case and must be caught.
        ``switch_refresh_debt``. The blackout still exceeds its budget when
        the PHY relocks faster than tFC, a known issue shown by
        ``switch_unit_fast_relock``
+   * - DR18
+     - Random reads and writes at 2:1 with both queues kept full at the
+       6400 MT/s set. The writes stay above WR_HIGH, so every read batch ends
+       at RD_MIN, and a write batch ends after three cycles in which its writes
+       wait for tRCD. About 20 lines pass per pair of turnarounds, the
+       channel serves more writes than reads, and the data bus is busy 56.5%
+       of the time against the 60% target.
+     - medium
+     - A write batch gives way early only when none of its writes has an open
+       or opening row and none can be activated. The row slot opens rows of
+       the other direction when the batch has no row command of its own, and
+       in the last commands of a batch. Under full queues the batch lengths
+       set the mix, so the 2:1 test runs read batches of at least 32 and write
+       batches of at most 16.
+     - Top-level tests ``rw_util``, ``rw_util_seed2`` and ``rw_util_seed3``
+       (utilization and the read to write mix of the window). Channel case
+       ``random_read_write_2to1``, which prints the lost data slots by cause

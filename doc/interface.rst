@@ -1683,11 +1683,23 @@ writes reach WR_HIGH. A batch ends at its maximum length, or for writes when
 the eligible writes fall to WR_LOW. After its minimum length a batch also ends
 when the other direction holds a starved, urgent or high-tier candidate and
 this direction does not. It ends at once when this direction has nothing it
-can issue and the other has. Watermarks count eligible requests only. Within a
-batch the scheduler prefers a bank group other than that of the previous
-column command when BG_INTERLEAVE is set. With CLOSE_PAGE set, the last queued
-access to a bank carries auto-precharge, and a bank with no queued work for
-its open row is precharged when another row is needed.
+can issue and the other has. After its minimum length a write batch also ends
+when, for three cycles, none of its writes has an open or opening row and none
+can be activated. Watermarks count eligible requests only. Within a batch the
+scheduler prefers a bank group other than that of the previous column command
+when BG_INTERLEAVE is set. When a batch has no row to open or close for its
+own requests, and when it is within four commands of an end by length or
+watermark, the scheduler opens rows for the other direction in banks where
+the batch has no request, in row command slots that the batch leaves empty.
+With CLOSE_PAGE set, the last queued access to a bank carries auto-precharge,
+and a bank with no queued work for its open row is precharged when another row
+is needed.
+
+While both queues stay full, the writes never fall to WR_LOW and stay above
+WR_HIGH, so a read batch lasts about RD_MIN commands and a write batch about
+WR_MAX commands. The ratio of RD_MIN to WR_MAX then sets the mix of reads and writes,
+and their sum sets how often the bus turns around. For random reads and writes
+at 2:1 on the 6400 MT/s set, program RD_MIN to 32 and WR_MAX to 16.
 
 These rules are internal, but they bound what you see. No request waits
 forever while the channel is in the active state, and a request older than
