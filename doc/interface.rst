@@ -1685,12 +1685,14 @@ when the other direction holds a starved, urgent or high-tier candidate and
 this direction does not. It ends at once when this direction has nothing it
 can issue and the other has. After its minimum length a write batch also ends
 when, for three cycles, none of its writes has an open or opening row and none
-can be activated. Watermarks count eligible requests only. Within a batch the
+can be activated. During a frequency-switch drain it ends when, for three
+cycles, none of its writes can issue and none can be activated. Watermarks count eligible requests only. Within a batch the
 scheduler prefers a bank group other than that of the previous column command
 when BG_INTERLEAVE is set. When a batch has no row to open or close for its
 own requests, and when it is within four commands of an end by length or
 watermark, the scheduler opens rows for the other direction in banks where
 the batch has no request, in row command slots that the batch leaves empty.
+It does not do so during a frequency-switch drain.
 With CLOSE_PAGE set, the last queued access to a bank carries auto-precharge,
 and a bank with no queued work for its open row is precharged when another row
 is needed.

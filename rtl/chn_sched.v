@@ -660,9 +660,12 @@ module chn_sched #(
   // Past its minimum length a write batch whose writes can issue nothing, neither a column
   // nor a row command, for a few cycles gives way, because its last writes tend to wait on
   // row cycles in few banks while the reads could use the bus. A write whose row is open or
-  // opening keeps the batch, because a turnaround costs more than the wait for tRCD.
+  // opening keeps the batch, because a turnaround costs more than the wait for tRCD. A switch
+  // drain counts only writes that can issue, so that its last transfer is not a write held
+  // back by bank cycles, which would lengthen the blackout.
   wire tail_idle = batch_wr_q & (batch_len_q >= wr_min) & (batch_block_q == TAIL_STALL);
-  wire blocked = go & ~(|(batch_v & batch_hit)) & ~(|row_none);
+  wire batch_waits = sw_armed ? (|col_elig) : (|(batch_v & batch_hit));
+  wire blocked = go & ~batch_waits & ~(|row_none);
 
   wire to_write = ~batch_wr_q & (wr_elig != {WCNT_W{1'b0}}) &
       ((rd_elig == {RCNT_W{1'b0}}) | stalled | (batch_len_q >= rd_max) |
@@ -673,7 +676,7 @@ module chn_sched #(
 
   // Choose the other direction's bank to prepare. The choice is registered and checked again
   // when it fires. It is made while the batch direction has no row work of its own, and in the
-  // last part of a batch, where the next direction's rows pay off.
+  // last part of a batch, where the next direction's rows pay off, but not in a switch drain.
   wire prep_found;
   wire [NB-1:0] prep_oh;
 
@@ -709,7 +712,7 @@ module chn_sched #(
       ((len_tail >= {1'b0, wr_max}) | (wr_elig <= {1'b0, wr_low} + PREP_TAIL_WR)) :
       ((len_tail >= {1'b0, rd_max}) | (rd_elig <= PREP_TAIL_RD) |
        ((len_tail >= {1'b0, rd_min}) & (wr_elig >= {1'b0, wr_high})));
-  wire prep_v = prep_found & (~(|batch_miss) | near_end) & ~(to_write | to_read);
+  wire prep_v = prep_found & (~(|batch_miss) | near_end) & ~(to_write | to_read) & ~sw_armed;
 
   // Register the cycle's outcome
   always @(posedge clk or negedge rst_n) begin
