@@ -800,4 +800,22 @@ module chn_lpddr5_model
     end
   end
 
+  // Residency per power state for the testbench, one count per controller cycle
+
+  longint residency[CHN_PST_RESET+1];
+
+  function automatic void residency_clear();
+    for (int s = 0; s <= CHN_PST_RESET; s++) residency[s] = 0;
+  endfunction
+
+  function automatic longint residency_of(int state);
+    return residency[state];
+  endfunction
+
+  initial residency_clear();
+
+  always @(posedge clk) begin
+    if (rst_n && pstate >= 0 && pstate <= CHN_PST_RESET) residency[pstate]++;
+  end
+
 endmodule

@@ -2021,6 +2021,11 @@ module tb_top #(
     end
   endtask
 
+  `include "tests_watch.svh"
+  `include "tests_governor.svh"
+  `include "tests_counters.svh"
+  `include "tests_mixed.svh"
+
   // Test selection
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
@@ -2056,6 +2061,9 @@ module tb_top #(
       "low_power": test_low_power();
       "read_after_b_same_line": test_read_after_b_same_line();
       "switch_drain_hard_limit": test_switch_drain_hard_limit();
+      "governor": test_governor();
+      "counters": test_counters();
+      "mixed": test_mixed();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");

@@ -1,0 +1,2 @@
+-f dv/tb/tb_large.f
+-f dv/tb/checkers.f

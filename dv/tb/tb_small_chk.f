@@ -1,0 +1,2 @@
+-f dv/tb/tb_small.f
+-f dv/tb/checkers.f
