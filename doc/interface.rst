@@ -2176,3 +2176,56 @@ only.
 Starvation under an endless stream of requests is not checked, because the
 models check only that the system can finish. Those points are left to the
 testbench and the formal proofs.
+
+Test plan
+---------
+
+The top-level tests below run on the testbench of the whole block with the
+bound checkers of every unit. Each one checks every read against the
+transaction-level memory model, every command against the device model's
+timing and power-state rules, and every switch blackout against its budget as
+`Frequency switch`_ defines it, measured from the DFI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``top_governor_large``, ``top_governor_small``
+     - large, small
+     - The governor and power settings are written once. Load falls from
+       heavy to about 5% of the peak and then to nothing, and rises again,
+       with no APB write. The governor must step 6400 to 3200 to 1600 and back
+       to 6400, power-down, self-refresh and deep sleep must be entered, and
+       every governor switch must follow from the busy data slots that the
+       testbench counts per window (quiet windows in a row after the last
+       swap for a step down, a window above HIGH for a step up). A run of
+       clearly quiet or clearly busy windows without a step is an error. Two
+       software requests made while a governor switch runs must be held, and
+       the later target taken after it. AW and AR ready may stay low during a
+       switch only for a full shadow copy.
+   * - ``top_counters_large``, ``top_counters_small``
+     - large, small
+     - Random bursts of every type on every port, with error bursts. The
+       per-port read and write bytes, latency sum, count and maximum must
+       equal the testbench's counts from the AXI handshakes, at rest and
+       within the bounds of a read made under traffic or a clear made under
+       traffic. The residency counters must match the device model's time in
+       each power state, CNT_SWITCHES the switches seen on the DFI plus the
+       requests to the active rate, and CNT_BLACKOUT_MAX the range of the
+       blackouts measured on the DFI. A clear at rest clears every counter.
+   * - ``top_mixed_large_a``, ``top_mixed_large_b``,
+       ``top_mixed_small_a``, ``top_mixed_small_b``
+     - large, small
+     - Long random runs on two seeds per build. INCR, WRAP and FIXED, narrow
+       and unaligned bursts on every port with random R and B backpressure,
+       software and governor switches, all-bank and per-bank refresh, MR4
+       rate changes, RFM, power states from idle timers, bucket rewrites and
+       profile rewrites under their commit bit. Each kind of event must
+       happen at least once, and RD and WR commands of both BL16 and BL32
+       must be seen at each of the three rates. The ``_b`` runs program a
+       second hash, in which line address bit 0 alone selects the channel,
+       so consecutive lines go to different channels. Every run first checks
+       that eight consecutive lines reach the channel, bank group, bank and
+       column that the hash gives.
