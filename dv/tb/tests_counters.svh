@@ -124,7 +124,7 @@
     int sw_before;
     $display("[%0t] counters: random traffic on every port, counters against the testbench", $time);
     chn_dv_pkg::ensure_sets();
-    for (int r = 0; r < CHN_NUM_PROFILES; r++) chn_dv_pkg::tset[r][CHN_TP_TXDSM] = 64;
+    for (int r = 0; r < CHN_NUM_PROFILES; r++) chn_dv_pkg::tset[r][CHN_TP_TXDSM] = short_txdsm(r);
     bring_up(0, 1, 0, 0);
     u_apb.wr(CHN_REG_PWR_PD_IDLE, 32'd8);
     u_apb.wr(CHN_REG_PWR_SR_IDLE, 32'd600);

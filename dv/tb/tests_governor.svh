@@ -204,7 +204,7 @@
              $time, GV_WINDOW, GV_QUIET, GV_LOW, GV_HIGH);
     // A short deep-sleep exit keeps the run short; the device model checks the same value
     chn_dv_pkg::ensure_sets();
-    for (int r = 0; r < CHN_NUM_PROFILES; r++) chn_dv_pkg::tset[r][CHN_TP_TXDSM] = GV_TXDSM_16CK;
+    for (int r = 0; r < CHN_NUM_PROFILES; r++) chn_dv_pkg::tset[r][CHN_TP_TXDSM] = short_txdsm(r);
     // All-bank refresh, so that an idle channel can reach self-refresh
     bring_up(0, 1, 0, 0);
 

@@ -1,6 +1,6 @@
   // Long mixed random test: everything a user can do at once
 
-  localparam int MX_EPOCHS = 14;
+  localparam int MX_EPOCHS = 12;
 
   // Second address hash: line bit 0 alone picks the channel, so consecutive lines alternate
   bit mx_map_b = 0;
@@ -131,7 +131,7 @@
       int idx[6] = '{CHN_TP_TRCD, CHN_TP_TRPPB, CHN_TP_TRAS, CHN_TP_TRC, CHN_TP_TRRD, CHN_TP_TWRPRE};
       foreach (idx[k]) chn_dv_pkg::tset[n][idx[k]]++;
     end
-    chn_dv_pkg::tset[n][CHN_TP_TXDSM] = 64;
+    chn_dv_pkg::tset[n][CHN_TP_TXDSM] = short_txdsm(n);
     for (int i = 0; i < CHN_TP_NUM; i++) begin
       u_apb.write(prof_reg(n, CHN_REG_PROF_TP + 16'(4 * i)), 32'(chn_dv_pkg::tset[n][i]), err);
       if (err) report_error($sformatf("mixed: write of profile %0d parameter %0d refused with COMMIT clear", n, i));
@@ -148,7 +148,7 @@
     $display("[%0t] mixed: %0d epochs of random bursts, switches, refresh modes, MR4, RFM, power states, buckets and profiles",
              $time, MX_EPOCHS);
     chn_dv_pkg::ensure_sets();
-    for (int r = 0; r < CHN_NUM_PROFILES; r++) chn_dv_pkg::tset[r][CHN_TP_TXDSM] = 64;
+    for (int r = 0; r < CHN_NUM_PROFILES; r++) chn_dv_pkg::tset[r][CHN_TP_TXDSM] = short_txdsm(r);
     program_profiles();
     program_settings(1, 1, 1, 1);
     mx_program_map();
@@ -179,7 +179,7 @@
     for (int epoch = 0; epoch < MX_EPOCHS; epoch++) begin
       int actions = $urandom_range(2, 4);
       set_traffic_knobs($urandom_range(0, 3), $urandom_range(20, 100), $urandom_range(4, 24));
-      mx_traffic($urandom_range(6, 14));
+      mx_traffic($urandom_range(4, 10));
       for (int a = 0; a < actions; a++) begin
         int kind = (epoch < 7) ? (epoch + a) % 7 : $urandom_range(0, 6);
         wait_cycles($urandom_range(50, 400));

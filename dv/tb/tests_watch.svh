@@ -13,6 +13,12 @@
     return 2 * ck_count;
   endfunction
 
+  // A deep-sleep exit of 2 us at every rate, in units of 16 CK, keeps runs short. It is a time,
+  // so a wait that spans a rate change means the same at both rates.
+  function automatic int short_txdsm(int rate);
+    return (chn_dv_pkg::ck(64'd2_000_000, rate) + 15) / 16;
+  endfunction
+
   // Column commands per rate, direction and burst length
   longint bl_count[3][2][2];
   longint mrr_mr4_count = 0;
