@@ -462,7 +462,6 @@ module chn_channel #(
       .sw_own_power(sw_own_power),
       .q_empty(q_empty),
       .q_count(q_count),
-      .q_oldest_age(q_oldest_age),
       .q_latcrit_pending(q_latcrit_pending),
       .ref_due(ref_due),
       .upd_hold(upd_hold),
@@ -480,6 +479,9 @@ module chn_channel #(
       .dfi_lp_ack(dfi_lp_ack),
       .lp_timeout(lp_timeout)
   );
+
+  // The power manager counts the wake age itself, because stage 1 is gated while parked
+  wire unused_oldest_age = &{1'b0, q_oldest_age};
 
   // Sequencer and status views
   assign mrr_seq_valid = mrr_valid & (mrr_tag == CHN_MRR_DST_SEQ);

@@ -12,7 +12,6 @@ module chn_power #(
     sw_own_power,
     q_empty,
     q_count,
-    q_oldest_age,
     q_latcrit_pending,
     ref_due,
     upd_hold,
@@ -46,7 +45,6 @@ module chn_power #(
   input wire sw_own_power;
   input wire q_empty;
   input wire [7:0] q_count;
-  input wire [11:0] q_oldest_age;
   input wire q_latcrit_pending;
   input wire ref_due;
   input wire upd_hold;
@@ -123,9 +121,24 @@ module chn_power #(
   // Hand the power state to the sequencer once the switch is armed
   wire passive = ~init_done | sw_armed;
 
+  // Count the age of the oldest queued request here, because stage 1, which also reports it,
+  // is gated while the channel is parked. Nothing issues while parked, so the oldest request is
+  // the one that ended the empty queue.
+  reg [CHN_CW_WAKE_AGE_W-1:0] wait_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_age_q <= {CHN_CW_WAKE_AGE_W{1'b0}};
+    end else if (q_empty) begin
+      wait_age_q <= {CHN_CW_WAKE_AGE_W{1'b0}};
+    end else if (wait_age_q != {CHN_CW_WAKE_AGE_W{1'b1}}) begin
+      wait_age_q <= wait_age_q + 1'b1;
+    end
+  end
+
   // Keep the device parked until the queued work is worth a wake
   wire hold_release = q_latcrit_pending |
-      (q_oldest_age >= cfg_wake_age) |
+      (wait_age_q >= cfg_wake_age) |
       (q_count >= {4'd0, cfg_wake_count});
   wire traffic_wake = ~q_empty & (st_active | hold_release);
 

@@ -27,7 +27,6 @@ module tb_power;
   reg sw_own_power = 1'b0;
   reg q_empty = 1'b1;
   reg [7:0] q_count = 8'd0;
-  reg [11:0] q_oldest_age = 12'd0;
   reg q_latcrit_pending = 1'b0;
   reg ref_due = 1'b0;
   reg upd_hold = 1'b0;
@@ -61,7 +60,6 @@ module tb_power;
       .sw_own_power(sw_own_power),
       .q_empty(q_empty),
       .q_count(q_count),
-      .q_oldest_age(q_oldest_age),
       .q_latcrit_pending(q_latcrit_pending),
       .ref_due(ref_due),
       .upd_hold(upd_hold),
@@ -238,24 +236,18 @@ module tb_power;
     end
   endtask
 
-  // Queue a request and age it until the wake
+  // Queue a request; the power manager ages it from the end of the empty queue
   task automatic queue_request(input integer count, input integer latcrit);
     @(negedge clk);
     q_empty = 1'b0;
     q_count = 8'(count);
-    q_oldest_age = 12'd0;
     q_latcrit_pending = latcrit[0];
   endtask
-
-  always @(posedge clk) begin
-    if (!q_empty && q_oldest_age != 12'hFFF) q_oldest_age <= q_oldest_age + 1'b1;
-  end
 
   task automatic drain_queue();
     @(negedge clk);
     q_empty = 1'b1;
     q_count = 8'd0;
-    q_oldest_age = 12'd0;
     q_latcrit_pending = 1'b0;
   endtask
 
@@ -333,7 +325,15 @@ module tb_power;
     // Wake hold: one request waits for its age bound
     $display("[%0d] wake hold: one request while in deep sleep", cyc);
     queue_request(1, 0);
+    t0 = cmd_count[CHN_CMD_DSX];
     hold_for(WAKE_AGE - 2, "wake hold by age");
+    // The release takes a cycle, the handshake's answer up to five and timing readiness the rest
+    repeat (22) begin
+      if (cmd_count[CHN_CMD_DSX] == t0) @(posedge clk);
+    end
+    if (cmd_count[CHN_CMD_DSX] == t0)
+      fail($sformatf("wake hold: no DSX within %0d cycles of the request", WAKE_AGE + 20));
+    else $display("[%0d] wake hold: DSX at the age bound", cyc);
     wait_state(CHN_PST_ACTIVE, 400, took);
     if (took < 0) fail("wake hold: device never woke");
     else
