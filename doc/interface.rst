@@ -283,6 +283,11 @@ is set. After that they fall only for one of these reasons:
 * the admission copy of the target channel is full, or the port has reached
   its cap (PORT_CAP) in it.
 
+The power state of a channel is not among these reasons. A parked channel, and
+a channel that waits out an exit time (tXP, tXSR, tXDSM or the tZQLAT of a
+switch), admits requests as an active channel does, so a port goes on
+accepting until the admission copy or its cap in it is full.
+
 W ready follows the write data buffer. It can rise before the burst's AW is
 accepted, but a master must not rely on that. During a frequency switch the
 shadow copy is the admission copy, so a port's ready falls only when its shadow

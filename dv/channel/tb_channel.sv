@@ -935,6 +935,151 @@ module tb_channel
     end_case();
   endtask
 
+  // Admission while a parked channel waits out its exit. From the first request offered to the
+  // first ACT or column command, every cycle with an offer that the queue has room for must admit
+  // one request of that direction.
+  bit exit_watch;
+  longint exit_cmd_cycle;
+  longint exit_after;
+  longint exit_stalls;
+  int exit_rd_port[NUM_PORTS];
+  int exit_wr_port[NUM_PORTS];
+  int exit_rd_total;
+  int exit_wr_total;
+
+  always @(posedge clk) begin
+    if (rst_n && exit_watch) begin
+      bit rd_room;
+      bit wr_room;
+      bit rd_taken;
+      bit wr_taken;
+      bit access;
+      rd_room  = 1'b0;
+      wr_room  = 1'b0;
+      rd_taken = 1'b0;
+      wr_taken = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (rd_req_valid[p] && exit_rd_port[p] < RD_CAP && exit_rd_total < RQ_DEPTH) rd_room = 1'b1;
+        if (wr_req_valid[p] && exit_wr_port[p] < WR_CAP && exit_wr_total < WQ_DEPTH) wr_room = 1'b1;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (rd_req_valid[p] && rd_req_ready[p]) begin
+          rd_taken = 1'b1;
+          exit_rd_port[p]++;
+          exit_rd_total++;
+        end
+        if (wr_req_valid[p] && wr_req_ready[p]) begin
+          wr_taken = 1'b1;
+          exit_wr_port[p]++;
+          exit_wr_total++;
+        end
+        if (exit_rd_port[p] > RD_CAP || exit_wr_port[p] > WR_CAP)
+          error($sformatf("exit_admit: port %0d admitted past its cap", p));
+      end
+      if ((rd_room && !rd_taken) || (wr_room && !wr_taken)) begin
+        exit_stalls++;
+        if (exit_stalls <= 5)
+          error($sformatf(
+                "exit_admit: a request with room in the queue was not admitted (state %0d, %0d reads and %0d writes queued)",
+                pstate,
+                exit_rd_total,
+                exit_wr_total
+                ));
+      end
+      if (exit_cmd_cycle >= 0 && (rd_taken || wr_taken)) exit_after++;
+      access = 1'b0;
+      for (int ph = 0; ph < CHN_PHASES; ph++) begin
+        logic [CHN_CMD_W-1:0] cmd;
+        cmd = dfi_cmd[ph*CHN_CMD_W+:CHN_CMD_W];
+        if (cmd inside {CHN_CMD_PDX, CHN_CMD_SRX, CHN_CMD_DSX} && exit_cmd_cycle < 0)
+          exit_cmd_cycle = cycle;
+        if (cmd inside {CHN_CMD_ACT, CHN_CMD_RD, CHN_CMD_WR}) access = 1'b1;
+      end
+      if (access) exit_watch = 1'b0;
+    end
+  end
+
+  // Park the channel in one state, then offer full queues of reads and writes at once
+  task automatic exit_admit_state(string name, int state, bit full_before_access);
+    longint waited;
+    logic [CHN_PST_W-1:0] want;
+    want = CHN_PST_W'(state);
+    $display("[tb_channel] exit_admit: parking in %s", name);
+    waited = 0;
+    while (pstate != want) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20000) begin
+        error($sformatf("exit_admit: channel never reached %s", name));
+        return;
+      end
+    end
+    repeat (20) @(posedge clk);
+    exit_cmd_cycle = -1;
+    exit_after = 0;
+    exit_stalls = 0;
+    exit_rd_total = 0;
+    exit_wr_total = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      exit_rd_port[p] = 0;
+      exit_wr_port[p] = 0;
+    end
+    @(negedge clk);
+    exit_watch = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < RD_CAP; i++) push_read(p, random_line());
+      for (int i = 0; i < WR_CAP; i++) push_write(p, random_line());
+    end
+    waited = 0;
+    while (exit_watch) begin
+      @(posedge clk);
+      waited++;
+      if (waited > hang_limit()) begin
+        error($sformatf("exit_admit: no access after waking from %s", name));
+        exit_watch = 1'b0;
+      end
+    end
+    $display(
+        "[tb_channel] exit_admit: %s woken, %0d reads and %0d writes admitted before the first access, %0d cycles with an admission after the exit command",
+        name, exit_rd_total, exit_wr_total, exit_after);
+    if (exit_cmd_cycle < 0) error($sformatf("exit_admit: no exit command seen from %s", name));
+    else if (exit_after == 0)
+      error($sformatf("exit_admit: nothing admitted during the exit wait from %s", name));
+    if (full_before_access && (exit_rd_total != RQ_DEPTH || exit_wr_total != WQ_DEPTH))
+      error($sformatf(
+            "exit_admit: queues not full before the first access after %s (%0d of %0d reads, %0d of %0d writes)",
+            name,
+            exit_rd_total,
+            RQ_DEPTH,
+            exit_wr_total,
+            WQ_DEPTH
+            ));
+    drain(400000);
+  endtask
+
+  // Power-down (tXP), self-refresh (tXSR), SR power-down and deep sleep (tXDSM, then tXSR)
+  task automatic case_exit_admit();
+    start_case("exit_admit", 100, 100);
+    set_refresh_mode(1'b0);
+    cfg_pwr[CHN_CW_CG_EN] = 1'b1;
+    cfg_pwr[CHN_CW_PD_IDLE+:CHN_CW_PD_IDLE_W] = 16;
+    cfg_pwr[CHN_CW_SR_IDLE+:CHN_CW_IDLE_W] = 100;
+    cfg_pwr[CHN_CW_SRPD_IDLE+:CHN_CW_IDLE_W] = 100;
+    cfg_pwr[CHN_CW_DS_IDLE+:CHN_CW_IDLE_W] = 100;
+    cfg_pwr[CHN_CW_PD_EN] = 1'b1;
+    exit_admit_state("power-down", CHN_PST_PD, 1'b0);
+    cfg_pwr[CHN_CW_PD_EN] = 1'b0;
+    cfg_pwr[CHN_CW_SR_EN] = 1'b1;
+    exit_admit_state("self-refresh", CHN_PST_SR, 1'b1);
+    cfg_pwr[CHN_CW_SRPD_EN] = 1'b1;
+    exit_admit_state("SR power-down", CHN_PST_SRPD, 1'b1);
+    cfg_pwr[CHN_CW_SRPD_EN] = 1'b0;
+    cfg_pwr[CHN_CW_DS_EN] = 1'b1;
+    exit_admit_state("deep sleep", CHN_PST_DS, 1'b1);
+    read_back();
+    end_case();
+  endtask
+
   // Cycle watchdog of the whole run
   initial begin
     #(64'd2500 * 64'd3_000_000);
@@ -956,6 +1101,7 @@ module tb_channel
     lone_write_port = -1;
     valid_pct = 0;
     ready_pct = 100;
+    exit_watch = 1'b0;
     configure();
     if (!$value$plusargs("case=%s", only)) only = "all";
 
@@ -969,6 +1115,7 @@ module tb_channel
     if (only == "all" || only == "mixed") case_mixed();
     if (only == "all" || only == "updates") case_updates();
     if (only == "all" || only == "power") case_power();
+    if (only == "exit_admit") case_exit_admit();
 
     model_errors = u_phy.error_count();
     $display("[tb_channel] %0d data errors, %0d model violations, %0d utilization targets missed",
