@@ -42,6 +42,7 @@ module chn_channel #(
     seq_cmd_ready,
     active_empty,
     banks_closed,
+    banks_open,
     ref_clear,
     ref_debt,
     pstate,
@@ -134,6 +135,7 @@ module chn_channel #(
   output wire seq_cmd_ready;
   output wire active_empty;
   output wire banks_closed;
+  output wire banks_open;
   output wire ref_clear;
   output wire [CHN_CR_DEBT_W-1:0] ref_debt;
   output wire [CHN_PST_W-1:0] pstate;
@@ -486,6 +488,7 @@ module chn_channel #(
   // Sequencer and status views
   assign mrr_seq_valid = mrr_valid & (mrr_tag == CHN_MRR_DST_SEQ);
   assign mrr_seq_data = mrr_data;
+  assign banks_open = |tm_bank_open;
   assign data_busy = |tm_data_slots;
   assign bus_slots = tm_data_slots;
   assign cmd_issued = iss_cd[CHN_CD_V] | iss_cd[CHN_CD_W+CHN_CD_V];

@@ -318,6 +318,7 @@ module chn_dmc #(
   wire [NC-1:0] seq_cmd_ready;
   wire [NC-1:0] ch_active_empty;
   wire [NC-1:0] ch_banks_closed;
+  wire [NC-1:0] ch_banks_open;
   wire [NC-1:0] ch_ref_clear;
   wire [NC*CHN_CR_DEBT_W-1:0] ch_ref_debt;
   wire [NC*CHN_PST_W-1:0] ch_pstate;
@@ -607,6 +608,7 @@ module chn_dmc #(
           .seq_cmd_ready(seq_cmd_ready[c]),
           .active_empty(ch_active_empty[c]),
           .banks_closed(ch_banks_closed[c]),
+          .banks_open(ch_banks_open[c]),
           .ref_clear(ch_ref_clear[c]),
           .ref_debt(ch_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W]),
           .pstate(ch_pstate[c*CHN_PST_W+:CHN_PST_W]),
@@ -698,6 +700,7 @@ module chn_dmc #(
       .seq_cmd_ready(seq_cmd_ready),
       .ch_active_empty(ch_active_empty),
       .ch_banks_closed(ch_banks_closed),
+      .ch_banks_open(ch_banks_open),
       .ch_ref_clear(ch_ref_clear),
       .ch_ref_debt(ch_ref_debt),
       .ch_pstate(ch_pstate),

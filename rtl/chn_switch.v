@@ -28,6 +28,7 @@ module chn_switch #(
     seq_cmd_ready,
     ch_active_empty,
     ch_banks_closed,
+    ch_banks_open,
     ch_ref_clear,
     ch_ref_debt,
     ch_pstate,
@@ -83,6 +84,7 @@ module chn_switch #(
   input wire [NUM_CH-1:0] seq_cmd_ready;
   input wire [NUM_CH-1:0] ch_active_empty;
   input wire [NUM_CH-1:0] ch_banks_closed;
+  input wire [NUM_CH-1:0] ch_banks_open;
   input wire [NUM_CH-1:0] ch_ref_clear;
   input wire [NUM_CH*CHN_CR_DEBT_W-1:0] ch_ref_debt;
   input wire [NUM_CH*CHN_PST_W-1:0] ch_pstate;
@@ -294,8 +296,9 @@ module chn_switch #(
           step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = ch_banks_closed[i] ? CHN_CMD_REFAB : CHN_CMD_PREA;
           step_need[i] = ~ch_debt_zero[i];
         end
+        // Banks still closing by auto-precharge need no PREA, whose tCMDPD would delay SRE
         ST_DRAIN: begin
-          if (!ch_banks_closed[i]) begin
+          if (ch_banks_open[i]) begin
             step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_PREA;
           end else if (!ch_debt_ok[i]) begin
             step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_REFAB;
@@ -347,8 +350,11 @@ module chn_switch #(
     endcase
   end
 
-  // Present the step on every channel that still owes it
-  wire step_gate = ((state_q != ST_SRX) && (state_q != ST_ZQLATCH)) || slot_ok;
+  // Present the step on every channel that still owes it. SRX also waits for tFC, which runs
+  // from the FSP-OP write through the handshake.
+  wire fc_done = (wait_q == {WAIT_W{1'b0}});
+  wire step_gate = ((state_q != ST_SRX) && (state_q != ST_ZQLATCH)) ||
+      (slot_ok && ((state_q != ST_SRX) || fc_done));
   wire multi_issue = (state_q == ST_PAY) || (state_q == ST_DRAIN);
   wire [NC-1:0] cmd_valid = step_need & ~cmd_done_q & ~settle_q & {NC{step_gate}};
   wire [NC-1:0] cmd_fire = cmd_valid & seq_cmd_ready;
@@ -365,7 +371,10 @@ module chn_switch #(
     end
   end
   wire drain_done = &(ch_sr | sre_q | sre_fire);
+  // A command issued at 6400 may sit on phase 1, so a wait that starts there keeps one cycle
+  // more. The FSP-OP write goes out at the old rate, SRX and ZQLATCH at the target rate.
   wire fast_margin = (rate_q == CHN_RATE_6400);
+  wire target_margin = (target_q == CHN_RATE_6400);
 
   reg [NC*CHN_CD_W-1:0] cmd_cd;
   always @(*) begin
@@ -692,14 +701,15 @@ module chn_switch #(
 
         ST_FSP: begin
           if (step_done) begin
-            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, wait_load(tp_fc_q, target_q, fast_margin, 2'd2)};
+            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, wait_load(tp_fc_q, target_q, fast_margin, 2'd1)};
             state_q <= ST_FREQ;
           end
         end
 
+        // End the handshake once the PHY has relocked, while tFC may still run until SRX
         ST_FREQ: begin
           init_start_q <= 1'b1;
-          if (init_start_q && (&hs_done) && wait_q == {WAIT_W{1'b0}}) begin
+          if (init_start_q && (&hs_done)) begin
             init_start_q <= 1'b0;
             state_q <= ST_SRX;
           end
@@ -707,7 +717,9 @@ module chn_switch #(
 
         ST_SRX: begin
           if (step_done) begin
-            wait_q <= {{(WAIT_W - CYC_W) {1'b0}}, wait_load(tp_xsr_q, target_q, fast_margin, 2'd2)};
+            wait_q <= {
+              {(WAIT_W - CYC_W) {1'b0}}, wait_load(tp_xsr_q, target_q, target_margin, 2'd2)
+            };
             state_q <= ST_XSR;
           end
         end
@@ -721,7 +733,7 @@ module chn_switch #(
         ST_ZQLATCH: begin
           if (step_done) begin
             wait_q <= {
-              {(WAIT_W - CYC_W) {1'b0}}, wait_load(tp_zqlat_q, target_q, fast_margin, 2'd3)
+              {(WAIT_W - CYC_W) {1'b0}}, wait_load(tp_zqlat_q, target_q, target_margin, 2'd3)
             };
             state_q <= ST_ZQLAT;
           end

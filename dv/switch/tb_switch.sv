@@ -46,6 +46,7 @@ module tb_switch;
   wire [NC-1:0] seq_cmd_ready;
   wire [NC-1:0] ch_active_empty;
   wire [NC-1:0] ch_banks_closed;
+  wire [NC-1:0] ch_banks_open;
   wire [NC-1:0] ch_ref_clear;
   wire [NC*CHN_CR_DEBT_W-1:0] ch_ref_debt;
   wire [NC*CHN_PST_W-1:0] ch_pstate;
@@ -97,6 +98,7 @@ module tb_switch;
       .seq_cmd_ready(seq_cmd_ready),
       .ch_active_empty(ch_active_empty),
       .ch_banks_closed(ch_banks_closed),
+      .ch_banks_open(ch_banks_open),
       .ch_ref_clear(ch_ref_clear),
       .ch_ref_debt(ch_ref_debt),
       .ch_pstate(ch_pstate),
@@ -218,6 +220,9 @@ module tb_switch;
   // Channel models
   integer pst[NC];
   integer banks_open[NC];
+  integer ap_cnt[NC];
+  // The auto-precharge model draws from its own generator, leaving the stream of $urandom as it was
+  reg [31:0] ap_rng = 32'h1F2E_3D4C;
   integer act_q[NC];
   integer sh_q[NC];
   integer busy_cnt[NC];
@@ -245,8 +250,14 @@ module tb_switch;
   integer phy_cnt[NC];
   integer phy_delay = 0;
   integer relock_fixed = -1;
+  // Relock times come from a generator of their own, so that they do not depend on how many
+  // cycles the sequencer took before the handshake
+  reg [31:0] phy_rng = 32'h7A3C_51E9;
   integer hs_start_cyc = 0;
   integer hs_end_cyc = 0;
+  integer hs_drop_cyc = 0;
+  integer drain_prea = 0;
+  reg [NC-1:0] init_start_prev = '0;
   integer hs_timeout_seen = 0;
 
   // Power manager stand-in, which wakes a parked channel when the sequencer claims it
@@ -255,12 +266,15 @@ module tb_switch;
   // Channel status reaches the sequencer through nonblocking updates only, to keep the edge race-free
   reg [NC-1:0] st_active_empty = '1;
   reg [NC-1:0] st_banks_closed = '1;
+  reg [NC-1:0] st_banks_open = '0;
+  reg [NC-1:0] st_ap_pend = '0;
   reg [NC-1:0] st_ref_clear = '1;
   reg [NC*CHN_CR_DEBT_W-1:0] st_ref_debt = '0;
   reg [NC*CHN_PST_W-1:0] st_pstate = {NC{CHN_PST_RESET}};
   reg [NC-1:0] st_data_busy = '0;
   assign ch_active_empty = st_active_empty;
   assign ch_banks_closed = st_banks_closed;
+  assign ch_banks_open = st_banks_open;
   assign ch_ref_clear = st_ref_clear;
   assign ch_ref_debt = st_ref_debt;
   assign ch_pstate = st_pstate;
@@ -270,7 +284,9 @@ module tb_switch;
   task automatic publish();
     for (int c = 0; c < NC; c++) begin
       st_active_empty[c] <= (act_q[c] == 0);
-      st_banks_closed[c] <= (banks_open[c] == 0);
+      st_banks_closed[c] <= (banks_open[c] == 0) && (ap_cnt[c] == 0);
+      st_banks_open[c] <= (banks_open[c] != 0);
+      st_ap_pend[c] <= (ap_cnt[c] != 0);
       st_ref_clear[c] <= (debt[c] < REF_LIMIT);
       st_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W] <= 4'(debt[c]);
       st_pstate[c*CHN_PST_W+:CHN_PST_W] <= 3'(pst[c]);
@@ -278,7 +294,15 @@ module tb_switch;
     end
   endtask
 
-  assign seq_cmd_ready = seq_cmd_valid & rdy_rand;
+  // Timing readiness holds SRE and REFAB until every auto-precharge has closed its bank
+  reg [NC-1:0] ap_block;
+  always @(*) begin
+    for (int c = 0; c < NC; c++) begin
+      ap_block[c] = st_ap_pend[c] &
+          (seq_cmd_cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] inside {CHN_CMD_SRE, CHN_CMD_REFAB});
+    end
+  end
+  assign seq_cmd_ready = seq_cmd_valid & rdy_rand & ~ap_block;
 
   // Blackout reference
   integer arm_cyc = -1;
@@ -332,7 +356,11 @@ module tb_switch;
       end
       CHN_CMD_PREA: begin
         if (pst[c] != CHN_PST_ACTIVE) fail($sformatf("ch%0d PREA in power state %0d", c, pst[c]));
+        if (sw_armed && banks_open[c] == 0)
+          fail($sformatf("ch%0d PREA in the drain with no bank left open", c));
+        drain_prea++;
         banks_open[c] = 0;
+        ap_cnt[c] = 0;
       end
       CHN_CMD_REFAB: begin
         if (pst[c] != CHN_PST_ACTIVE) fail($sformatf("ch%0d REFAB in power state %0d", c, pst[c]));
@@ -341,7 +369,7 @@ module tb_switch;
       end
       CHN_CMD_SRE: begin
         if (pst[c] != CHN_PST_ACTIVE) fail($sformatf("ch%0d SRE in power state %0d", c, pst[c]));
-        if (banks_open[c]) fail($sformatf("ch%0d SRE with banks open", c));
+        if (banks_open[c] || ap_cnt[c] != 0) fail($sformatf("ch%0d SRE with banks open", c));
         if (act_q[c] != 0) fail($sformatf("ch%0d SRE with the active queue busy", c));
         if (busy_cnt[c] != 0) fail($sformatf("ch%0d SRE with data in flight", c));
         if (!sw_armed) fail($sformatf("ch%0d SRE while not armed", c));
@@ -429,11 +457,17 @@ module tb_switch;
 
         // Drain the active queue while the device is up
         if (busy_cnt[c] != 0) busy_cnt[c] = busy_cnt[c] - 1;
+        if (ap_cnt[c] != 0) ap_cnt[c] = ap_cnt[c] - 1;
         if (traffic_on && act_q[c] != 0 && pst[c] == CHN_PST_ACTIVE && debt[c] < REF_LIMIT &&
             !(seq_cmd_valid[c] && seq_cmd_ready[c]) && ($urandom % 3) == 0) begin
           act_q[c] = act_q[c] - 1;
           busy_cnt[c] = 4 + ($urandom % 6);
-          banks_open[c] = 1;
+          // The last access to a bank closes it by auto-precharge, other accesses leave it open
+          ap_rng = ap_rng ^ (ap_rng << 13);
+          ap_rng = ap_rng ^ (ap_rng >> 17);
+          ap_rng = ap_rng ^ (ap_rng << 5);
+          if (ap_rng[0]) banks_open[c] = 1;
+          else if (banks_open[c] == 0) ap_cnt[c] = 6 + int'(ap_rng[11:8]);
         end
         if (arrivals_on && ($urandom % 8) == 0) begin
           if (sw_armed) sh_q[c] = sh_q[c] + 1;
@@ -460,6 +494,7 @@ module tb_switch;
           mand_wait[c] = mand_wait[c] + 1;
           if (mand_wait[c] >= MAND_DELAY) begin
             banks_open[c] = 0;
+            ap_cnt[c] = 0;
             debt[c] = debt[c] - 1;
             mand_wait[c] = 0;
           end
@@ -513,7 +548,10 @@ module tb_switch;
             if (phy_cnt[c] <= 0) begin
               dfi_init_complete[c] <= 1'b0;
               phy_state[c] = 3;
-              phy_cnt[c]   = (relock_fixed >= 0) ? relock_fixed : 20 + ($urandom % 181);
+              phy_rng = phy_rng ^ (phy_rng << 13);
+              phy_rng = phy_rng ^ (phy_rng >> 17);
+              phy_rng = phy_rng ^ (phy_rng << 5);
+              phy_cnt[c] = (relock_fixed >= 0) ? relock_fixed : 20 + int'(phy_rng % 181);
             end
           end
           3: begin
@@ -532,6 +570,8 @@ module tb_switch;
       end
 
       if (hs_timeout) hs_timeout_seen = 1;
+      if (init_done && init_start_prev[0] && !dfi_init_start[0]) hs_drop_cyc = cyc;
+      init_start_prev <= dfi_init_start;
 
       // Blackout reference, from arming to the swap
       if (sw_armed && arm_cyc < 0) begin
@@ -550,10 +590,11 @@ module tb_switch;
         end
         exp_blackout = cyc - last_busy;
         $display(
-            "[%0d] blackout steps from the last transfer: SRE +%0d, FSP-OP +%0d, relock +%0d..+%0d, SRX +%0d, ZQLATCH +%0d, swap +%0d",
-            cyc, t_sre - last_busy, t_fspop[1] - last_busy, hs_start_cyc - last_busy,
-            hs_end_cyc - last_busy, t_srx[1] - last_busy, t_zqlatch[1] - last_busy,
-            cyc - last_busy);
+            "[%0d] switch steps from the last transfer (cycle %0d): arm %0d, SRE +%0d, FSP-OP MRW +%0d, handshake +%0d to +%0d (relocked +%0d), SRX +%0d, ZQLATCH +%0d, swap +%0d, first command +%0d, blackout %0d",
+            cyc, last_busy, arm_cyc - last_busy, t_sre - last_busy, t_fspop[1] - last_busy,
+            hs_start_cyc - last_busy, hs_drop_cyc - last_busy, hs_end_cyc - last_busy,
+            t_srx[1] - last_busy, t_zqlatch[1] - last_busy, cyc - last_busy, cyc + 1 - last_busy,
+            exp_blackout);
 
         // The queues issue from the cycle after the swap, which must lie tZQLAT past the ZQLATCH
         for (int c = 0; c < NC; c++) begin
@@ -678,6 +719,7 @@ module tb_switch;
     for (int c = 0; c < NC; c++) begin
       pst[c] = CHN_PST_RESET;
       banks_open[c] = 0;
+      ap_cnt[c] = 0;
       act_q[c] = 0;
       sh_q[c] = 0;
       busy_cnt[c] = 0;
