@@ -1801,6 +1801,41 @@ device parked until the oldest queued request of the channel is WAKE_AGE
 cycles old or WAKE_COUNT requests are queued. A request of a LAT_CRIT port
 wakes the device at once.
 
+A request admitted to a parked channel gets its first DRAM command within
+this many cycles of its admission, when it is the oldest request of the
+channel::
+
+   T_WAKE = WAKE_AGE + T_LP + T_EXIT + T_OWED + 6
+
+* WAKE_AGE is 0 for a request of a LAT_CRIT port. The hold also ends
+  earlier once WAKE_COUNT requests are queued.
+* T_LP is the time the PHY takes to drop ``dfi_lp_ack`` after
+  ``dfi_lp_req`` falls. It is at most HS_TIMEOUT cycles, and 0 when
+  HS_TIMEOUT is 0, because the exit then goes on without the answer.
+* T_EXIT is the exit time of the deepest state that the channel has entered
+  or is entering, in CK of the active rate converted to cycles (2, 1 or 1/2
+  CK per cycle), rounded up, plus one cycle per exit command. It counts the
+  minimum time in a state just entered. For PD it is tCKE + tXP, for SR
+  tSR + tXSR, for SRPD tCKE + tXP + tXSR and for DS 16 x tXDSM + tXSR. A
+  channel enters a state only after the idle timers of that state and of
+  every state before it have run out, so the deepest enabled state bounds
+  every request.
+* T_OWED is 0 unless something is owed at the exit. A refresh that is
+  mandatory at the exit, or that is running when the request arrives, adds
+  the Refresh section's bound on the time from a refresh becoming mandatory
+  to its command, plus tRFCab (tRFCpb with PER_BANK set). A due MR4 or
+  oscillator read adds tMRR.
+* The 6 cycles are two for the release of the hold and the drop of
+  ``dfi_lp_req``, and four for the restart of the scheduler after the exit
+  command, which overlap the exit time when that is longer.
+
+A younger request follows the older requests of the channel by the
+scheduling rules. The bound leaves out an open PHY-update or
+controller-update window, which holds every command until it closes. A
+switch requested meanwhile takes the power state over, and the Frequency
+switch section applies, with its ZQ latch and tZQLAT after the self-refresh
+exit.
+
 The power manager issues the entry and exit commands itself, so the scheduler
 clock can stay off while the channel is parked. With CG_EN set, the scheduler
 clock is enabled only while the active copy holds work or a command is due,

@@ -942,6 +942,10 @@ module tb_channel
   longint exit_cmd_cycle;
   longint exit_after;
   longint exit_stalls;
+  longint exit_first_admit;
+  longint exit_access;
+  bit exit_ref_seen;
+  bit exit_mrr_seen;
   int exit_rd_port[NUM_PORTS];
   int exit_wr_port[NUM_PORTS];
   int exit_rd_total;
@@ -987,17 +991,52 @@ module tb_channel
                 ));
       end
       if (exit_cmd_cycle >= 0 && (rd_taken || wr_taken)) exit_after++;
+      if (exit_first_admit < 0 && (rd_taken || wr_taken)) exit_first_admit = cycle;
       access = 1'b0;
       for (int ph = 0; ph < CHN_PHASES; ph++) begin
         logic [CHN_CMD_W-1:0] cmd;
         cmd = dfi_cmd[ph*CHN_CMD_W+:CHN_CMD_W];
         if (cmd inside {CHN_CMD_PDX, CHN_CMD_SRX, CHN_CMD_DSX} && exit_cmd_cycle < 0)
           exit_cmd_cycle = cycle;
+        if (cmd inside {CHN_CMD_REFAB, CHN_CMD_REFPB}) exit_ref_seen = 1'b1;
+        if (cmd == CHN_CMD_MRR) exit_mrr_seen = 1'b1;
         if (cmd inside {CHN_CMD_ACT, CHN_CMD_RD, CHN_CMD_WR}) access = 1'b1;
       end
-      if (access) exit_watch = 1'b0;
+      if (access) begin
+        exit_access = cycle;
+        exit_watch  = 1'b0;
+      end
     end
   end
+
+  // CK of the test rate in whole controller cycles
+  function automatic int ck_cycles(int ck);
+    return (ck * ticks_per_ck(RATE) + 1) / 2;
+  endfunction
+
+  // Wake bound of the specification with WAKE_AGE 0, from the programmed times of this rate and
+  // the PHY model's longest handshake answer
+  function automatic int wake_bound(int state);
+    int exit_time;
+    int owed;
+    case (state)
+      CHN_PST_PD: exit_time = ck_cycles(tp(RATE, CHN_TP_TCKE)) + ck_cycles(tp(RATE, CHN_TP_TXP)) + 1;
+      CHN_PST_SR: exit_time = ck_cycles(tp(RATE, CHN_TP_TSR)) + ck_cycles(tp(RATE, CHN_TP_TXSR)) + 1;
+      CHN_PST_SRPD:
+      exit_time = ck_cycles(tp(RATE, CHN_TP_TCKE)) + ck_cycles(tp(RATE, CHN_TP_TXP)) +
+          ck_cycles(tp(RATE, CHN_TP_TXSR)) + 2;
+      default:
+      exit_time = ck_cycles(tp(RATE, CHN_TP_TXDSM)) + ck_cycles(tp(RATE, CHN_TP_TXSR)) + 2;
+    endcase
+    // A refresh in the window stands in for one owed at the exit. Its path to the command on a
+    // channel with nothing else to issue is at most a PREA and tRPab.
+    owed = 0;
+    if (exit_ref_seen)
+      owed += ck_cycles(tp(RATE, CHN_TP_TRPAB)) + 4 + ck_cycles(tp(RATE, cfg_ref[CHN_CR_PER_BANK] ?
+                                                                 CHN_TP_TRFCPB : CHN_TP_TRFCAB));
+    if (exit_mrr_seen) owed += ck_cycles(tp(RATE, CHN_TP_TMRR));
+    return u_phy.HS_LAT_MAX + exit_time + owed + 6;
+  endfunction
 
   // Park the channel in one state, then offer full queues of reads and writes at once
   task automatic exit_admit_state(string name, int state, bit full_before_access);
@@ -1016,6 +1055,10 @@ module tb_channel
     end
     repeat (20) @(posedge clk);
     exit_cmd_cycle = -1;
+    exit_first_admit = -1;
+    exit_access = -1;
+    exit_ref_seen = 1'b0;
+    exit_mrr_seen = 1'b0;
     exit_after = 0;
     exit_stalls = 0;
     exit_rd_total = 0;
@@ -1042,6 +1085,18 @@ module tb_channel
     $display(
         "[tb_channel] exit_admit: %s woken, %0d reads and %0d writes admitted before the first access, %0d cycles with an admission after the exit command",
         name, exit_rd_total, exit_wr_total, exit_after);
+    if (exit_access >= 0 && exit_first_admit >= 0) begin
+      if (exit_access - exit_first_admit > wake_bound(state))
+        error($sformatf(
+              "exit_admit: first access %0d cycles after the first admission from %s, bound %0d",
+              exit_access - exit_first_admit,
+              name,
+              wake_bound(state)
+              ));
+      else
+        $display("[tb_channel] exit_admit: first access %0d cycles after admission from %s, bound %0d",
+                 exit_access - exit_first_admit, name, wake_bound(state));
+    end
     if (exit_cmd_cycle < 0) error($sformatf("exit_admit: no exit command seen from %s", name));
     else if (exit_after == 0)
       error($sformatf("exit_admit: nothing admitted during the exit wait from %s", name));
@@ -1105,6 +1160,7 @@ module tb_channel
     configure();
     if (!$value$plusargs("case=%s", only)) only = "all";
 
+    if (only == "exit_admit") case_exit_admit();
     if (only == "all" || only == "dr1") case_dr1();
     if (only == "all" || only == "dr2") case_dr2();
     if (only == "all" || only == "dr3") case_dr3();
@@ -1115,7 +1171,6 @@ module tb_channel
     if (only == "all" || only == "mixed") case_mixed();
     if (only == "all" || only == "updates") case_updates();
     if (only == "all" || only == "power") case_power();
-    if (only == "exit_admit") case_exit_admit();
 
     model_errors = u_phy.error_count();
     $display("[tb_channel] %0d data errors, %0d model violations, %0d utilization targets missed",

@@ -1691,7 +1691,7 @@ module tb_top #(
   localparam int LP_PD_IDLE = 8;
   localparam int LP_WAKE_AGE = 320;
   localparam int LP_WAKE_COUNT = 6;
-  localparam int LP_SERVICE = 300;
+  localparam int LP_SERVICE = 150;
   localparam int LP_WARMUP = 10000;
   localparam int LP_WINDOW = 120000;
   localparam int LP_RES_TARGET = 70;
@@ -1795,9 +1795,33 @@ module tb_top #(
     join
     wait_idle(200000, "reads of the window");
 
-    // The wake hold must release a parked channel once its oldest request is WAKE_AGE cycles old,
-    // so no read of the window may wait much longer than that from the time it was posted
-    latency_bound = wake_age + LP_SERVICE;
+    // Bound every read by the specification's wake bound, WAKE_AGE + T_LP + T_EXIT + T_OWED + 6,
+    // from the programmed 6400 set, plus LP_SERVICE for the port before admission and the access
+    // and return after the first DRAM command. T_LP is the PHY model's longest handshake answer.
+    // T_EXIT is that of the deepest state the device models saw entered. T_OWED counts one
+    // all-bank refresh (a PREA and tRPab to reach it, then tRFCab) and one MR4 read, both enabled.
+    begin
+      int ck2cyc[CHN_TP_NUM];
+      int t_exit = 0;
+      int t_owed;
+      for (int i = 0; i < CHN_TP_NUM; i++) ck2cyc[i] = (chn_dv_pkg::tp(CHN_RATE_6400, i) + 1) / 2;
+      for (int c = 0; c < NC; c++) begin
+        int e = ck2cyc[CHN_TP_TCKE] + ck2cyc[CHN_TP_TXP] + 1;
+        int sre = (c == 0) ? g_ch[0].u_phy.u_device.command_count(CHN_CMD_SRE) :
+            g_ch[NC-1].u_phy.u_device.command_count(CHN_CMD_SRE);
+        if (sre > 0) begin
+          e = ck2cyc[CHN_TP_TSR] + ck2cyc[CHN_TP_TXSR] + 1;
+          if (ck2cyc[CHN_TP_TCKE] + ck2cyc[CHN_TP_TXP] + ck2cyc[CHN_TP_TXSR] + 2 > e)
+            e = ck2cyc[CHN_TP_TCKE] + ck2cyc[CHN_TP_TXP] + ck2cyc[CHN_TP_TXSR] + 2;
+        end
+        if (g_ch_dse(c) > 0) e = ck2cyc[CHN_TP_TXDSM] + ck2cyc[CHN_TP_TXSR] + 2;
+        if (e > t_exit) t_exit = e;
+      end
+      t_owed = ck2cyc[CHN_TP_TRPAB] + 4 + ck2cyc[CHN_TP_TRFCAB] + ck2cyc[CHN_TP_TMRR];
+      latency_bound = wake_age + g_ch[0].u_phy.HS_LAT_MAX + t_exit + t_owed + 6 + LP_SERVICE;
+      $display("[%0t] low_power: read bound %0d cycles (exit %0d, owed %0d, access %0d)", $time,
+               latency_bound, t_exit, t_owed, LP_SERVICE);
+    end
     foreach (measured[i]) begin
       longint lat = (measured[i].t_done - posted_at[i]) / CLK_PS;
       latency_sum += lat;
@@ -1808,7 +1832,7 @@ module tb_top #(
              posted, measured.size(), real'(latency_sum) / real'(measured.size() > 0 ? measured.size() : 1),
              latency_max);
     if (late > 0)
-      report_error($sformatf("low_power: %0d of %0d reads took longer than WAKE_AGE plus %0d cycles (%0d), longest %0d",
+      report_error($sformatf("low_power: %0d of %0d reads took longer than the wake bound plus %0d cycles (%0d), longest %0d",
                              late, measured.size(), LP_SERVICE, latency_bound, latency_max));
     for (int c = 0; c < NC; c++) begin
       real res = 100.0 * real'(lp_low[c]) / real'(lp_cycles);
