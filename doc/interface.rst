@@ -1880,16 +1880,21 @@ both channels from the start of the preparation to the swap.
    data transfer is over and the debt of each channel leaves room for the
    refresh intervals that can pass from self-refresh exit to the swap. That
    room is the number of intervals at the fastest MR4 scale (REF_INTERVAL / 4)
-   that fit in tXSR plus tZQLAT, and at least one.
+   that fit in tXSR plus tZQLAT, and at least one. A PREA is issued only
+   for a bank that is left open. Banks that close by auto-precharge need
+   none, so SRE goes on the first cycle the timing parameters allow (tRPpb
+   after the last auto-precharge and tCMDPD after the last command).
 5. MRW of MR16 with FSP-OP set to the target set point.
 6. Frequency-change handshake with ``dfi_frequency`` at the target rate,
-   started right after the MRW so that tFC runs during the relock.
-7. SRX, once the handshake is complete and tFC has passed since the MRW, then
-   tXSR of the new profile.
+   started in the cycle after the MRW so that tFC runs during the relock.
+   ``dfi_init_start`` falls in the cycle after ``dfi_init_complete`` rises.
+7. SRX in the first cycle in which the handshake is complete and tFC has
+   passed since the MRW, then tXSR of the new profile.
 8. ZQLATCH and tZQLAT. The device keeps calibrating in the background after
    the ZQSTART of initialization, so a switch latches without a new start.
-9. Swap. The shadow copy becomes the active copy, the new timing set becomes
-   active and STATUS.RATE changes. INT_STATUS.SWITCH_DONE is set,
+9. Swap, in the cycle before the first one that tZQLAT allows, so that the
+   queues may issue from that cycle. The shadow copy becomes the active copy,
+   the new timing set becomes active and STATUS.RATE changes. INT_STATUS.SWITCH_DONE is set,
    CNT_SWITCHES counts up and CNT_BLACKOUT_MAX is updated.
 
 The AXI ports keep accepting throughout, unless the shadow copy is full for a

@@ -343,6 +343,7 @@ module tb_top #(
   longint t_srx[NC];
   longint t_zq_after[NC];
   longint t_relock_done[NC];
+  longint t_hs_end[NC];
   longint t_first_after[NC];
   int switch_zq_seen[NC];
   int ref_count[NC];
@@ -363,6 +364,7 @@ module tb_top #(
       t_last_cmd[c] = -1;
       t_freq_start[c] = -1;
       t_relock_done[c] = -1;
+      t_hs_end[c] = -1;
       t_first_after[c] = -1;
       t_sre[c] = -1;
       t_fsp_mrw[c] = -1;
@@ -412,6 +414,7 @@ module tb_top #(
       if (dfi_init_complete[c] === 1'b1 && !init_complete_q[c] && t_freq_start[c] >= 0 &&
           t_relock_done[c] < 0)
         t_relock_done[c] = $time;
+      if (dfi_init_start[c] !== 1'b1 && init_start_q[c] && t_relock_done[c] >= 0) t_hs_end[c] = $time;
       init_start_q[c] <= (dfi_init_start[c] === 1'b1);
       init_complete_q[c] <= (dfi_init_complete[c] === 1'b1);
     end
@@ -1435,10 +1438,11 @@ module tb_top #(
       budget = 64 + txsr_cycles + relock;
       $display("BLACKOUT switch to rate %0d ch%0d %0d cycles, budget %0d (64 + tXSR %0d + relock %0d)",
                target, c, blackout, budget, txsr_cycles, relock);
-      $display("  ch%0d cycles from the last data: SRE %0d, FSP-OP MRW %0d, handshake %0d, relock done %0d, SRX %0d, ZQLATCH %0d, first command %0d",
-               c, (t_sre[c] - start) / CLK_PS, (t_fsp_mrw[c] - start) / CLK_PS,
-               (t_freq_start[c] - start) / CLK_PS, (t_relock_done[c] - start) / CLK_PS,
-               (t_srx[c] - start) / CLK_PS, (t_zq_after[c] - start) / CLK_PS, blackout);
+      $display("  ch%0d cycles from the last data: request %0d, SRE %0d, FSP-OP MRW %0d, handshake %0d to %0d (relock done %0d), SRX %0d, ZQLATCH %0d, first command %0d",
+               c, (t_req - start) / CLK_PS, (t_sre[c] - start) / CLK_PS, (t_fsp_mrw[c] - start) / CLK_PS,
+               (t_freq_start[c] - start) / CLK_PS, (t_hs_end[c] - start) / CLK_PS,
+               (t_relock_done[c] - start) / CLK_PS, (t_srx[c] - start) / CLK_PS,
+               (t_zq_after[c] - start) / CLK_PS, blackout);
       if (check_budget && blackout > budget)
         report_error($sformatf("switch to rate %0d ch%0d: blackout %0d cycles over the budget of %0d",
                                target, c, blackout, budget));
