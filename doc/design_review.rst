@@ -193,3 +193,39 @@ run plants the failing case and must be caught.
        ``switch_refresh_debt``. The blackout still exceeds its budget when
        the PHY relocks faster than tFC, a known issue shown by
        ``switch_unit_fast_relock``
+   * - DR18
+     - A lone read reaches a channel parked in power-down under the wake hold
+       (WAKE_AGE 320, WAKE_COUNT 6). The hold compares WAKE_AGE with the
+       oldest age from stage 1, which is gated while the channel is parked,
+       so the age stays at zero and the channel wakes only on the sixth
+       request or a due refresh. One read of 6141 took 638 cycles.
+     - medium
+     - The power manager counts the age of the oldest request itself, from
+       the end of the empty queue. The power section states the wake bound.
+     - Power unit test (wake at the age bound). Channel case
+       ``exit_admit`` (wake bound). Top-level tests ``low_power`` on two
+       seeds
+   * - DR19
+     - Requests reach a parked channel that then waits out tXP, tXSR or
+       tXDSM. If admission followed the scheduler clock, ready would stay
+       low for up to tXDSM (about 190 us) with the queues empty.
+     - medium
+     - None needed in the design, because the admission copy is clocked
+       whenever a request is offered. The flow-control section states that
+       the power state is no reason for ready to fall.
+     - Channel case ``exit_admit``, which fails on a copy whose admission
+       closes while the power manager holds the scheduler
+   * - DR20
+     - A switch drains a queue whose last accesses close their banks by
+       auto-precharge. The sequencer still issues PREA, whose tCMDPD holds
+       SRE back, and it ends the frequency handshake only once tFC has
+       passed. SRE came 30 to 62 cycles after the last data.
+     - low
+     - PREA only for a bank left open, so SRE waits only for the timing
+       parameters. The handshake ends after the relock and SRX alone waits
+       for tFC. The waits after the relock take their phase margin from
+       the target rate.
+     - Switch unit test (banks closing by auto-precharge, step times).
+       Top-level tests ``switch_basic`` on both builds. The blackout still
+       exceeds its budget when the PHY relocks faster than tFC, a known
+       issue shown by ``switch_unit_fast_relock``
