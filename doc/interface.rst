@@ -283,6 +283,11 @@ is set. After that they fall only for one of these reasons:
 * the admission copy of the target channel is full, or the port has reached
   its cap (PORT_CAP) in it.
 
+The power state of a channel is not among these reasons. A parked channel, and
+a channel that waits out an exit time (tXP, tXSR, tXDSM or the tZQLAT of a
+switch), admits requests as an active channel does, so a port goes on
+accepting until the admission copy or its cap in it is full.
+
 W ready follows the write data buffer. It can rise before the burst's AW is
 accepted, but a master must not rely on that. During a frequency switch the
 shadow copy is the admission copy, so a port's ready falls only when its shadow
@@ -1810,6 +1815,41 @@ device parked until the oldest queued request of the channel is WAKE_AGE
 cycles old or WAKE_COUNT requests are queued. A request of a LAT_CRIT port
 wakes the device at once.
 
+A request admitted to a parked channel gets its first DRAM command within
+this many cycles of its admission, when it is the oldest request of the
+channel::
+
+   T_WAKE = WAKE_AGE + T_LP + T_EXIT + T_OWED + 6
+
+* WAKE_AGE is 0 for a request of a LAT_CRIT port. The hold also ends
+  earlier once WAKE_COUNT requests are queued.
+* T_LP is the time the PHY takes to drop ``dfi_lp_ack`` after
+  ``dfi_lp_req`` falls. It is at most HS_TIMEOUT cycles, and 0 when
+  HS_TIMEOUT is 0, because the exit then goes on without the answer.
+* T_EXIT is the exit time of the deepest state that the channel has entered
+  or is entering, in CK of the active rate converted to cycles (2, 1 or 1/2
+  CK per cycle), rounded up, plus one cycle per exit command. It counts the
+  minimum time in a state just entered. For PD it is tCKE + tXP, for SR
+  tSR + tXSR, for SRPD tCKE + tXP + tXSR and for DS 16 x tXDSM + tXSR. A
+  channel enters a state only after the idle timers of that state and of
+  every state before it have run out, so the deepest enabled state bounds
+  every request.
+* T_OWED is 0 unless something is owed at the exit. A refresh that is
+  mandatory at the exit, or that is running when the request arrives, adds
+  the Refresh section's bound on the time from a refresh becoming mandatory
+  to its command, plus tRFCab (tRFCpb with PER_BANK set). A due MR4 or
+  oscillator read adds tMRR.
+* The 6 cycles are two for the release of the hold and the drop of
+  ``dfi_lp_req``, and four for the restart of the scheduler after the exit
+  command, which overlap the exit time when that is longer.
+
+A younger request follows the older requests of the channel by the
+scheduling rules. The bound leaves out an open PHY-update or
+controller-update window, which holds every command until it closes. A
+switch requested meanwhile takes the power state over, and the Frequency
+switch section applies, with its ZQ latch and tZQLAT after the self-refresh
+exit.
+
 The power manager issues the entry and exit commands itself, so the scheduler
 clock can stay off while the channel is parked. With CG_EN set, the scheduler
 clock is enabled only while the active copy holds work or a command is due,
@@ -1854,16 +1894,21 @@ both channels from the start of the preparation to the swap.
    data transfer is over and the debt of each channel leaves room for the
    refresh intervals that can pass from self-refresh exit to the swap. That
    room is the number of intervals at the fastest MR4 scale (REF_INTERVAL / 4)
-   that fit in tXSR plus tZQLAT, and at least one.
+   that fit in tXSR plus tZQLAT, and at least one. A PREA is issued only
+   for a bank that is left open. Banks that close by auto-precharge need
+   none, so SRE goes on the first cycle the timing parameters allow (tRPpb
+   after the last auto-precharge and tCMDPD after the last command).
 5. MRW of MR16 with FSP-OP set to the target set point.
 6. Frequency-change handshake with ``dfi_frequency`` at the target rate,
-   started right after the MRW so that tFC runs during the relock.
-7. SRX, once the handshake is complete and tFC has passed since the MRW, then
-   tXSR of the new profile.
+   started in the cycle after the MRW so that tFC runs during the relock.
+   ``dfi_init_start`` falls in the cycle after ``dfi_init_complete`` rises.
+7. SRX in the first cycle in which the handshake is complete and tFC has
+   passed since the MRW, then tXSR of the new profile.
 8. ZQLATCH and tZQLAT. The device keeps calibrating in the background after
    the ZQSTART of initialization, so a switch latches without a new start.
-9. Swap. The shadow copy becomes the active copy, the new timing set becomes
-   active and STATUS.RATE changes. INT_STATUS.SWITCH_DONE is set,
+9. Swap, in the cycle before the first one that tZQLAT allows, so that the
+   queues may issue from that cycle. The shadow copy becomes the active copy,
+   the new timing set becomes active and STATUS.RATE changes. INT_STATUS.SWITCH_DONE is set,
    CNT_SWITCHES counts up and CNT_BLACKOUT_MAX is updated.
 
 The AXI ports keep accepting throughout, unless the shadow copy is full for a

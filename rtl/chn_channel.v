@@ -42,6 +42,7 @@ module chn_channel #(
     seq_cmd_ready,
     active_empty,
     banks_closed,
+    banks_open,
     ref_clear,
     ref_debt,
     pstate,
@@ -134,6 +135,7 @@ module chn_channel #(
   output wire seq_cmd_ready;
   output wire active_empty;
   output wire banks_closed;
+  output wire banks_open;
   output wire ref_clear;
   output wire [CHN_CR_DEBT_W-1:0] ref_debt;
   output wire [CHN_PST_W-1:0] pstate;
@@ -462,7 +464,6 @@ module chn_channel #(
       .sw_own_power(sw_own_power),
       .q_empty(q_empty),
       .q_count(q_count),
-      .q_oldest_age(q_oldest_age),
       .q_latcrit_pending(q_latcrit_pending),
       .ref_due(ref_due),
       .upd_hold(upd_hold),
@@ -481,9 +482,13 @@ module chn_channel #(
       .lp_timeout(lp_timeout)
   );
 
+  // The power manager counts the wake age itself, because stage 1 is gated while parked
+  wire unused_oldest_age = &{1'b0, q_oldest_age};
+
   // Sequencer and status views
   assign mrr_seq_valid = mrr_valid & (mrr_tag == CHN_MRR_DST_SEQ);
   assign mrr_seq_data = mrr_data;
+  assign banks_open = |tm_bank_open;
   assign data_busy = |tm_data_slots;
   assign bus_slots = tm_data_slots;
   assign cmd_issued = iss_cd[CHN_CD_V] | iss_cd[CHN_CD_W+CHN_CD_V];

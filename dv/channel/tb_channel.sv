@@ -1210,6 +1210,206 @@ module tb_channel
     end_case();
   endtask
 
+  // Admission while a parked channel waits out its exit. From the first request offered to the
+  // first ACT or column command, every cycle with an offer that the queue has room for must admit
+  // one request of that direction.
+  bit exit_watch;
+  longint exit_cmd_cycle;
+  longint exit_after;
+  longint exit_stalls;
+  longint exit_first_admit;
+  longint exit_access;
+  bit exit_ref_seen;
+  bit exit_mrr_seen;
+  int exit_rd_port[NUM_PORTS];
+  int exit_wr_port[NUM_PORTS];
+  int exit_rd_total;
+  int exit_wr_total;
+
+  always @(posedge clk) begin
+    if (rst_n && exit_watch) begin
+      bit rd_room;
+      bit wr_room;
+      bit rd_taken;
+      bit wr_taken;
+      bit access;
+      rd_room  = 1'b0;
+      wr_room  = 1'b0;
+      rd_taken = 1'b0;
+      wr_taken = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (rd_req_valid[p] && exit_rd_port[p] < RD_CAP && exit_rd_total < RQ_DEPTH) rd_room = 1'b1;
+        if (wr_req_valid[p] && exit_wr_port[p] < WR_CAP && exit_wr_total < WQ_DEPTH) wr_room = 1'b1;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (rd_req_valid[p] && rd_req_ready[p]) begin
+          rd_taken = 1'b1;
+          exit_rd_port[p]++;
+          exit_rd_total++;
+        end
+        if (wr_req_valid[p] && wr_req_ready[p]) begin
+          wr_taken = 1'b1;
+          exit_wr_port[p]++;
+          exit_wr_total++;
+        end
+        if (exit_rd_port[p] > RD_CAP || exit_wr_port[p] > WR_CAP)
+          error($sformatf("exit_admit: port %0d admitted past its cap", p));
+      end
+      if ((rd_room && !rd_taken) || (wr_room && !wr_taken)) begin
+        exit_stalls++;
+        if (exit_stalls <= 5)
+          error($sformatf(
+                "exit_admit: a request with room in the queue was not admitted (state %0d, %0d reads and %0d writes queued)",
+                pstate,
+                exit_rd_total,
+                exit_wr_total
+                ));
+      end
+      if (exit_cmd_cycle >= 0 && (rd_taken || wr_taken)) exit_after++;
+      if (exit_first_admit < 0 && (rd_taken || wr_taken)) exit_first_admit = cycle;
+      access = 1'b0;
+      for (int ph = 0; ph < CHN_PHASES; ph++) begin
+        logic [CHN_CMD_W-1:0] cmd;
+        cmd = dfi_cmd[ph*CHN_CMD_W+:CHN_CMD_W];
+        if (cmd inside {CHN_CMD_PDX, CHN_CMD_SRX, CHN_CMD_DSX} && exit_cmd_cycle < 0)
+          exit_cmd_cycle = cycle;
+        if (cmd inside {CHN_CMD_REFAB, CHN_CMD_REFPB}) exit_ref_seen = 1'b1;
+        if (cmd == CHN_CMD_MRR) exit_mrr_seen = 1'b1;
+        if (cmd inside {CHN_CMD_ACT, CHN_CMD_RD, CHN_CMD_WR}) access = 1'b1;
+      end
+      if (access) begin
+        exit_access = cycle;
+        exit_watch  = 1'b0;
+      end
+    end
+  end
+
+  // CK of the test rate in whole controller cycles
+  function automatic int ck_cycles(int ck);
+    return (ck * ticks_per_ck(RATE) + 1) / 2;
+  endfunction
+
+  // Wake bound of the specification with WAKE_AGE 0, from the programmed times of this rate and
+  // the PHY model's longest handshake answer
+  function automatic int wake_bound(int state);
+    int exit_time;
+    int owed;
+    case (state)
+      CHN_PST_PD: exit_time = ck_cycles(tp(RATE, CHN_TP_TCKE)) + ck_cycles(tp(RATE, CHN_TP_TXP)) + 1;
+      CHN_PST_SR: exit_time = ck_cycles(tp(RATE, CHN_TP_TSR)) + ck_cycles(tp(RATE, CHN_TP_TXSR)) + 1;
+      CHN_PST_SRPD:
+      exit_time = ck_cycles(tp(RATE, CHN_TP_TCKE)) + ck_cycles(tp(RATE, CHN_TP_TXP)) +
+          ck_cycles(tp(RATE, CHN_TP_TXSR)) + 2;
+      default:
+      exit_time = ck_cycles(tp(RATE, CHN_TP_TXDSM)) + ck_cycles(tp(RATE, CHN_TP_TXSR)) + 2;
+    endcase
+    // A refresh in the window stands in for one owed at the exit. Its path to the command on a
+    // channel with nothing else to issue is at most a PREA and tRPab.
+    owed = 0;
+    if (exit_ref_seen)
+      owed += ck_cycles(tp(RATE, CHN_TP_TRPAB)) + 4 + ck_cycles(tp(RATE, cfg_ref[CHN_CR_PER_BANK] ?
+                                                                 CHN_TP_TRFCPB : CHN_TP_TRFCAB));
+    if (exit_mrr_seen) owed += ck_cycles(tp(RATE, CHN_TP_TMRR));
+    return u_phy.HS_LAT_MAX + exit_time + owed + 6;
+  endfunction
+
+  // Park the channel in one state, then offer full queues of reads and writes at once
+  task automatic exit_admit_state(string name, int state, bit full_before_access);
+    longint waited;
+    logic [CHN_PST_W-1:0] want;
+    want = CHN_PST_W'(state);
+    $display("[tb_channel] exit_admit: parking in %s", name);
+    waited = 0;
+    while (pstate != want) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20000) begin
+        error($sformatf("exit_admit: channel never reached %s", name));
+        return;
+      end
+    end
+    repeat (20) @(posedge clk);
+    exit_cmd_cycle = -1;
+    exit_first_admit = -1;
+    exit_access = -1;
+    exit_ref_seen = 1'b0;
+    exit_mrr_seen = 1'b0;
+    exit_after = 0;
+    exit_stalls = 0;
+    exit_rd_total = 0;
+    exit_wr_total = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      exit_rd_port[p] = 0;
+      exit_wr_port[p] = 0;
+    end
+    @(negedge clk);
+    exit_watch = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < RD_CAP; i++) push_read(p, random_line());
+      for (int i = 0; i < WR_CAP; i++) push_write(p, random_line());
+    end
+    waited = 0;
+    while (exit_watch) begin
+      @(posedge clk);
+      waited++;
+      if (waited > hang_limit()) begin
+        error($sformatf("exit_admit: no access after waking from %s", name));
+        exit_watch = 1'b0;
+      end
+    end
+    $display(
+        "[tb_channel] exit_admit: %s woken, %0d reads and %0d writes admitted before the first access, %0d cycles with an admission after the exit command",
+        name, exit_rd_total, exit_wr_total, exit_after);
+    if (exit_access >= 0 && exit_first_admit >= 0) begin
+      if (exit_access - exit_first_admit > wake_bound(state))
+        error($sformatf(
+              "exit_admit: first access %0d cycles after the first admission from %s, bound %0d",
+              exit_access - exit_first_admit,
+              name,
+              wake_bound(state)
+              ));
+      else
+        $display("[tb_channel] exit_admit: first access %0d cycles after admission from %s, bound %0d",
+                 exit_access - exit_first_admit, name, wake_bound(state));
+    end
+    if (exit_cmd_cycle < 0) error($sformatf("exit_admit: no exit command seen from %s", name));
+    else if (exit_after == 0)
+      error($sformatf("exit_admit: nothing admitted during the exit wait from %s", name));
+    if (full_before_access && (exit_rd_total != RQ_DEPTH || exit_wr_total != WQ_DEPTH))
+      error($sformatf(
+            "exit_admit: queues not full before the first access after %s (%0d of %0d reads, %0d of %0d writes)",
+            name,
+            exit_rd_total,
+            RQ_DEPTH,
+            exit_wr_total,
+            WQ_DEPTH
+            ));
+    drain(400000);
+  endtask
+
+  // Power-down (tXP), self-refresh (tXSR), SR power-down and deep sleep (tXDSM, then tXSR)
+  task automatic case_exit_admit();
+    start_case("exit_admit", 100, 100);
+    set_refresh_mode(1'b0);
+    cfg_pwr[CHN_CW_CG_EN] = 1'b1;
+    cfg_pwr[CHN_CW_PD_IDLE+:CHN_CW_PD_IDLE_W] = 16;
+    cfg_pwr[CHN_CW_SR_IDLE+:CHN_CW_IDLE_W] = 100;
+    cfg_pwr[CHN_CW_SRPD_IDLE+:CHN_CW_IDLE_W] = 100;
+    cfg_pwr[CHN_CW_DS_IDLE+:CHN_CW_IDLE_W] = 100;
+    cfg_pwr[CHN_CW_PD_EN] = 1'b1;
+    exit_admit_state("power-down", CHN_PST_PD, 1'b0);
+    cfg_pwr[CHN_CW_PD_EN] = 1'b0;
+    cfg_pwr[CHN_CW_SR_EN] = 1'b1;
+    exit_admit_state("self-refresh", CHN_PST_SR, 1'b1);
+    cfg_pwr[CHN_CW_SRPD_EN] = 1'b1;
+    exit_admit_state("SR power-down", CHN_PST_SRPD, 1'b1);
+    cfg_pwr[CHN_CW_SRPD_EN] = 1'b0;
+    cfg_pwr[CHN_CW_DS_EN] = 1'b1;
+    exit_admit_state("deep sleep", CHN_PST_DS, 1'b1);
+    read_back();
+    end_case();
+  endtask
+
   // Cycle watchdog of the whole run
   initial begin
     #(64'd2500 * 64'd3_000_000);
@@ -1231,9 +1431,11 @@ module tb_channel
     lone_write_port = -1;
     valid_pct = 0;
     ready_pct = 100;
+    exit_watch = 1'b0;
     configure();
     if (!$value$plusargs("case=%s", only)) only = "all";
 
+    if (only == "exit_admit") case_exit_admit();
     if (only == "all" || only == "dr1") case_dr1();
     if (only == "all" || only == "dr2") case_dr2();
     if (only == "all" || only == "dr3") case_dr3();

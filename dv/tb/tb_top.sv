@@ -343,6 +343,7 @@ module tb_top #(
   longint t_srx[NC];
   longint t_zq_after[NC];
   longint t_relock_done[NC];
+  longint t_hs_end[NC];
   longint t_first_after[NC];
   int switch_zq_seen[NC];
   int ref_count[NC];
@@ -363,6 +364,7 @@ module tb_top #(
       t_last_cmd[c] = -1;
       t_freq_start[c] = -1;
       t_relock_done[c] = -1;
+      t_hs_end[c] = -1;
       t_first_after[c] = -1;
       t_sre[c] = -1;
       t_fsp_mrw[c] = -1;
@@ -412,6 +414,7 @@ module tb_top #(
       if (dfi_init_complete[c] === 1'b1 && !init_complete_q[c] && t_freq_start[c] >= 0 &&
           t_relock_done[c] < 0)
         t_relock_done[c] = $time;
+      if (dfi_init_start[c] !== 1'b1 && init_start_q[c] && t_relock_done[c] >= 0) t_hs_end[c] = $time;
       init_start_q[c] <= (dfi_init_start[c] === 1'b1);
       init_complete_q[c] <= (dfi_init_complete[c] === 1'b1);
     end
@@ -1466,10 +1469,11 @@ module tb_top #(
       budget = 64 + txsr_cycles + relock;
       $display("BLACKOUT switch to rate %0d ch%0d %0d cycles, budget %0d (64 + tXSR %0d + relock %0d)",
                target, c, blackout, budget, txsr_cycles, relock);
-      $display("  ch%0d cycles from the last data: SRE %0d, FSP-OP MRW %0d, handshake %0d, relock done %0d, SRX %0d, ZQLATCH %0d, first command %0d",
-               c, (t_sre[c] - start) / CLK_PS, (t_fsp_mrw[c] - start) / CLK_PS,
-               (t_freq_start[c] - start) / CLK_PS, (t_relock_done[c] - start) / CLK_PS,
-               (t_srx[c] - start) / CLK_PS, (t_zq_after[c] - start) / CLK_PS, blackout);
+      $display("  ch%0d cycles from the last data: request %0d, SRE %0d, FSP-OP MRW %0d, handshake %0d to %0d (relock done %0d), SRX %0d, ZQLATCH %0d, first command %0d",
+               c, (t_req - start) / CLK_PS, (t_sre[c] - start) / CLK_PS, (t_fsp_mrw[c] - start) / CLK_PS,
+               (t_freq_start[c] - start) / CLK_PS, (t_hs_end[c] - start) / CLK_PS,
+               (t_relock_done[c] - start) / CLK_PS, (t_srx[c] - start) / CLK_PS,
+               (t_zq_after[c] - start) / CLK_PS, blackout);
       if (check_budget && blackout > budget)
         report_error($sformatf("switch to rate %0d ch%0d: blackout %0d cycles over the budget of %0d",
                                target, c, blackout, budget));
@@ -1722,7 +1726,7 @@ module tb_top #(
   localparam int LP_PD_IDLE = 8;
   localparam int LP_WAKE_AGE = 320;
   localparam int LP_WAKE_COUNT = 6;
-  localparam int LP_SERVICE = 300;
+  localparam int LP_SERVICE = 150;
   localparam int LP_WARMUP = 10000;
   localparam int LP_WINDOW = 120000;
   localparam int LP_RES_TARGET = 70;
@@ -1826,9 +1830,33 @@ module tb_top #(
     join
     wait_idle(200000, "reads of the window");
 
-    // The wake hold must release a parked channel once its oldest request is WAKE_AGE cycles old,
-    // so no read of the window may wait much longer than that from the time it was posted
-    latency_bound = wake_age + LP_SERVICE;
+    // Bound every read by the specification's wake bound, WAKE_AGE + T_LP + T_EXIT + T_OWED + 6,
+    // from the programmed 6400 set, plus LP_SERVICE for the port before admission and the access
+    // and return after the first DRAM command. T_LP is the PHY model's longest handshake answer.
+    // T_EXIT is that of the deepest state the device models saw entered. T_OWED counts one
+    // all-bank refresh (a PREA and tRPab to reach it, then tRFCab) and one MR4 read, both enabled.
+    begin
+      int ck2cyc[CHN_TP_NUM];
+      int t_exit = 0;
+      int t_owed;
+      for (int i = 0; i < CHN_TP_NUM; i++) ck2cyc[i] = (chn_dv_pkg::tp(CHN_RATE_6400, i) + 1) / 2;
+      for (int c = 0; c < NC; c++) begin
+        int e = ck2cyc[CHN_TP_TCKE] + ck2cyc[CHN_TP_TXP] + 1;
+        int sre = (c == 0) ? g_ch[0].u_phy.u_device.command_count(CHN_CMD_SRE) :
+            g_ch[NC-1].u_phy.u_device.command_count(CHN_CMD_SRE);
+        if (sre > 0) begin
+          e = ck2cyc[CHN_TP_TSR] + ck2cyc[CHN_TP_TXSR] + 1;
+          if (ck2cyc[CHN_TP_TCKE] + ck2cyc[CHN_TP_TXP] + ck2cyc[CHN_TP_TXSR] + 2 > e)
+            e = ck2cyc[CHN_TP_TCKE] + ck2cyc[CHN_TP_TXP] + ck2cyc[CHN_TP_TXSR] + 2;
+        end
+        if (g_ch_dse(c) > 0) e = ck2cyc[CHN_TP_TXDSM] + ck2cyc[CHN_TP_TXSR] + 2;
+        if (e > t_exit) t_exit = e;
+      end
+      t_owed = ck2cyc[CHN_TP_TRPAB] + 4 + ck2cyc[CHN_TP_TRFCAB] + ck2cyc[CHN_TP_TMRR];
+      latency_bound = wake_age + g_ch[0].u_phy.HS_LAT_MAX + t_exit + t_owed + 6 + LP_SERVICE;
+      $display("[%0t] low_power: read bound %0d cycles (exit %0d, owed %0d, access %0d)", $time,
+               latency_bound, t_exit, t_owed, LP_SERVICE);
+    end
     foreach (measured[i]) begin
       longint lat = (measured[i].t_done - posted_at[i]) / CLK_PS;
       latency_sum += lat;
@@ -1839,7 +1867,7 @@ module tb_top #(
              posted, measured.size(), real'(latency_sum) / real'(measured.size() > 0 ? measured.size() : 1),
              latency_max);
     if (late > 0)
-      report_error($sformatf("low_power: %0d of %0d reads took longer than WAKE_AGE plus %0d cycles (%0d), longest %0d",
+      report_error($sformatf("low_power: %0d of %0d reads took longer than the wake bound plus %0d cycles (%0d), longest %0d",
                              late, measured.size(), LP_SERVICE, latency_bound, latency_max));
     for (int c = 0; c < NC; c++) begin
       real res = 100.0 * real'(lp_low[c]) / real'(lp_cycles);
