@@ -193,3 +193,16 @@ run plants the failing case and must be caught.
        ``switch_refresh_debt``. The blackout still exceeds its budget when
        the PHY relocks faster than tFC, a known issue shown by
        ``switch_unit_fast_relock``
+   * - DR18
+     - Two IDs read on one port. The first line of an ID 1 burst arrives and
+       the burst starts, then its second line waits on a row conflict. The
+       burst cannot send its next beat, and R of ID 2, whose burst is
+       complete in the reorder buffer, waits behind it although AXI leaves
+       the order between IDs free.
+     - medium
+     - A burst starts only once every line it reads is present. Per-burst
+       counts of missing lines, kept in flops, give a complete bit per burst,
+       and the pick takes round-robin among the oldest unstarted burst of
+       each ID whose bit is set.
+     - Port unit test (read return across IDs) and its checker's
+       ``a_started_complete``

@@ -318,9 +318,25 @@ response waits for older writes of the same ID, and an error read holds
 reorder buffer space and returns its zero beats, with the error response on
 every beat and RLAST on the last, after the older reads of its ID.
 
-R beats of one burst come in address order. Bursts of different IDs can
-complete out of order, and the port may interleave the beats of bursts with
-different IDs.
+Read data order
+~~~~~~~~~~~~~~~
+
+The port sends the beats of a read burst together and in address order, and it
+never interleaves them with beats of another burst. It starts a burst only
+once every line that the burst reads is in the reorder buffer, so a started
+burst never waits on the DRAM. An error burst reads no line and can start at
+once. Every burst fits, because it touches at most 64 lines (it cannot cross
+4 KB), all of them are reserved at acceptance and the buffer holds 128 lines.
+
+The bursts that can start are, for each ID, the oldest burst not yet started,
+once all its lines are present. The port takes them round-robin, not in AR
+order. R bursts of different IDs can therefore leave in any order, and a burst
+whose line waits for the DRAM, for example on a row conflict, does not hold up
+the other IDs of the port.
+
+Within one ID, R bursts leave in the order their ARs were accepted. This holds
+for SLVERR and DECERR bursts too. Each holds one reorder line and returns its
+zero beats in its turn.
 
 APB port
 --------
@@ -1953,8 +1969,8 @@ read in time are concurrent with it.
      - B responses in AW order and R bursts in AR order, as AXI requires.
        Reads and writes are not ordered with respect to each other.
    * - Requests with different IDs
-     - Responses can come in any order, and R beats of different IDs can
-       interleave.
+     - Responses can come in any order. The beats of one R burst are never
+       interleaved with those of another.
    * - Error bursts within an ID
      - They keep their place in the order of the ID, for B and for R.
    * - Requests across a frequency switch

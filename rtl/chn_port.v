@@ -201,6 +201,7 @@ module chn_port #(
   wire [PAGE_W-1:0] start_beat_mask;
   wire [1:0] start_resp;
   wire [STAMP_W-1:0] start_stamp;
+  wire [LINES_W-1:0] start_lines;
   wire link_valid;
   wire [CHN_ROB_SLOT_W-1:0] link_prev;
   wire [CHN_ROB_SLOT_W-1:0] link_slot;
@@ -243,6 +244,7 @@ module chn_port #(
       .start_beat_mask(start_beat_mask),
       .start_resp(start_resp),
       .start_stamp(start_stamp),
+      .start_lines(start_lines),
       .link_valid(link_valid),
       .link_prev(link_prev),
       .link_slot(link_slot),
@@ -269,6 +271,7 @@ module chn_port #(
       .start_beat_mask(start_beat_mask),
       .start_resp(start_resp),
       .start_stamp(start_stamp),
+      .start_lines(start_lines),
       .link_valid(link_valid),
       .link_prev(link_prev),
       .link_slot(link_slot),

@@ -35,6 +35,7 @@ module chn_port_rd #(
     start_beat_mask,
     start_resp,
     start_stamp,
+    start_lines,
     link_valid,
     link_prev,
     link_slot,
@@ -88,6 +89,7 @@ module chn_port_rd #(
   output wire [PAGE_W-1:0] start_beat_mask;
   output wire [1:0] start_resp;
   output wire [STAMP_W-1:0] start_stamp;
+  output wire [LINES_W-1:0] start_lines;
 
   output wire link_valid;
   output wire [SLOT_W-1:0] link_prev;
@@ -235,6 +237,7 @@ module chn_port_rd #(
   assign start_beat_mask = hd_beat_mask;
   assign start_resp = hd_resp;
   assign start_stamp = hd_stamp;
+  assign start_lines = hd_lines;
 
   assign link_valid = sp_go & ~sp_first;
   assign link_prev = sp_prev_q;

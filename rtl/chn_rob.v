@@ -20,6 +20,7 @@ module chn_rob #(
     start_beat_mask,
     start_resp,
     start_stamp,
+    start_lines,
     link_valid,
     link_prev,
     link_slot,
@@ -76,6 +77,7 @@ module chn_rob #(
   input wire [PAGE_W-1:0] start_beat_mask;
   input wire [1:0] start_resp;
   input wire [STAMP_W-1:0] start_stamp;
+  input wire [LINES_W-1:0] start_lines;
 
   // Next line of a burst
   input wire link_valid;
@@ -102,13 +104,18 @@ module chn_rob #(
   integer i;
 
   // Slot state
-  reg [SLOTS-1:0] ready_q;
   reg [SLOTS-1:0] elig_q;
   reg [SLOTS-1:0] link_v_q;
   reg [SLOT_W-1:0] link_q[0:SLOTS-1];
   reg [SLOTS-1:0] next_v_q;
   reg [SLOT_W-1:0] next_q[0:SLOTS-1];
   reg [SLOTS-1:0] rel_q;
+
+  // Burst of each line, and lines still missing per burst
+  reg [SLOT_W-1:0] owner_q[0:SLOTS-1];
+  reg [SLOT_W-1:0] split_h_q;
+  reg [LINES_W-1:0] missing_q[0:SLOTS-1];
+  reg [SLOTS-1:0] complete_q;
 
   // Youngest burst per ID
   reg [IDS-1:0] tail_v_q;
@@ -173,7 +180,6 @@ module chn_rob #(
   wire [PAGE_W-1:0] next_addr = (cur_addr_q & ~cur_mask_q) | (incr & cur_mask_q);
   wire line_end = (next_addr[PAGE_W-1:OFF_W] != cur_addr_q[PAGE_W-1:OFF_W]) & ~cur_err;
   wire credit = ({1'b0, out_count} + {3'd0, beat_v_q}) <= 4'd3;
-  wire slot_ready = ready_q[cur_slot_q];
   wire link_ok = link_v_q[cur_slot_q];
   wire [SLOT_W-1:0] link_next = link_q[cur_slot_q];
 
@@ -181,8 +187,8 @@ module chn_rob #(
   wire back_to_first = (next_addr[PAGE_W-1:OFF_W] == cur_line0_q);
   wire [SLOT_W-1:0] slot_next = back_to_first ? cur_h_q : link_next;
 
-  wire issue = cur_v_q & credit & (cur_err | slot_ready) &
-      (cur_last | ~line_end | back_to_first | link_ok);
+  // Every line of a started burst is present, so only the chain link is checked
+  wire issue = cur_v_q & credit & (cur_last | ~line_end | back_to_first | link_ok);
   wire done = issue & cur_last;
   wire advance = issue & ~cur_last & line_end;
 
@@ -199,8 +205,8 @@ module chn_rob #(
   wire next_load = pick_v_q & (~next_v_stage_q | cur_load);
   wire pick_free = ~pick_v_q | next_load;
 
-  // Pick round-robin among eligible bursts with data
-  wire [SLOTS-1:0] cand = elig_q & ready_q;
+  // Pick round-robin among eligible bursts with every line present
+  wire [SLOTS-1:0] cand = elig_q & complete_q;
   reg [SLOTS-1:0] cand_hi;
   reg [SLOT_W-1:0] pick_lo_idx;
   reg [SLOT_W-1:0] pick_hi_idx;
@@ -235,15 +241,10 @@ module chn_rob #(
   wire [SLOT_W-1:0] release_slot = next_q[pick_h_q];
 
   // Build set and clear vectors
-  reg [SLOTS-1:0] ready_set;
-  reg [SLOTS-1:0] ready_clr;
   reg [SLOTS-1:0] elig_set;
   reg [SLOTS-1:0] elig_clr;
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
-      ready_set[i] = (rob_wr_valid & (rob_wr_slot == i[SLOT_W-1:0])) |
-          (start_valid & (start_resp != CHN_RESP_OKAY) & (start_handle == i[SLOT_W-1:0]));
-      ready_clr[i] = (free_a_v & (free_a == i[SLOT_W-1:0])) | (free_b_v & (free_b == i[SLOT_W-1:0]));
       elig_set[i] = (start_valid & ~start_linked & (start_handle == i[SLOT_W-1:0])) |
           (release_next & (release_slot == i[SLOT_W-1:0]));
       elig_clr[i] = pick_fire & (pick_idx == i[SLOT_W-1:0]);
@@ -253,11 +254,42 @@ module chn_rob #(
   // Update slot flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q <= {SLOTS{1'b0}};
-      elig_q  <= {SLOTS{1'b0}};
+      elig_q <= {SLOTS{1'b0}};
     end else begin
-      ready_q <= (ready_q | ready_set) & ~ready_clr;
-      elig_q  <= (elig_q | elig_set) & ~elig_clr;
+      elig_q <= (elig_q | elig_set) & ~elig_clr;
+    end
+  end
+
+  // Count down the missing lines of the burst that owns the arriving line
+  wire start_err = (start_resp != CHN_RESP_OKAY);
+  wire [SLOT_W-1:0] arrive_h = owner_q[rob_wr_slot];
+  wire [LINES_W-1:0] arrive_missing = missing_q[arrive_h];
+  wire arrive_last = rob_wr_valid & (arrive_missing == {{(LINES_W - 1) {1'b0}}, 1'b1});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_h_q  <= {SLOT_W{1'b0}};
+      complete_q <= {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        owner_q[i]   <= {SLOT_W{1'b0}};
+        missing_q[i] <= {LINES_W{1'b0}};
+      end
+    end else begin
+      if (start_valid) begin
+        split_h_q <= start_handle;
+        owner_q[start_handle] <= start_handle;
+        missing_q[start_handle] <= start_err ? {LINES_W{1'b0}} : start_lines;
+        complete_q[start_handle] <= start_err;
+      end
+      if (link_valid) begin
+        owner_q[link_slot] <= split_h_q;
+      end
+      if (rob_wr_valid) begin
+        missing_q[arrive_h] <= arrive_missing - 1'b1;
+      end
+      if (arrive_last) begin
+        complete_q[arrive_h] <= 1'b1;
+      end
     end
   end
 

@@ -48,9 +48,9 @@ module chn_port_chk (
     input logic free_b_v,
     input logic [6:0] free_b,
     input logic beat_issue,
+    input logic beat_cur,
     input logic beat_err,
     input logic [6:0] beat_slot,
-    input logic [127:0] slot_ready,
     input logic out_push,
     input logic out_room,
 
@@ -123,15 +123,24 @@ module chn_port_chk (
   assert property (rsv_valid |-> rsv_avail >= {1'b0, rsv_lines})
   else flag("a_rsv_enough");
 
-  // Shadow of the allocated slots
+  // Shadow of the allocated slots and of the lines present in them
   logic [127:0] allocated;
+  logic [127:0] present;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allocated <= '0;
+      present   <= '0;
     end else begin
       if (free_pop) allocated[free_slot] <= 1'b1;
-      if (free_a_v) allocated[free_a] <= 1'b0;
-      if (free_b_v) allocated[free_b] <= 1'b0;
+      if (rob_wr_valid) present[rob_wr_slot] <= 1'b1;
+      if (free_a_v) begin
+        allocated[free_a] <= 1'b0;
+        present[free_a]   <= 1'b0;
+      end
+      if (free_b_v) begin
+        allocated[free_b] <= 1'b0;
+        present[free_b]   <= 1'b0;
+      end
     end
   end
 
@@ -153,8 +162,13 @@ module chn_port_chk (
 
   // R beats only from a reserved slot holding its line
   a_beat_reserved :
-  assert property (beat_issue && !beat_err |-> allocated[beat_slot] && slot_ready[beat_slot])
+  assert property (beat_issue && !beat_err |-> allocated[beat_slot] && present[beat_slot])
   else flag("a_beat_reserved");
+
+  // A started burst has every line present, so it never waits on the DRAM
+  a_started_complete :
+  assert property (beat_cur && !beat_err |-> present[beat_slot])
+  else flag("a_started_complete");
   a_out_room :
   assert property (out_push |-> out_room)
   else flag("a_out_room");
@@ -224,9 +238,9 @@ bind chn_port chn_port_chk u_port_chk (
     .free_b_v(u_rob.free_b_v),
     .free_b(u_rob.free_b),
     .beat_issue(u_rob.issue),
+    .beat_cur(u_rob.cur_v_q),
     .beat_err(u_rob.cur_err),
     .beat_slot(u_rob.cur_slot_q),
-    .slot_ready(u_rob.ready_q),
     .out_push(u_rob.beat_v_q),
     .out_room(u_rob.out_in_ready),
     .b_push(u_wr.b_push),

@@ -192,6 +192,7 @@ module tb_chn_port #(
   Burst rd_q[256][$];
   Burst wr_q[256][$];
   Burst w_q[$];
+  int done_ids[$];
   int rd_out = 0;
   int wr_out = 0;
 
@@ -199,6 +200,8 @@ module tb_chn_port #(
   logic [511:0] dram[int];
   int pend_slot[NUM_CH][$];
   logic [511:0] pend_data[NUM_CH][$];
+  int pend_key[NUM_CH][$];
+  int hold_key = -1;
   bit slot_pending[128];
   int ret_idx[NUM_CH];
 
@@ -465,6 +468,7 @@ module tb_chn_port #(
     for (int c = 0; c < NUM_CH; c++) begin
       pend_slot[c].delete();
       pend_data[c].delete();
+      pend_key[c].delete();
       ret_idx[c] = -1;
     end
     for (int s = 0; s < 128; s++) slot_pending[s] = 0;
@@ -576,6 +580,7 @@ module tb_chn_port #(
           end
           b.beats_seen++;
           if (b.beats_seen > b.len) begin
+            done_ids.push_back(b.id);
             lat_expect.push_back(cycle - b.accept_cycle);
             void'(rd_q[rid].pop_front());
             mark_lines(b, -1);
@@ -638,6 +643,7 @@ module tb_chn_port #(
         slot_pending[rd_req_slot] = 1;
         pend_slot[c].push_back(rd_req_slot);
         pend_data[c].push_back(v);
+        pend_key[c].push_back(key);
       end
 
       // Channel: write line requests
@@ -672,6 +678,7 @@ module tb_chn_port #(
         if (ret_valid[c] && ret_ready[c]) begin
           pend_slot[c].delete(ret_idx[c]);
           pend_data[c].delete(ret_idx[c]);
+          pend_key[c].delete(ret_idx[c]);
           ret_idx[c] = -1;
         end
       end
@@ -740,10 +747,11 @@ module tb_chn_port #(
       rd_req_ready <= ($urandom % 100) < p_req_ready;
       wr_req_ready <= ($urandom % 100) < p_req_ready;
 
-      // Return lines out of order, held until taken
+      // Return lines out of order, held until taken, except a line being delayed
       for (int c = 0; c < NUM_CH; c++) begin
         if (ret_idx[c] < 0 && pend_slot[c].size() > 0 && ($urandom % 100) < p_ret) begin
-          ret_idx[c] = $urandom % pend_slot[c].size();
+          automatic int pick = $urandom % pend_slot[c].size();
+          if (pend_key[c][pick] != hold_key) ret_idx[c] = pick;
         end
         ret_valid[c] <= (ret_idx[c] >= 0);
         if (ret_idx[c] >= 0) begin
@@ -972,6 +980,40 @@ module tb_chn_port #(
     $display("[%0d] held: %0d reads accepted, reserve empty", cycle, rd_out);
     p_rready = 80;
     drain("reservation limit", 20000);
+
+    // Read bursts of other IDs overtake a burst whose second line is delayed
+    $display("[%0d] read return across IDs", cycle);
+    p_rready = 100;
+    p_ret = 100;
+    p_req_ready = 100;
+    hold_key = dram_key(64'hC040 >> 6);
+    done_ids.delete();
+    push_read(8'h50, 64'hC000, 3, 5, 1);
+    repeat (60) @(posedge clk);
+    push_read(8'h50, CAP_LINES * 64 + 64'h200, 1, 5, 1);
+    push_read(8'h51, 64'hD000, 1, 5, 1);
+    push_read(8'h51, 64'hD040, 7, 5, 1);
+    push_read(8'h52, 64'hE000, 2, 5, 2);
+    begin
+      automatic int waited = 0;
+      while ((rd_q[8'h51].size() != 0 || rd_q[8'h52].size() != 0 || ar_cur != null) &&
+             waited < 400) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    if (rd_q[8'h51].size() != 0 || rd_q[8'h52].size() != 0)
+      fail("R of IDs 51 and 52 held behind an ID 50 burst that waits for a line");
+    if (rd_q[8'h50].size() != 2) fail($sformatf("%0d ID 50 reads open", rd_q[8'h50].size()));
+    else if (rd_q[8'h50][0].beats_seen != 0) fail("R beat of a burst whose line is still delayed");
+    $display("[%0d] ID 51 and 52 done while ID 50 waits: order %p", cycle, done_ids);
+    hold_key = -1;
+    drain("read return across IDs", 20000);
+    if (done_ids.size() != 5 || done_ids[3] != 8'h50 || done_ids[4] != 8'h50)
+      fail($sformatf("completion order %p", done_ids));
+    p_rready = 80;
+    p_ret = 60;
+    p_req_ready = 75;
 
     // Latency past 16 bits saturates
     $display("[%0d] latency saturation", cycle);
