@@ -206,3 +206,18 @@ run plants the failing case and must be caught.
        each ID whose bit is set.
      - Port unit test (read return across IDs) and its checker's
        ``a_started_complete``
+   * - DR19
+     - The reorder buffer is full and a read burst is offered. The port takes
+       it into its decode stage, where it waits for space with AR ready low,
+       so an AR is accepted without its reorder reservation and ready falls
+       one burst late.
+     - medium
+     - AR is accepted only when the unreserved lines, less those of the burst
+       in the decode stage, cover the offered burst. Ready comes from
+       registers, so an AR counts as the largest burst (64 lines) in its
+       first cycle. The specification states each reason for AW and AR ready
+       to fall, and the port checker asserts that ready falls for those
+       reasons and no other.
+     - Port unit test (reservation limit, write burst limit) and its
+       checker's ``a_ar_room``, ``a_ar_ready_exact``, ``a_aw_room`` and
+       ``a_aw_ready_exact``

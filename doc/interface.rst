@@ -276,12 +276,31 @@ Flow control
 ~~~~~~~~~~~~
 
 AW and AR ready stay low while ``rst_n`` is asserted and until STATUS.INIT_DONE
-is set. After that they fall only for one of these reasons:
+is set. After that they are low for the reasons below and no other, so no
+accepted burst waits in the port for buffer space:
 
-* the port's write data buffer or line splitter is full,
-* the reorder buffer has no room for the whole read burst,
-* the admission copy of the target channel is full, or the port has reached
-  its cap (PORT_CAP) in it.
+* AR ready is low while the reorder buffer has fewer unreserved lines than the
+  offered burst needs, or while three accepted read bursts have not yet been
+  completely split into line requests. A burst needs one line for every
+  64-byte line it touches, and an SLVERR or DECERR burst needs one line. The
+  lines are reserved in the cycle the AR is accepted.
+* AW ready is low while four accepted write bursts have not yet received
+  their last W beat.
+
+AW and AR ready never depend on the address channel signals of the same
+cycle. An AR therefore counts as needing 64 lines, the most a burst can touch,
+in its first cycle on the bus, which is any cycle that does not follow a cycle
+with ARVALID high and AR ready low. While fewer than 64 lines are unreserved,
+the port takes an AR no earlier than its second cycle.
+
+The line splitter waits while the admission copy of the target channel is full
+or the port has reached its cap (PORT_CAP) in it. These conditions lower AR
+ready once three read bursts wait. They lower W ready once the write data
+buffer is full, which in turn holds AW ready low after four write bursts.
+
+A reorder line is freed as the beats that read it move into the port's R
+output queue, which holds four beats. While R is held, at most four lines are
+freed, one for each beat in that queue.
 
 W ready follows the write data buffer. It can rise before the burst's AW is
 accepted, but a master must not rely on that. During a frequency switch the

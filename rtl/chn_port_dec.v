@@ -14,6 +14,7 @@ module chn_port_dec #(
     in_size,
     in_burst,
     in_stamp,
+    in_lines,
     out_valid,
     out_ready,
     out_id,
@@ -53,6 +54,7 @@ module chn_port_dec #(
   input wire [2:0] in_size;
   input wire [1:0] in_burst;
   input wire [STAMP_W-1:0] in_stamp;
+  output wire [LINES_W-1:0] in_lines;
 
   output wire out_valid;
   input wire out_ready;
@@ -77,19 +79,26 @@ module chn_port_dec #(
   wire [PAGE_W-1:0] size_mask = ~({PAGE_W{1'b1}} << size_eff);
   wire [PAGE_W-1:0] addr_aligned = in_addr[PAGE_W-1:0] & ~size_mask;
   wire [BYTES_W-1:0] beats = {{(BYTES_W - CHN_AXI_LEN_W) {1'b0}}, in_len} + 1'b1;
-  wire [BYTES_W-1:0] total_bytes = beats << size_eff;
 
-  // Bound an incrementing burst
-  wire [BYTES_W-1:0] incr_end = {2'b00, addr_aligned} + total_bytes;
-  wire incr_cross = (incr_end > (1 << PAGE_W));
-  wire [PAGE_W-1:HALF_BIT] incr_last = incr_end[PAGE_W-1:HALF_BIT] -
-      {{(PAGE_W - OFF_W) {1'b0}}, (incr_end[HALF_BIT-1:0] == {HALF_BIT{1'b0}})};
-  wire [LINES_W-1:0] incr_lines = {1'b0, incr_last[PAGE_W-1:OFF_W]} -
-      {1'b0, in_addr[PAGE_W-1:OFF_W]} + 1'b1;
+  // Burst size minus one byte, which needs no carry because len << size has zero low bits
+  wire [BYTES_W-1:0] span = ({{(BYTES_W - CHN_AXI_LEN_W) {1'b0}}, in_len} << size_eff) |
+      {2'b00, size_mask};
+
+  // Bound an incrementing burst, one add deep from the burst fields. Only the bits at and
+  // above a line or half line are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BYTES_W-1:0] total_bytes = beats << size_eff;
+  wire [BYTES_W-1:0] incr_last_byte = {2'b00, addr_aligned} + span;
+  wire [OFF_W+LINES_W-1:0] incr_span_end = {{LINES_W{1'b0}}, addr_aligned[OFF_W-1:0]} +
+      span[OFF_W+LINES_W-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire incr_cross = |incr_last_byte[BYTES_W-1:PAGE_W];
+  wire [PAGE_W-1:HALF_BIT] incr_last = incr_last_byte[PAGE_W-1:HALF_BIT];
+  wire [LINES_W-1:0] incr_lines = incr_span_end[OFF_W+LINES_W-1:OFF_W] + 1'b1;
 
   // Bound a wrapping burst
   wire wrap_len_ok = (in_len == 8'd1) | (in_len == 8'd3) | (in_len == 8'd7) | (in_len == 8'd15);
-  wire [PAGE_W-1:0] wrap_mask = total_bytes[PAGE_W-1:0] - 1'b1;
+  wire [PAGE_W-1:0] wrap_mask = span[PAGE_W-1:0];
   wire [PAGE_W-1:HALF_BIT] wrap_base = addr_aligned[PAGE_W-1:HALF_BIT] &
       ~wrap_mask[PAGE_W-1:HALF_BIT];
   wire [PAGE_W-1:HALF_BIT] wrap_top = wrap_base | wrap_mask[PAGE_W-1:HALF_BIT];
@@ -147,6 +156,9 @@ module chn_port_dec #(
   wire decerr_c = ({1'b0, high_line} >= capacity);
   wire [1:0] resp_c = slverr_c ? CHN_RESP_SLVERR : decerr_c ? CHN_RESP_DECERR : CHN_RESP_OKAY;
 
+  // Count the lines to reserve, one for an error burst
+  assign in_lines  = (slverr_c | decerr_c) ? {{(LINES_W - 1) {1'b0}}, 1'b1} : lines_c;
+
   assign in_ready  = ~out_valid_q | out_ready;
   assign out_valid = out_valid_q;
 
@@ -167,7 +179,7 @@ module chn_port_dec #(
       out_size <= size_eff;
       out_addr <= in_addr[PAGE_W-1:0];
       out_line <= in_addr[CHN_AXI_ADDR_W-1:OFF_W];
-      out_lines <= (resp_c == CHN_RESP_OKAY) ? lines_c : {{(LINES_W - 1) {1'b0}}, 1'b1};
+      out_lines <= in_lines;
       out_line_mask <= line_mask_c;
       out_beat_mask <= beat_mask_c;
       out_lo_first <= lo_first_c;

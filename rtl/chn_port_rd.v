@@ -50,6 +50,7 @@ module chn_port_rd #(
   localparam integer OFF_W = 6;
   localparam integer IDX_W = PAGE_W - OFF_W;
   localparam integer LINES_W = IDX_W + 1;
+  localparam integer MAX_BURST_LINES = 1 << IDX_W;
   localparam integer BURST_W = CHN_AXI_ID_W + CHN_AXI_LEN_W + 3 + PAGE_W + CHN_LADDR_W + LINES_W + IDX_W +
       PAGE_W + 1 + 1 + 2 + STAMP_W;
   localparam integer REQ_W = 1 + CHN_LR_W + SLOT_W;
@@ -113,6 +114,8 @@ module chn_port_rd #(
   wire dec_hi_last;
   wire [1:0] dec_resp;
   wire [STAMP_W-1:0] dec_stamp;
+  wire [LINES_W-1:0] ar_lines;
+  wire ar_fits;
 
   chn_port_dec #(
       .STAMP_W(STAMP_W)
@@ -120,7 +123,7 @@ module chn_port_rd #(
       .clk(clk),
       .rst_n(rst_n),
       .capacity(cfg_map[CHN_CM_CAPACITY+:CHN_CM_CAPACITY_W]),
-      .in_valid(s_axi_arvalid & accept_en),
+      .in_valid(s_axi_arvalid & accept_en & ar_fits),
       .in_ready(dec_in_ready),
       .in_id(s_axi_arid),
       .in_addr(s_axi_araddr),
@@ -128,6 +131,7 @@ module chn_port_rd #(
       .in_size(s_axi_arsize),
       .in_burst(s_axi_arburst),
       .in_stamp(now),
+      .in_lines(ar_lines),
       .out_valid(dec_valid),
       .out_ready(dec_ready),
       .out_id(dec_id),
@@ -144,12 +148,31 @@ module chn_port_rd #(
       .out_stamp(dec_stamp)
   );
 
-  assign s_axi_arready = accept_en & dec_in_ready;
+  // Keep the line count of an AR that waits, which must stay on the bus unchanged
+  reg peek_valid_q;
+  reg [LINES_W-1:0] peek_lines_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peek_valid_q <= 1'b0;
+      peek_lines_q <= {LINES_W{1'b0}};
+    end else begin
+      peek_valid_q <= s_axi_arvalid & ~s_axi_arready;
+      peek_lines_q <= ar_lines;
+    end
+  end
+
+  // Accept a burst only with room for all its lines. AR ready comes from registers alone, so a
+  // burst first seen this cycle needs room for the largest burst. The decoded burst reserves its
+  // lines as it leaves the decode stage, so the room left counts it as already taken.
+  wire [SLOT_W:0] rsv_left = rsv_avail - (dec_valid ? {1'b0, dec_lines} : {(SLOT_W + 1) {1'b0}});
+  wire [LINES_W-1:0] ar_need = peek_valid_q ? peek_lines_q : MAX_BURST_LINES[LINES_W-1:0];
+  assign ar_fits = (rsv_left >= {1'b0, ar_need});
+  assign s_axi_arready = accept_en & dec_in_ready & ar_fits;
 
   // Reserve reorder lines for the whole burst
   wire bq_in_ready;
-  wire rsv_ok = (rsv_avail >= {1'b0, dec_lines});
-  assign dec_ready = bq_in_ready & rsv_ok;
+  assign dec_ready = bq_in_ready;
   assign rsv_valid = dec_valid & dec_ready;
   assign rsv_lines = dec_lines;
 

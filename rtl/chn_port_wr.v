@@ -101,6 +101,7 @@ module chn_port_wr #(
   wire dec_lo_first;
   wire dec_hi_last;
   wire [STAMP_W-1:0] dec_stamp;
+  wire [LINES_W-1:0] aw_lines;
   /* verilator lint_on UNUSEDSIGNAL */
 
   chn_port_dec #(
@@ -117,6 +118,7 @@ module chn_port_wr #(
       .in_size(s_axi_awsize),
       .in_burst(s_axi_awburst),
       .in_stamp(1'b0),
+      .in_lines(aw_lines),
       .out_valid(dec_valid),
       .out_ready(dec_ready),
       .out_id(dec_id),

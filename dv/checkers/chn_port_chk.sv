@@ -4,10 +4,20 @@ module chn_port_chk (
     input logic clk,
     input logic rst_n,
     input logic init_done,
+    input logic accept_en,
+    input logic [30:0] capacity,
 
-    // AXI outputs
+    // AXI address channels
+    input logic s_axi_awvalid,
     input logic s_axi_awready,
+    input logic [35:0] s_axi_araddr,
+    input logic [7:0] s_axi_arlen,
+    input logic [2:0] s_axi_arsize,
+    input logic [1:0] s_axi_arburst,
+    input logic s_axi_arvalid,
     input logic s_axi_arready,
+
+    // AXI data and responses
     input logic s_axi_wvalid,
     input logic s_axi_wready,
     input logic s_axi_wlast,
@@ -53,6 +63,9 @@ module chn_port_chk (
     input logic [6:0] beat_slot,
     input logic out_push,
     input logic out_room,
+
+    // Read bursts leaving the splitter
+    input logic rd_split_done,
 
     // Write buffer
     input logic b_push,
@@ -173,6 +186,83 @@ module chn_port_chk (
   assert property (out_push |-> out_room)
   else flag("a_out_room");
 
+  // Lines a read burst reserves, computed from the AXI burst rules
+  localparam int AR_QUEUE = 3;
+  localparam int MAX_BURST_LINES = 64;
+  localparam int AW_QUEUE = 4;
+  localparam int ROB_LINES = 128;
+
+  function automatic int burst_lines(input logic [35:0] addr, input logic [7:0] len,
+                                     input logic [2:0] size, input logic [1:0] burst,
+                                     input logic [30:0] cap);
+    longint nbytes = longint'(1) << size;
+    longint total = nbytes * (longint'(len) + 1);
+    longint aligned = (longint'(addr) / nbytes) * nbytes;
+    longint first;
+    longint last;
+    if (burst == 2'd3 || size > 3'd5) return 1;
+    if (burst == 2'd0) begin
+      first = longint'(addr) >> 6;
+      last  = first;
+    end else if (burst == 2'd1) begin
+      first = longint'(addr) >> 6;
+      last  = (aligned + total - 1) >> 6;
+      if (((aligned + total - 1) >> 12) != (longint'(addr) >> 12)) return 1;
+    end else begin
+      if (!(len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15)) return 1;
+      first = ((aligned / total) * total) >> 6;
+      last  = ((aligned / total) * total + total - 1) >> 6;
+    end
+    if (last >= longint'(cap)) return 1;
+    return int'(last - first + 1);
+  endfunction
+
+  // Unreserved reorder lines and bursts held in each address queue
+  int   rsv_free;
+  logic ar_waited;
+  int   ar_held;
+  int   aw_open;
+  int   ar_need;
+  assign ar_need = burst_lines(s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, capacity);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv_free  <= ROB_LINES;
+      ar_waited <= 1'b0;
+      ar_held   <= 0;
+      aw_open   <= 0;
+    end else begin
+      rsv_free <= rsv_free - ((s_axi_arvalid && s_axi_arready) ? ar_need : 0) + int'(free_a_v) +
+          int'(free_b_v);
+      ar_waited <= s_axi_arvalid && !s_axi_arready;
+      ar_held <= ar_held + int'(s_axi_arvalid && s_axi_arready) - int'(rd_split_done);
+      aw_open <= aw_open + int'(s_axi_awvalid && s_axi_awready) -
+          int'(s_axi_wvalid && s_axi_wready && s_axi_wlast);
+    end
+  end
+
+  // AR is taken only with room for every line and a free place in the queue. In the first
+  // cycle of an AR the room must cover the largest burst.
+  a_ar_room :
+  assert property (s_axi_arvalid && s_axi_arready |-> rsv_free >= ar_need && ar_held < AR_QUEUE &&
+                   (ar_waited || rsv_free >= MAX_BURST_LINES))
+  else flag("a_ar_room");
+
+  // AR ready falls for no other reason
+  a_ar_ready_exact :
+  assert property (accept_en && s_axi_arvalid && !s_axi_arready |->
+                   rsv_free < ar_need || ar_held >= AR_QUEUE ||
+                   (!ar_waited && rsv_free < MAX_BURST_LINES))
+  else flag("a_ar_ready_exact");
+
+  // AW ready falls exactly when the port holds four bursts short of their last W beat
+  a_aw_room :
+  assert property (s_axi_awvalid && s_axi_awready |-> aw_open < AW_QUEUE)
+  else flag("a_aw_room");
+  a_aw_ready_exact :
+  assert property (accept_en && s_axi_awvalid && !s_axi_awready |-> aw_open >= AW_QUEUE)
+  else flag("a_aw_ready_exact");
+
   // B only after the last line of its burst is admitted, or for an error burst
   a_b_after_lines :
   assert property (b_push |-> head_last && (line_admit || marker_pop))
@@ -200,7 +290,15 @@ bind chn_port chn_port_chk u_port_chk (
     .clk(clk),
     .rst_n(rst_n),
     .init_done(init_done),
+    .accept_en(accept_en_q),
+    .capacity(cfg_map[CHN_CM_CAPACITY+:CHN_CM_CAPACITY_W]),
+    .s_axi_awvalid(s_axi_awvalid),
     .s_axi_awready(s_axi_awready),
+    .s_axi_araddr(s_axi_araddr),
+    .s_axi_arlen(s_axi_arlen),
+    .s_axi_arsize(s_axi_arsize),
+    .s_axi_arburst(s_axi_arburst),
+    .s_axi_arvalid(s_axi_arvalid),
     .s_axi_arready(s_axi_arready),
     .s_axi_wvalid(s_axi_wvalid),
     .s_axi_wready(s_axi_wready),
@@ -243,6 +341,7 @@ bind chn_port chn_port_chk u_port_chk (
     .beat_slot(u_rob.cur_slot_q),
     .out_push(u_rob.beat_v_q),
     .out_room(u_rob.out_in_ready),
+    .rd_split_done(u_rd.bq_pop),
     .b_push(u_wr.b_push),
     .line_admit(wr_req_valid && wr_req_ready),
     .marker_pop(u_wr.marker_pop),

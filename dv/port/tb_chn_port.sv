@@ -833,6 +833,16 @@ module tb_chn_port #(
     @(posedge clk);
   endtask
 
+  // Wait for the pending AR to be taken, with a cycle bound
+  task automatic wait_ar_taken(input string what, input int limit);
+    int waited = 0;
+    while (ar_cur != null && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (ar_cur != null) fail($sformatf("%s: AR not taken after %0d cycles", what, limit));
+  endtask
+
   // Throughput with no backpressure
   task automatic measure(input bit is_write, input int len);
     int beats0 = is_write ? n_wr_beats : n_rd_beats;
@@ -965,21 +975,34 @@ module tb_chn_port #(
     p_req_ready = 75;
     drain("error behind full buffer", 20000);
 
-    // Fill the reorder buffer with R held off
+    // Reservation limit with R held off: 64 and 63 lines leave one line free
     $display("[%0d] reorder buffer reservation limit", cycle);
     p_rready   = 0;
     rd_max_out = 64;
-    for (int i = 0; i < 4; i++) push_read(8'h30 + i, 64'h8000 + 64'h1000 * i, 127, 5, 1);
-    repeat (300) @(posedge clk);
-    if (rd_out != 2 && rd_out != 3 && rd_out != 4)
-      fail($sformatf("accepted %0d 64-line reads with R held", rd_out));
-    if (arready) fail("AR ready with the reorder buffer full and its decode stage occupied");
-    // Lines already read into the R output queue are released
-    if (dut.u_rob.avail_q > 2)
-      fail($sformatf("%0d lines unreserved with two full bursts", dut.u_rob.avail_q));
-    $display("[%0d] held: %0d reads accepted, reserve empty", cycle, rd_out);
+    push_read(8'h30, 64'h8000, 127, 5, 1);
+    push_read(8'h31, 64'h9000, 125, 5, 1);
+    push_read(8'h32, CAP_LINES * 64 + 64'h100, 3, 5, 1);
+    wait_ar_taken("error read with one line free", 200);
+    // The R output queue holds four beats, so at most four lines are freed while R is held
+    push_read(8'h33, 64'hA000, 15, 5, 1);
+    repeat (200) @(posedge clk);
+    if (ar_cur == null || rd_out != 3)
+      fail($sformatf("8-line read accepted with at most four lines free (%0d reads out)", rd_out));
+    if (arready) fail("AR ready while the offered burst does not fit the reorder buffer");
+    $display("[%0d] held: %0d reads accepted, 8-line read waiting", cycle, rd_out);
     p_rready = 80;
     drain("reservation limit", 20000);
+
+    // AW queue limit with W held off: four bursts open, the fifth waits
+    $display("[%0d] write burst limit", cycle);
+    p_w = 0;
+    for (int i = 0; i < 5; i++) push_write(8'h38, 64'hB000 + 64'h40 * i, 1, 5, 1);
+    repeat (100) @(posedge clk);
+    if (ar_cur != null || aw_cur == null || wr_out != 4)
+      fail($sformatf("%0d write bursts accepted with W held, expected 4", wr_out));
+    if (awready) fail("AW ready with four write bursts waiting for W data");
+    p_w = 85;
+    drain("write burst limit", 20000);
 
     // Read bursts of other IDs overtake a burst whose second line is delayed
     $display("[%0d] read return across IDs", cycle);
