@@ -353,34 +353,50 @@ module chn_queue #(
   wire pend_wr_hit = pend_wr_open & (tm_bank_row[pend_wr_bank*CHN_ROW_W+:CHN_ROW_W] ==
                                      pend_wr_line_q[CHN_LR_ROW-CHN_LR_COL+:CHN_ROW_W]);
 
+  // Tell whether a link's target has left or been reused
+  function link_met;
+    input link_wr;
+    input [SLOT_W-1:0] slot;
+    input link_gen;
+    input [RQ-1:0] rd_v;
+    input [RQ-1:0] rd_gen;
+    input [WQ-1:0] wr_v;
+    input [WQ-1:0] wr_gen;
+    begin
+      if (link_wr) begin
+        link_met = ~wr_v[slot[WQ_IDX_W-1:0]] | (wr_gen[slot[WQ_IDX_W-1:0]] != link_gen);
+      end else begin
+        link_met = ~rd_v[slot[RQ_IDX_W-1:0]] | (rd_gen[slot[RQ_IDX_W-1:0]] != link_gen);
+      end
+    end
+  endfunction
+
   // Clear links whose target has left or been reused
   reg [RQ-1:0] rd_link_done;
   reg [WQ-1:0] wr_link_done;
-  reg [SLOT_W-1:0] slot_tmp;
 
   always @(*) begin
-    slot_tmp = {SLOT_W{1'b0}};
     for (i = 0; i < RQ; i = i + 1) begin
-      slot_tmp = rd_link_slot_q[i*SLOT_W+:SLOT_W];
-      if (rd_link_wr_q[i]) begin
-        rd_link_done[i] = ~wr_v_q[slot_tmp[WQ_IDX_W-1:0]] |
-            (wr_gen_q[slot_tmp[WQ_IDX_W-1:0]] != rd_link_gen_q[i]);
-      end else begin
-        rd_link_done[i] = ~rd_v_q[slot_tmp[RQ_IDX_W-1:0]] |
-            (rd_gen_q[slot_tmp[RQ_IDX_W-1:0]] != rd_link_gen_q[i]);
-      end
-      rd_link_done[i] = rd_link_done[i] & ~pend_rd_oh[i];
+      rd_link_done[i] = ~pend_rd_oh[i] & link_met(
+        rd_link_wr_q[i],
+        rd_link_slot_q[i*SLOT_W+:SLOT_W],
+        rd_link_gen_q[i],
+        rd_v_q,
+        rd_gen_q,
+        wr_v_q,
+        wr_gen_q
+      );
     end
     for (i = 0; i < WQ; i = i + 1) begin
-      slot_tmp = wr_link_slot_q[i*SLOT_W+:SLOT_W];
-      if (wr_link_wr_q[i]) begin
-        wr_link_done[i] = ~wr_v_q[slot_tmp[WQ_IDX_W-1:0]] |
-            (wr_gen_q[slot_tmp[WQ_IDX_W-1:0]] != wr_link_gen_q[i]);
-      end else begin
-        wr_link_done[i] = ~rd_v_q[slot_tmp[RQ_IDX_W-1:0]] |
-            (rd_gen_q[slot_tmp[RQ_IDX_W-1:0]] != wr_link_gen_q[i]);
-      end
-      wr_link_done[i] = wr_link_done[i] & ~pend_wr_oh[i];
+      wr_link_done[i] = ~pend_wr_oh[i] & link_met(
+        wr_link_wr_q[i],
+        wr_link_slot_q[i*SLOT_W+:SLOT_W],
+        wr_link_gen_q[i],
+        rd_v_q,
+        rd_gen_q,
+        wr_v_q,
+        wr_gen_q
+      );
     end
   end
 
@@ -416,6 +432,26 @@ module chn_queue #(
     end
   endgenerate
 
+  // Step an entry's age and flag it against the starvation and urgency bounds, as
+  // {starve, urgent, age}
+  function [AGE_W+1:0] age_next;
+    input alloc;
+    input [AGE_W-1:0] age;
+    input [CHN_PORT_W-1:0] port;
+    input [AGE_W-1:0] bound;
+    input [PORT_SPAN-1:0] lat_crit;
+    input [PORT_SPAN*AGE_W-1:0] age_bound;
+    reg [AGE_W-1:0] stepped;
+    begin
+      stepped = (age == AGE_MAX) ? age : age + {{(AGE_W - 1) {1'b0}}, 1'b1};
+      age_next = {
+        ~alloc & (stepped > bound),
+        ~alloc & lat_crit[port] & (stepped > age_bound[port*AGE_W+:AGE_W]),
+        alloc ? {AGE_W{1'b0}} : stepped
+      };
+    end
+  endfunction
+
   // Next ages and their flags. An entry allocated this cycle starts at age 0, which is never
   // past a bound, so the compares run on the old entries' ports and ages alone.
   wire [RQ-1:0] alloc_rd = rd_free_oh & {RQ{adm_rd_en}};
@@ -430,39 +466,64 @@ module chn_queue #(
   reg [RQ-1:0] rd_limited_d;
   reg [WQ-1:0] wr_tier_d;
   reg [WQ-1:0] wr_limited_d;
-  reg [AGE_W-1:0] age_tmp;
-  reg [CHN_PORT_W-1:0] port_tmp;
 
   always @(*) begin
-    age_tmp  = {AGE_W{1'b0}};
-    port_tmp = {CHN_PORT_W{1'b0}};
     for (i = 0; i < RQ; i = i + 1) begin
-      age_tmp = rd_age_q[i*AGE_W+:AGE_W];
-      if (age_tmp != AGE_MAX) begin
-        age_tmp = age_tmp + {{(AGE_W - 1) {1'b0}}, 1'b1};
-      end
-      port_tmp = rd_port_q[i*CHN_PORT_W+:CHN_PORT_W];
-      rd_starve_d[i] = ~alloc_rd[i] & (age_tmp > starve_bound);
-      rd_urgent_d[i] = ~alloc_rd[i] & port_lat_crit[port_tmp] &
-          (age_tmp > port_age_bound[port_tmp*AGE_W+:AGE_W]);
-      rd_age_d[i*AGE_W+:AGE_W] = alloc_rd[i] ? {AGE_W{1'b0}} : age_tmp;
+      {rd_starve_d[i], rd_urgent_d[i], rd_age_d[i*AGE_W+:AGE_W]} = age_next(
+        alloc_rd[i],
+        rd_age_q[i*AGE_W+:AGE_W],
+        rd_port_q[i*CHN_PORT_W+:CHN_PORT_W],
+        starve_bound,
+        port_lat_crit,
+        port_age_bound
+      );
       rd_tier_d[i] = rd_hi_all[rd_port_q[i*CHN_PORT_W+:CHN_PORT_W]];
       rd_limited_d[i] = rd_limited_all[rd_port_q[i*CHN_PORT_W+:CHN_PORT_W]];
     end
     for (i = 0; i < WQ; i = i + 1) begin
-      age_tmp = wr_age_q[i*AGE_W+:AGE_W];
-      if (age_tmp != AGE_MAX) begin
-        age_tmp = age_tmp + {{(AGE_W - 1) {1'b0}}, 1'b1};
-      end
-      port_tmp = wr_port_q[i*CHN_PORT_W+:CHN_PORT_W];
-      wr_starve_d[i] = ~alloc_wr[i] & (age_tmp > starve_bound);
-      wr_urgent_d[i] = ~alloc_wr[i] & port_lat_crit[port_tmp] &
-          (age_tmp > port_age_bound[port_tmp*AGE_W+:AGE_W]);
-      wr_age_d[i*AGE_W+:AGE_W] = alloc_wr[i] ? {AGE_W{1'b0}} : age_tmp;
+      {wr_starve_d[i], wr_urgent_d[i], wr_age_d[i*AGE_W+:AGE_W]} = age_next(
+        alloc_wr[i],
+        wr_age_q[i*AGE_W+:AGE_W],
+        wr_port_q[i*CHN_PORT_W+:CHN_PORT_W],
+        starve_bound,
+        port_lat_crit,
+        port_age_bound
+      );
       wr_tier_d[i] = wr_hi_all[wr_port_q[i*CHN_PORT_W+:CHN_PORT_W]];
       wr_limited_d[i] = wr_limited_all[wr_port_q[i*CHN_PORT_W+:CHN_PORT_W]];
     end
   end
+
+  // Next control bits of an entry, as {valid, generation, tail, link, open, hit}, from its
+  // present {valid, generation, tail, link}
+  localparam integer CTL_W = 6;
+  localparam integer LINK_CTL_W = 4;
+  function [CTL_W-1:0] entry_next;
+    input alloc;
+    input issue;
+    input pend;
+    input pend_tail;
+    input pend_link;
+    input tail_clear;
+    input link_done;
+    input open_upd;
+    input hit_upd;
+    input [LINK_CTL_W-1:0] ctl;
+    begin
+      if (alloc) begin
+        entry_next = {1'b1, ~ctl[2], 1'b0, 1'b1, 1'b0, 1'b0};
+      end else begin
+        entry_next = {
+          ctl[3] & ~issue,
+          ctl[2],
+          pend ? pend_tail : ctl[1] & ~tail_clear,
+          pend ? pend_link : ctl[0] & ~link_done,
+          open_upd,
+          hit_upd
+        };
+      end
+    end
+  endfunction
 
   // Update read control state
   always @(posedge clk or negedge rst_n) begin
@@ -485,31 +546,21 @@ module chn_queue #(
       rd_tier_q <= rd_tier_d;
       rd_limited_q <= rd_limited_d;
       for (i = 0; i < RQ; i = i + 1) begin
-        if (adm_rd_en && rd_free_oh[i]) begin
-          rd_v_q[i] <= 1'b1;
-          rd_gen_q[i] <= ~rd_gen_q[i];
-          rd_tail_q[i] <= 1'b0;
-          rd_link_v_q[i] <= 1'b1;
-          rd_open_q[i] <= 1'b0;
-          rd_hit_q[i] <= 1'b0;
-        end else begin
-          if (iss_rd_en && (iss_rd_slot == i[RQ_IDX_W-1:0])) begin
-            rd_v_q[i] <= 1'b0;
-          end
-          if (pend_rd_oh[i]) begin
-            rd_tail_q[i]   <= 1'b1;
-            rd_link_v_q[i] <= new_rd_link_v;
-          end else begin
-            if (rd_tail_clear[i]) begin
-              rd_tail_q[i] <= 1'b0;
-            end
-            if (rd_link_done[i]) begin
-              rd_link_v_q[i] <= 1'b0;
-            end
-          end
-          rd_open_q[i] <= rd_open_upd[i];
-          rd_hit_q[i]  <= rd_hit_upd[i];
-        end
+        {rd_v_q[i], rd_gen_q[i], rd_tail_q[i], rd_link_v_q[i], rd_open_q[i], rd_hit_q[i]} <=
+            entry_next(
+            alloc_rd[i],
+            iss_rd_en & (iss_rd_slot == i[RQ_IDX_W-1:0]),
+            pend_rd_oh[i],
+            1'b1,
+            new_rd_link_v,
+            rd_tail_clear[i],
+            rd_link_done[i],
+            rd_open_upd[i],
+            rd_hit_upd[i],
+            {
+              rd_v_q[i], rd_gen_q[i], rd_tail_q[i], rd_link_v_q[i]
+            }
+        );
       end
     end
   end
@@ -551,31 +602,21 @@ module chn_queue #(
       wr_tier_q <= wr_tier_d;
       wr_limited_q <= wr_limited_d;
       for (i = 0; i < WQ; i = i + 1) begin
-        if (adm_wr_en && wr_free_oh[i]) begin
-          wr_v_q[i] <= 1'b1;
-          wr_gen_q[i] <= ~wr_gen_q[i];
-          wr_tail_q[i] <= 1'b0;
-          wr_link_v_q[i] <= 1'b1;
-          wr_open_q[i] <= 1'b0;
-          wr_hit_q[i] <= 1'b0;
-        end else begin
-          if (iss_wr_en && (iss_wr_slot == i[WQ_IDX_W-1:0])) begin
-            wr_v_q[i] <= 1'b0;
-          end
-          if (pend_wr_oh[i]) begin
-            wr_tail_q[i]   <= ~pend_pair;
-            wr_link_v_q[i] <= new_wr_link_v;
-          end else begin
-            if (wr_tail_clear[i]) begin
-              wr_tail_q[i] <= 1'b0;
-            end
-            if (wr_link_done[i]) begin
-              wr_link_v_q[i] <= 1'b0;
-            end
-          end
-          wr_open_q[i] <= wr_open_upd[i];
-          wr_hit_q[i]  <= wr_hit_upd[i];
-        end
+        {wr_v_q[i], wr_gen_q[i], wr_tail_q[i], wr_link_v_q[i], wr_open_q[i], wr_hit_q[i]} <=
+            entry_next(
+            alloc_wr[i],
+            iss_wr_en & (iss_wr_slot == i[WQ_IDX_W-1:0]),
+            pend_wr_oh[i],
+            ~pend_pair,
+            new_wr_link_v,
+            wr_tail_clear[i],
+            wr_link_done[i],
+            wr_open_upd[i],
+            wr_hit_upd[i],
+            {
+              wr_v_q[i], wr_gen_q[i], wr_tail_q[i], wr_link_v_q[i]
+            }
+        );
       end
     end
   end
@@ -610,29 +651,25 @@ module chn_queue #(
     end
   end
 
+  // Step a count up and down by one
+  function [CNT_W-1:0] count_step;
+    input [CNT_W-1:0] count;
+    input up;
+    input down;
+    begin
+      count_step = count + {{(CNT_W - 1) {1'b0}}, up} - {{(CNT_W - 1) {1'b0}}, down};
+    end
+  endfunction
+
   reg [NUM_PORTS*CNT_W-1:0] rd_port_cnt_d;
   reg [NUM_PORTS*CNT_W-1:0] wr_port_cnt_d;
-  reg [CNT_W-1:0] cnt_tmp;
 
   always @(*) begin
-    cnt_tmp = {CNT_W{1'b0}};
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      cnt_tmp = rd_port_cnt_q[p*CNT_W+:CNT_W];
-      if (adm_rd_en && (adm_rd_port == p[CHN_PORT_W-1:0])) begin
-        cnt_tmp = cnt_tmp + {{(CNT_W - 1) {1'b0}}, 1'b1};
-      end
-      if (rd_take_q[p]) begin
-        cnt_tmp = cnt_tmp - {{(CNT_W - 1) {1'b0}}, 1'b1};
-      end
-      rd_port_cnt_d[p*CNT_W+:CNT_W] = cnt_tmp;
-      cnt_tmp = wr_port_cnt_q[p*CNT_W+:CNT_W];
-      if (adm_wr_en && (adm_wr_port == p[CHN_PORT_W-1:0])) begin
-        cnt_tmp = cnt_tmp + {{(CNT_W - 1) {1'b0}}, 1'b1};
-      end
-      if (wr_take_q[p]) begin
-        cnt_tmp = cnt_tmp - {{(CNT_W - 1) {1'b0}}, 1'b1};
-      end
-      wr_port_cnt_d[p*CNT_W+:CNT_W] = cnt_tmp;
+      rd_port_cnt_d[p*CNT_W+:CNT_W] = count_step(rd_port_cnt_q[p*CNT_W+:CNT_W], adm_rd_en &
+                                                 (adm_rd_port == p[CHN_PORT_W-1:0]), rd_take_q[p]);
+      wr_port_cnt_d[p*CNT_W+:CNT_W] = count_step(wr_port_cnt_q[p*CNT_W+:CNT_W], adm_wr_en &
+                                                 (adm_wr_port == p[CHN_PORT_W-1:0]), wr_take_q[p]);
     end
   end
 
