@@ -246,3 +246,31 @@ run plants the failing case and must be caught.
        Top-level tests ``switch_basic`` on both builds. The blackout still
        exceeds its budget when the PHY relocks faster than tFC, a known
        issue shown by ``switch_unit_fast_relock``
+   * - DR22
+     - Two IDs read on one port. The first line of an ID 1 burst arrives and
+       the burst starts, then its second line waits on a row conflict. The
+       burst cannot send its next beat, and R of ID 2, whose burst is
+       complete in the reorder buffer, waits behind it although AXI leaves
+       the order between IDs free.
+     - medium
+     - A burst starts only once every line it reads is present. Per-burst
+       counts of missing lines, kept in flops, give a complete bit per burst,
+       and the pick takes round-robin among the oldest unstarted burst of
+       each ID whose bit is set.
+     - Port unit test (read return across IDs) and its checker's
+       ``a_started_complete``
+   * - DR23
+     - The reorder buffer is full and a read burst is offered. The port takes
+       it into its decode stage, where it waits for space with AR ready low,
+       so an AR is accepted without its reorder reservation and ready falls
+       one burst late.
+     - medium
+     - AR is accepted only when the unreserved lines, less those of the burst
+       in the decode stage, cover the offered burst. Ready comes from
+       registers, so an AR counts as the largest burst (64 lines) in its
+       first cycle. The specification states each reason for AW and AR ready
+       to fall, and the port checker asserts that ready falls for those
+       reasons and no other.
+     - Port unit test (reservation limit, write burst limit) and its
+       checker's ``a_ar_room``, ``a_ar_ready_exact``, ``a_aw_room`` and
+       ``a_aw_ready_exact``

@@ -276,12 +276,31 @@ Flow control
 ~~~~~~~~~~~~
 
 AW and AR ready stay low while ``rst_n`` is asserted and until STATUS.INIT_DONE
-is set. After that they fall only for one of these reasons:
+is set. After that they are low for the reasons below and no other, so no
+accepted burst waits in the port for buffer space:
 
-* the port's write data buffer or line splitter is full,
-* the reorder buffer has no room for the whole read burst,
-* the admission copy of the target channel is full, or the port has reached
-  its cap (PORT_CAP) in it.
+* AR ready is low while the reorder buffer has fewer unreserved lines than the
+  offered burst needs, or while three accepted read bursts have not yet been
+  completely split into line requests. A burst needs one line for every
+  64-byte line it touches, and an SLVERR or DECERR burst needs one line. The
+  lines are reserved in the cycle the AR is accepted.
+* AW ready is low while four accepted write bursts have not yet received
+  their last W beat.
+
+AW and AR ready never depend on the address channel signals of the same
+cycle. An AR therefore counts as needing 64 lines, the most a burst can touch,
+in its first cycle on the bus, which is any cycle that does not follow a cycle
+with ARVALID high and AR ready low. While fewer than 64 lines are unreserved,
+the port takes an AR no earlier than its second cycle.
+
+The line splitter waits while the admission copy of the target channel is full
+or the port has reached its cap (PORT_CAP) in it. These conditions lower AR
+ready once three read bursts wait. They lower W ready once the write data
+buffer is full, which in turn holds AW ready low after four write bursts.
+
+A reorder line is freed as the beats that read it move into the port's R
+output queue, which holds four beats. While R is held, at most four lines are
+freed, one for each beat in that queue.
 
 The power state of a channel is not among these reasons. A parked channel, and
 a channel that waits out an exit time (tXP, tXSR, tXDSM or the tZQLAT of a
@@ -323,9 +342,25 @@ response waits for older writes of the same ID, and an error read holds
 reorder buffer space and returns its zero beats, with the error response on
 every beat and RLAST on the last, after the older reads of its ID.
 
-R beats of one burst come in address order. Bursts of different IDs can
-complete out of order, and the port may interleave the beats of bursts with
-different IDs.
+Read data order
+~~~~~~~~~~~~~~~
+
+The port sends the beats of a read burst together and in address order, and it
+never interleaves them with beats of another burst. It starts a burst only
+once every line that the burst reads is in the reorder buffer, so a started
+burst never waits on the DRAM. An error burst reads no line and can start at
+once. Every burst fits, because it touches at most 64 lines (it cannot cross
+4 KB), all of them are reserved at acceptance and the buffer holds 128 lines.
+
+The bursts that can start are, for each ID, the oldest burst not yet started,
+once all its lines are present. The port takes them round-robin, not in AR
+order. R bursts of different IDs can therefore leave in any order, and a burst
+whose line waits for the DRAM, for example on a row conflict, does not hold up
+the other IDs of the port.
+
+Within one ID, R bursts leave in the order their ARs were accepted. This holds
+for SLVERR and DECERR bursts too. Each holds one reorder line and returns its
+zero beats in its turn.
 
 APB port
 --------
@@ -2012,8 +2047,8 @@ read in time are concurrent with it.
      - B responses in AW order and R bursts in AR order, as AXI requires.
        Reads and writes are not ordered with respect to each other.
    * - Requests with different IDs
-     - Responses can come in any order, and R beats of different IDs can
-       interleave.
+     - Responses can come in any order. The beats of one R burst are never
+       interleaved with those of another.
    * - Error bursts within an ID
      - They keep their place in the order of the ID, for B and for R.
    * - Requests across a frequency switch
