@@ -128,9 +128,53 @@ module chn_lpddr5_model
   int cmd_count[CHN_NUM_CMDS];
   longint data_slots;
 
+  // Refresh guarantee: refreshes owed from the programmed interval at the MR4 code last read
+  localparam int GUARD_UNIT = 64;
+  bit guard_on;
+  bit guard_run;
+  bit guard_mr4_en;
+  bit guard_per_bank;
+  int guard_interval;
+  int guard_limit;
+  int guard_credit;
+  int guard_tolerance;
+  int guard_grace;
+  int guard_mr4_interval;
+  int guard_mr4_wait;
+  longint guard_start;
+  longint guard_acc;
+  int guard_owed;
+  int guard_done;
+  int guard_done16;
+  int guard_code;
+  int guard_next_code;
+  longint guard_code_at;
+  longint guard_over_since;
+  bit guard_credit_over;
+  bit guard_credit_check;
+  int guard_refab_per_bank;
+  int guard_debt_max;
+  int guard_credit_max;
+  int guard_overruns;
+  longint guard_last_mr4;
+  longint temp_changed_at;
+  bit temp_late;
+
+  // WCK-DQ interval oscillator with drift
+  bit osc_on;
+  int osc_base;
+  int osc_slope;
+  int osc_jitter;
+  int osc_runtime;
+  longint osc_acc;
+  longint osc_started;
+  int osc_count;
+  int osc_runs;
+  logic [31:0] osc_rng;
+
   function automatic void set_mr(int addr, int value);
     case (addr)
-      4: mr4_value = value[7:0];
+      4: temp_change(value[7:0]);
       35: osc_lsb = value[7:0];
       36: osc_msb = value[7:0];
       default: mr_fsp[fsp_op][addr[7:0]] = value[7:0];
@@ -272,6 +316,7 @@ module chn_lpddr5_model
     debt_acc = 0;
     debt_over = 1'b0;
     debt_max = 0;
+    guard_reset();
     if (initialized) begin
       ensure_sets();
       load_profile_mrs(0, START_RATE);
@@ -507,6 +552,7 @@ module chn_lpddr5_model
         t_refab = tick;
         refpb_round = '0;
         debt16 -= 16;
+        guard_refresh(1'b1);
       end
 
       CHN_CMD_REFPB, CHN_CMD_RFMPB: begin
@@ -524,6 +570,7 @@ module chn_lpddr5_model
           t_refpb = tick;
           t_refpb_bank[b] = tick;
           debt16 -= 1;
+          guard_refresh(1'b0);
         end else t_rfm_bank[b] = tick;
       end
 
@@ -557,6 +604,11 @@ module chn_lpddr5_model
         else if (mav == CHN_MR_OSC_MSB) value = osc_msb;
         else if (mav == CHN_MR_FSP) value = mr16;
         else value = mr_fsp[fsp_op][mav];
+        if (mav == CHN_MR_REFRESH) begin
+          guard_mr4_read(tick, value);
+          mr4_value[7] = 1'b0;
+        end
+        if (mav == CHN_MR_OSC_LSB || mav == CHN_MR_OSC_MSB) osc_read(tick, mav);
         claim_slots(tick, SLOT_MRR, tp(cur_rate, CHN_TP_RL), 0, 0, 0, 1'b1, 1'b0, value);
         t_mrr = tick;
       end
@@ -589,6 +641,7 @@ module chn_lpddr5_model
         if (last_data_tick >= tick) fail(tick, "SRE with data in flight");
         pstate = CHN_PST_SR;
         t_sre = tick;
+        guard_self_refresh();
         wck_synced = 1'b0;
       end
 
@@ -621,8 +674,11 @@ module chn_lpddr5_model
         if (!zq_started) fail(tick, "ZQLATCH without ZQSTART");
         else need_from(tick, t_zqstart, CHN_TP_TZQCAL, what, "ZQSTART");
         t_zqlatch = tick;
+        if (!debt_on) guard_start = tick / 2 + (longint'(tp(cur_rate, CHN_TP_TZQLAT)) * tpc() + 1) / 2;
         debt_on = 1'b1;
       end
+
+      CHN_CMD_OSCSTART: osc_start(tick);
 
       default: ;
     endcase
@@ -718,6 +774,242 @@ module chn_lpddr5_model
     end else debt_over = 1'b0;
   endfunction
 
+  // Program the refresh settings the device holds the controller to. Tolerance absorbs the
+  // phase of the controller's interval timer, grace the return of an MR4 read.
+  function automatic void set_ref_guard(int interval, bit per_bank, int limit, int credit,
+                                        bit mr4_en, int mr4_interval, int tolerance = 16,
+                                        int grace = 40);
+    guard_on = (interval > 0);
+    guard_per_bank = per_bank;
+    guard_interval = interval;
+    guard_limit = limit;
+    guard_credit = credit;
+    guard_mr4_en = mr4_en;
+    guard_mr4_interval = mr4_interval;
+    guard_tolerance = tolerance;
+    guard_grace = grace;
+  endfunction
+
+  // Settings rewritten while the guard runs. A new interval or refresh mode restarts the count,
+  // because the specification leaves the debt at such a change open.
+  function automatic void update_ref_guard(bit enable, int interval, bit per_bank, int limit,
+                                           int credit, bit mr4_en, int mr4_interval);
+    bit restart;
+    restart = guard_run && (!guard_on || interval != guard_interval || per_bank != guard_per_bank);
+    set_ref_guard(enable ? interval : 0, per_bank, limit, credit, mr4_en, mr4_interval,
+                  guard_tolerance, guard_grace);
+    if (!mr4_en) begin
+      guard_code = 3;
+      guard_code_at = -1;
+    end
+    if (restart) begin
+      guard_acc = 0;
+      guard_owed = 0;
+      guard_done = 0;
+      guard_done16 = 0;
+      guard_over_since = -1;
+      guard_credit_over = 1'b0;
+    end
+  endfunction
+
+  // An MRR waits for a cycle without a column command, so an MR4 read may come this late
+  function automatic void set_mr4_wait(int cycles);
+    guard_mr4_wait = cycles;
+  endfunction
+
+  // Pull-in past CREDIT does no harm to the data, so it is an error only where a test asks
+  function automatic void set_credit_check(bit enable);
+    guard_credit_check = enable;
+  endfunction
+
+  function automatic int guard_debt();
+    return guard_owed - guard_done;
+  endfunction
+
+  function automatic void guard_reset();
+    guard_run = 1'b0;
+    guard_start = -1;
+    guard_acc = 0;
+    guard_owed = 0;
+    guard_done = 0;
+    guard_done16 = 0;
+    guard_code = 3;
+    guard_next_code = 3;
+    guard_code_at = -1;
+    guard_over_since = -1;
+    guard_credit_over = 1'b0;
+    guard_debt_max = 0;
+    guard_credit_max = 0;
+    guard_last_mr4 = -1;
+    temp_late = 1'b0;
+    osc_started = NEVER;
+  endfunction
+
+  // Interval in sixty-fourths of a cycle for an MR4 refresh-rate code
+  function automatic longint guard_cost(int code);
+    case (code & 7)
+      0, 1: return longint'(guard_interval) * GUARD_UNIT * 4;
+      2: return longint'(guard_interval) * GUARD_UNIT * 2;
+      3: return longint'(guard_interval) * GUARD_UNIT;
+      4: return longint'(guard_interval) * GUARD_UNIT / 2;
+      default: return longint'(guard_interval) * GUARD_UNIT / 4;
+    endcase
+  endfunction
+
+  // The controller may act on a faster code only after the MR4 data has returned
+  function automatic void guard_mr4_read(longint tick, logic [7:0] value);
+    longint now;
+    now = tick / 2;
+    if (guard_on && guard_mr4_en && guard_last_mr4 >= 0 &&
+        now - guard_last_mr4 > guard_mr4_interval + guard_mr4_wait)
+      fail(tick, $sformatf(
+           "MR4 read %0d cycles after the previous one, MR4_INTERVAL is %0d",
+           now - guard_last_mr4,
+           guard_mr4_interval
+           ));
+    guard_last_mr4 = now;
+    if (!guard_mr4_en) return;
+    guard_next_code = int'(value[2:0]);
+    if (guard_cost(guard_next_code) < guard_cost(guard_code)) guard_code_at = now + guard_grace;
+    else guard_code_at = now;
+  endfunction
+
+  function automatic void temp_change(logic [7:0] value);
+    if (value[2:0] != mr4_value[2:0]) begin
+      temp_changed_at = longint'(cycle);
+      temp_late = 1'b0;
+      value[7] = 1'b1;
+    end
+    mr4_value = value;
+  endfunction
+
+  // Advance the guard by one controller cycle
+  function automatic void guard_time(longint tick);
+    longint now;
+    int debt;
+    now = tick / 2;
+    if (!guard_on || !debt_on) return;
+    if (!guard_run) begin
+      if (guard_start < 0 || now < guard_start) return;
+      guard_run = 1'b1;
+    end
+    // A faster code keeps the fraction of the interval that has passed, a slower one the time,
+    // whichever owes less, because the specification leaves the change of scale open
+    if (guard_code_at >= 0 && now >= guard_code_at) begin
+      if (guard_cost(guard_next_code) < guard_cost(guard_code))
+        guard_acc = guard_acc * guard_cost(guard_next_code) / guard_cost(guard_code);
+      guard_code = guard_next_code;
+      guard_code_at = -1;
+    end
+
+    // Temperature read back within one MR4 interval
+    if (guard_mr4_en && !temp_late && int'(mr4_value[2:0]) != guard_code && guard_code_at < 0 &&
+        now - temp_changed_at > guard_mr4_interval + guard_mr4_wait + guard_grace) begin
+      temp_late = 1'b1;
+      fail(tick, $sformatf(
+           "MR4 code %0d since cycle %0d not read back within one MR4 interval (%0d cycles)",
+           mr4_value[2:0],
+           temp_changed_at,
+           guard_mr4_interval
+           ));
+    end
+
+    // Debt is frozen while the device refreshes itself
+    if (pstate == CHN_PST_SR || pstate == CHN_PST_SRPD || pstate == CHN_PST_DS ||
+        pstate == CHN_PST_RESET)
+      return;
+    guard_acc += GUARD_UNIT;
+    while (guard_acc >= guard_cost(guard_code)) begin
+      guard_acc -= guard_cost(guard_code);
+      guard_owed++;
+    end
+    debt = guard_owed - guard_done;
+    if (debt > guard_debt_max) guard_debt_max = debt;
+    if (-debt > guard_credit_max) guard_credit_max = -debt;
+    if (debt > guard_limit) begin
+      if (guard_over_since < 0) guard_over_since = now;
+      if (now - guard_over_since == guard_tolerance + 1) begin
+        guard_overruns++;
+        fail(tick, $sformatf(
+             "refresh postponed past the debt limit: %0d refreshes owed, DEBT_LIMIT %0d, for %0d cycles",
+             debt,
+             guard_limit,
+             now - guard_over_since
+             ));
+      end
+    end else guard_over_since = -1;
+    if (-debt > guard_credit + 2) begin
+      if (!guard_credit_over && guard_credit_check)
+        fail(tick, $sformatf(
+             "refresh pulled in past the credit: %0d refreshes ahead, CREDIT %0d", -debt, guard_credit
+             ));
+      guard_credit_over = 1'b1;
+    end else guard_credit_over = 1'b0;
+  endfunction
+
+  // A whole interval is never owed for time spent in self-refresh
+  // A REFAB refreshes every bank, so with per-bank refresh it is worth a whole round of REFPB
+  function automatic void guard_refresh(bit all_bank);
+    if (guard_per_bank && all_bank) guard_refab_per_bank++;
+    if (guard_per_bank) guard_done16 += all_bank ? 256 : 16;
+    else guard_done16 += all_bank ? 16 : 1;
+    guard_done = (guard_done16 + 15) / 16;
+  endfunction
+
+  function automatic void guard_self_refresh();
+    guard_acc = 0;
+  endfunction
+
+  // Oscillator drift in counts per 10,000 cycles, and jitter of each run
+  function automatic void set_osc(int base, int slope, int jitter, int runtime);
+    osc_on = 1'b1;
+    osc_base = base;
+    osc_slope = slope;
+    osc_jitter = jitter;
+    osc_runtime = runtime;
+  endfunction
+
+  function automatic void set_osc_slope(int slope);
+    osc_slope = slope;
+  endfunction
+
+  function automatic int osc_now();
+    return osc_base + int'(osc_acc / 10000);
+  endfunction
+
+  function automatic void osc_time();
+    if (osc_on) osc_acc += osc_slope;
+  endfunction
+
+  function automatic void osc_start(longint tick);
+    int count;
+    if (!osc_on) return;
+    count = osc_now();
+    if (osc_jitter > 0) begin
+      osc_rng ^= osc_rng << 13;
+      osc_rng ^= osc_rng >> 17;
+      osc_rng ^= osc_rng << 5;
+      count += int'(osc_rng % (2 * osc_jitter + 1)) - osc_jitter;
+    end
+    osc_count = count;
+    osc_lsb = count[7:0];
+    osc_msb = count[15:8];
+    osc_started = tick;
+    osc_runs++;
+  endfunction
+
+  function automatic void osc_read(longint tick, int mav);
+    if (!osc_on) return;
+    if (osc_started == NEVER) fail(tick, $sformatf("MRR of MR%0d without OSCSTART", mav));
+    else if ((tick - osc_started) / 2 < osc_runtime)
+      fail(tick, $sformatf(
+           "MRR of MR%0d %0d cycles after OSCSTART, before the run of %0d cycles ended",
+           mav,
+           (tick - osc_started) / 2,
+           osc_runtime
+           ));
+  endfunction
+
   initial begin
     ensure_sets();
     trace = $test$plusargs("lpddr5_trace");
@@ -725,6 +1017,19 @@ module chn_lpddr5_model
     data_slots = 0;
     for (int k = 0; k < CHN_NUM_CMDS; k++) cmd_count[k] = 0;
     mr4_value = 8'h03;
+    guard_on = 1'b0;
+    guard_credit_check = 1'b0;
+    guard_refab_per_bank = 0;
+    guard_tolerance = 16;
+    guard_grace = 40;
+    guard_mr4_wait = 256;
+    guard_overruns = 0;
+    temp_changed_at = 0;
+    osc_on = 1'b0;
+    osc_acc = 0;
+    osc_count = 0;
+    osc_runs = 0;
+    osc_rng = 32'h2545_F491 ^ (CH * 32'h9E37_79B9);
     osc_lsb = 8'h00;
     osc_msb = 8'h00;
     mr_check = 1'b1;
@@ -797,6 +1102,8 @@ module chn_lpddr5_model
         rd_tick[p*64+:64] <= 64'(base + p);
       end
       refresh_time(base);
+      guard_time(base);
+      osc_time();
     end
   end
 

@@ -525,6 +525,8 @@ module chn_phy_model
         fail("dfi_phyupd_ack dropped while dfi_phyupd_req is high");
       if (dfi_phyupd_ack && (dfi_wrdata_en != 0 || dfi_rddata_en != 0))
         fail("data enable while PHY update is acknowledged");
+      if ((dfi_ctrlupd_req || dfi_ctrlupd_ack) && (dfi_wrdata_en != 0 || dfi_rddata_en != 0))
+        fail("data enable during a controller update");
       if (phyupd_interval > 0 && !dfi_phyupd_req && !dfi_phyupd_ack && dfi_init_complete && !dfi_init_start) begin
         if (phyupd_timer > 0) phyupd_timer--;
         else begin
