@@ -1,4 +1,5 @@
 --timescale 1ps/1ps
++incdir+dv/tb
 -f rtl/chn_dmc.f
 -f dv/models/macros.f
 dv/models/chn_dv_pkg.sv

@@ -1,4 +1,5 @@
 --timescale 1ps/1ps
++incdir+dv/tb
 -f rtl/chn_dmc.f
 -GSMALL=1
 -f dv/models/macros.f

@@ -2021,6 +2021,12 @@ module tb_top #(
     end
   endtask
 
+`include "tests_refresh_guard.svh"
+`include "tests_mr4_temp.svh"
+`include "tests_phy_maint.svh"
+`include "tests_read_order.svh"
+`include "tests_ds_admission.svh"
+
   // Test selection
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
@@ -2056,6 +2062,11 @@ module tb_top #(
       "low_power": test_low_power();
       "read_after_b_same_line": test_read_after_b_same_line();
       "switch_drain_hard_limit": test_switch_drain_hard_limit();
+      "refresh_guarantee": test_refresh_guarantee();
+      "mr4_temperature": test_mr4_temperature();
+      "phy_maintenance": test_phy_maintenance();
+      "read_order_ids": test_read_order_ids();
+      "deep_sleep_admission": test_deep_sleep_admission();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
