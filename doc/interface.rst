@@ -2176,3 +2176,72 @@ only.
 Starvation under an endless stream of requests is not checked, because the
 models check only that the system can finish. Those points are left to the
 testbench and the formal proofs.
+
+Test plan
+---------
+
+The top-level tests below run on the testbench of the whole block. Each one
+checks every read against the transaction-level memory model and every command
+against the device model's timing and power-state rules. In every top-level
+test the device model also counts the refresh debt itself, from the programmed
+interval in controller cycles, scaled by the MR4 code it last returned, and
+from the refresh commands it receives, with the settings the test wrote on
+the APB. It reports a debt above DEBT_LIMIT that lasts more than 16 cycles
+(the phase of the controller's interval timer). With PER_BANK set it counts a
+REFAB as a whole round of REFPB, because it refreshes every bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - What it checks
+   * - ``top_refresh_guarantee_pb_s1``, ``top_refresh_guarantee_pb_s2``,
+       ``top_refresh_guarantee_ab_s1``, ``top_refresh_guarantee_ab_s2``
+     - large
+     - Every port reads and writes random lines of one row in every bank
+       (page hits), in write-heavy and read-heavy phases, with RFM at a low
+       threshold. It runs at 6400, 3200, 1600 and 6400 MT/s again, with
+       per-bank (``_pb``) or all-bank (``_ab``) refresh, on two seeds each.
+       The refresh debt that the device model counts must never exceed
+       DEBT_LIMIT, and RFM must be issued on both channels.
+   * - ``top_mr4_temperature``
+     - large
+     - The device temperature steps under traffic through the MR4 codes for
+       x1/2, x1/4, the high alarm, back to x1, then x2, x4, the low alarm and
+       x1, with all-bank refresh and an MR4 interval of 1,000 cycles. Each
+       alarm is raised on one channel only. The controller must read MR4
+       within one MR4 interval of each change, and the device model holds the
+       refresh debt to DEBT_LIMIT and the credit to CREDIT plus two at the
+       code it last returned, so that the controller follows a slower code
+       as well as a faster one.
+       STATUS.MR4_ALARM must follow the alarm codes, INT_STATUS.MR4 and
+       ``irq`` must rise with an alarm and hold until cleared.
+   * - ``top_phy_maintenance_6400``, ``top_phy_maintenance_1600``
+     - large
+     - Booted at 6400 or 1600 MT/s, under random traffic, the device's
+       oscillator count drifts up on one channel and down on the other, and
+       reverses on channel 0 halfway. The PHY model raises PHY updates about
+       every 4,000 cycles and answers every handshake after a random delay,
+       and PHY_CTRLUPD is 3,000 cycles. OSCSTART must come every
+       PHY_OSC_INTERVAL, the MRR of MR35 and MR36 within PHY_OSC_RUNTIME plus
+       200 cycles and not before the run ends, a retraining request within
+       100 cycles of the first count that differs from the baseline by more
+       than PHY_OSC_THRESH and never otherwise, and INT_STATUS.DRIFT with it.
+       No command and no data enable may fall inside an update window.
+   * - ``top_read_order_ids``
+     - large
+     - One port reads on ID A a line of a bank that another port keeps busy
+       with row misses, then on ID B lines of idle banks, then more bursts on
+       both IDs. In some rounds A's burst starts in an idle bank before its
+       slow line. Bursts of one ID must complete in AR order, and a burst of B
+       whose data came from the DRAM well before A's must not wait for A.
+   * - ``top_deep_sleep_admission``
+     - large
+     - Both channels reach deep sleep. Every port then posts single-line reads
+       and writes on both channels, more reads than a channel's read queue
+       holds. Until a channel issues its first RD or WR after the exit, AR
+       and AW ready of a port may stay low longer than 8 cycles only when the
+       port has reached its cap in that channel, the channel's queue is full
+       or the reorder buffer has no room. After tXDSM every read must return
+       the right data.
