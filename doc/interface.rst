@@ -2211,11 +2211,11 @@ REFAB as a whole round of REFPB, because it refreshes every bank.
        x1/2, x1/4, the high alarm, back to x1, then x2, x4, the low alarm and
        x1, with all-bank refresh and an MR4 interval of 1,000 cycles. Each
        alarm is raised on one channel only. The controller must read MR4
-       within one MR4 interval of each change, and the device model holds the
-       refresh debt to DEBT_LIMIT and the credit to CREDIT plus two at the
-       code it last returned, so that the controller follows a slower code
-       as well as a faster one.
-       STATUS.MR4_ALARM must follow the alarm codes, INT_STATUS.MR4 and
+       within one MR4 interval of each change, with 256 cycles more for the
+       MRR to find a cycle without a column command. The device model holds
+       the refresh debt to DEBT_LIMIT and the credit to CREDIT plus two at the
+       code it last returned, so that the controller follows a slower code as
+       well as a faster one. STATUS.MR4_ALARM must follow the alarm codes, INT_STATUS.MR4 and
        ``irq`` must rise with an alarm and hold until cleared.
    * - ``top_phy_maintenance_6400``, ``top_phy_maintenance_1600``
      - large
@@ -2224,8 +2224,10 @@ REFAB as a whole round of REFPB, because it refreshes every bank.
        reverses on channel 0 halfway. The PHY model raises PHY updates about
        every 4,000 cycles and answers every handshake after a random delay,
        and PHY_CTRLUPD is 3,000 cycles. OSCSTART must come every
-       PHY_OSC_INTERVAL, the MRR of MR35 and MR36 within PHY_OSC_RUNTIME plus
-       200 cycles and not before the run ends, a retraining request within
+       PHY_OSC_INTERVAL (at most 200 cycles late), the MRR of MR35 and MR36
+       within PHY_OSC_RUNTIME plus 200 cycles and not before the run ends,
+       controller update requests PHY_CTRLUPD apart (64 cycles early to 256
+       late, for the wait for an idle bus), a retraining request within
        100 cycles of the first count that differs from the baseline by more
        than PHY_OSC_THRESH and never otherwise, and INT_STATUS.DRIFT with it.
        No command and no data enable may fall inside an update window.

@@ -9,6 +9,9 @@
   localparam int PM_OSC_SLACK = 200;
   localparam int PM_RETRAIN_BOUND = 100;
   localparam int PM_CTRLUPD_SLACK = 256;
+  // The request waits for an idle bus after the periodic stop, so two requests may come this
+  // much closer than PHY_CTRLUPD
+  localparam int PM_IDLE_WAIT = 64;
 
   bit pm_on = 0;
   longint pm_oscstart[NC];
@@ -126,9 +129,9 @@
                                  c, PM_RETRAIN_BOUND, pm_expect_drift[c]));
         if (dfi_retrain_ack[c] === 1'b1 && !pm_retrain_ack_q[c]) pm_retrain_done[c] = 1;
 
-        // Controller updates every PHY_CTRLUPD cycles
+        // Controller updates every PHY_CTRLUPD cycles, each raised once the bus is idle
         if (dfi_ctrlupd_req[c] === 1'b1 && !pm_ctrlupd_q[c]) begin
-          if (pm_ctrlupd_prev[c] >= 0 && (cycle - pm_ctrlupd_prev[c] < PM_CTRLUPD - 2 ||
+          if (pm_ctrlupd_prev[c] >= 0 && (cycle - pm_ctrlupd_prev[c] < PM_CTRLUPD - PM_IDLE_WAIT ||
                                           cycle - pm_ctrlupd_prev[c] > PM_CTRLUPD + PM_CTRLUPD_SLACK))
             report_error($sformatf("phy_maintenance: ch%0d controller update %0d cycles after the previous one, PHY_CTRLUPD %0d",
                                    c, cycle - pm_ctrlupd_prev[c], PM_CTRLUPD));

@@ -66,7 +66,14 @@
       bit [35:0] b2 = ro_line(1, 3, 3, 11 + round, 5);
       chn_axi_txn ta1, tb1, ta2, tb2;
 
-      // Row conflicts on the bank of A's first line, other columns than A's
+      // Known data in every line that A and B read
+      post(make_txn(1, 2, 8'h1, a1 - 36'h40, 8'(2 * len + 3), 3'd5, BURST_INCR));
+      post(make_txn(1, 2, 8'h1, b1, 8'(2 * len + 1), 3'd5, BURST_INCR));
+      post(make_txn(1, 2, 8'h1, a2, 8'd1, 3'd5, BURST_INCR));
+      post(make_txn(1, 2, 8'h1, b2, 8'd1, 3'd5, BURST_INCR));
+      wait_idle(20000, "writes of the lines read");
+
+      // Row conflicts on the bank of A's slow line, other columns than A's
       for (int i = 0; i < RO_CONFLICTS; i++)
         post(make_txn(0, 1, 8'(i % 4), ro_line(0, 0, 0, 20 + (i % 40), 1 + i + 40 * round), 8'd1, 3'd5, BURST_INCR));
       wait_cycles(8);
