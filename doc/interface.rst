@@ -2200,8 +2200,9 @@ REFAB as a whole round of REFPB, because it refreshes every bank.
        ``top_refresh_guarantee_ab_s1``, ``top_refresh_guarantee_ab_s2``
      - large
      - Every port reads and writes random lines of one row in every bank
-       (page hits), in write-heavy and read-heavy phases, with RFM at a low
-       threshold. It runs at 6400, 3200, 1600 and 6400 MT/s again, with
+       (page hits), in write-heavy and read-heavy phases, then four hot lines
+       (two of them in one bank, one in another row of that bank), with RFM at
+       a low threshold. It runs at 6400, 3200, 1600 and 6400 MT/s again, with
        per-bank (``_pb``) or all-bank (``_ab``) refresh, on two seeds each.
        The refresh debt that the device model counts must never exceed
        DEBT_LIMIT, and RFM must be issued on both channels.

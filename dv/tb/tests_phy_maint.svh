@@ -35,6 +35,18 @@
   logic [NC-1:0] pm_ctrlupd_q = '0;
   logic [NC-1:0] pm_phyupd_ack_q = '0;
 
+  // Each kind of finding is printed twice per channel, then counted
+  localparam int PM_KINDS = 6;
+  localparam int PM_PRINTS = 2;
+  int pm_flags[NC][PM_KINDS];
+  string pm_kind_name[PM_KINDS] = '{"OSCSTART spacing", "oscillator MRR delay", "controller update spacing",
+                                     "retraining without drift", "missing retraining", "oscillator read order"};
+
+  function automatic void pm_flag(int c, int kind, string text);
+    pm_flags[c][kind]++;
+    if (pm_flags[c][kind] <= PM_PRINTS) report_error(text);
+  endfunction
+
   function automatic int dev_osc_count(int c);
     if (c == 0) return g_ch[0].u_phy.u_device.osc_count;
     return g_ch[NC-1].u_phy.u_device.osc_count;
@@ -55,6 +67,7 @@
       pm_ctrlupd_prev[c] = -1;
       pm_ctrlupds[c] = 0;
       pm_phyupds[c] = 0;
+      for (int k = 0; k < PM_KINDS; k++) pm_flags[c][k] = 0;
     end
   endfunction
 
@@ -86,10 +99,10 @@
           automatic logic [7:0] ma = dfi_ma[(c*2+ph)*8+:8];
           if (cmd == CHN_CMD_OSCSTART) begin
             if (pm_oscstart[c] >= 0 && (!pm_read_lsb[c] || !pm_read_msb[c]))
-              report_error($sformatf("phy_maintenance: ch%0d OSCSTART before the count of the previous run was read", c));
+              pm_flag(c, 5, $sformatf("phy_maintenance: ch%0d OSCSTART before the count of the previous run was read", c));
             if (pm_oscstart[c] >= 0 && (cycle - pm_oscstart[c] < PM_OSC_INTERVAL - 2 ||
                                         cycle - pm_oscstart[c] > PM_OSC_INTERVAL + PM_OSC_SLACK))
-              report_error($sformatf("phy_maintenance: ch%0d OSCSTART %0d cycles after the previous one, PHY_OSC_INTERVAL %0d",
+              pm_flag(c, 0, $sformatf("phy_maintenance: ch%0d OSCSTART %0d cycles after the previous one, PHY_OSC_INTERVAL %0d",
                                      c, cycle - pm_oscstart[c], PM_OSC_INTERVAL));
             pm_oscstart[c] = cycle;
             pm_oscstarts[c]++;
@@ -97,9 +110,9 @@
             pm_read_msb[c] = 0;
           end
           if (cmd == CHN_CMD_MRR && (ma == CHN_MR_OSC_LSB || ma == CHN_MR_OSC_MSB)) begin
-            if (pm_oscstart[c] < 0) report_error($sformatf("phy_maintenance: ch%0d MRR of MR%0d without OSCSTART", c, ma));
+            if (pm_oscstart[c] < 0) pm_flag(c, 5, $sformatf("phy_maintenance: ch%0d MRR of MR%0d without OSCSTART", c, ma));
             else if (cycle - pm_oscstart[c] > PM_OSC_RUNTIME + PM_OSC_SLACK)
-              report_error($sformatf("phy_maintenance: ch%0d MRR of MR%0d %0d cycles after OSCSTART, PHY_OSC_RUNTIME %0d",
+              pm_flag(c, 1, $sformatf("phy_maintenance: ch%0d MRR of MR%0d %0d cycles after OSCSTART, PHY_OSC_RUNTIME %0d",
                                      c, ma, cycle - pm_oscstart[c], PM_OSC_RUNTIME));
             if (ma == CHN_MR_OSC_LSB) pm_read_lsb[c] = 1;
             else pm_read_msb[c] = 1;
@@ -117,7 +130,7 @@
         if (dfi_retrain_req[c] === 1'b1 && !pm_retrain_q[c]) begin
           pm_retrains[c]++;
           if (!pm_expect[c])
-            report_error($sformatf("phy_maintenance: ch%0d retraining request with every count within %0d of the baseline %0d",
+            pm_flag(c, 3, $sformatf("phy_maintenance: ch%0d retraining request with every count within %0d of the baseline %0d",
                                    c, PM_OSC_THRESH, pm_base[c]));
           else
             $display("[%0t] phy_maintenance: ch%0d retraining %0d cycles after a drift of %0d", $time, c,
@@ -125,7 +138,7 @@
           pm_expect[c] = 0;
         end
         if (pm_expect[c] && cycle - pm_expect_since[c] == PM_RETRAIN_BOUND)
-          report_error($sformatf("phy_maintenance: ch%0d no retraining request %0d cycles after a count %0d from the baseline",
+          pm_flag(c, 4, $sformatf("phy_maintenance: ch%0d no retraining request %0d cycles after a count %0d from the baseline",
                                  c, PM_RETRAIN_BOUND, pm_expect_drift[c]));
         if (dfi_retrain_ack[c] === 1'b1 && !pm_retrain_ack_q[c]) pm_retrain_done[c] = 1;
 
@@ -133,7 +146,7 @@
         if (dfi_ctrlupd_req[c] === 1'b1 && !pm_ctrlupd_q[c]) begin
           if (pm_ctrlupd_prev[c] >= 0 && (cycle - pm_ctrlupd_prev[c] < PM_CTRLUPD - PM_IDLE_WAIT ||
                                           cycle - pm_ctrlupd_prev[c] > PM_CTRLUPD + PM_CTRLUPD_SLACK))
-            report_error($sformatf("phy_maintenance: ch%0d controller update %0d cycles after the previous one, PHY_CTRLUPD %0d",
+            pm_flag(c, 2, $sformatf("phy_maintenance: ch%0d controller update %0d cycles after the previous one, PHY_CTRLUPD %0d",
                                    c, cycle - pm_ctrlupd_prev[c], PM_CTRLUPD));
           pm_ctrlupd_prev[c] = cycle;
           pm_ctrlupds[c]++;
@@ -207,6 +220,9 @@
       $display("phy_maintenance: ch%0d %0d OSCSTART, %0d counts read, %0d retraining requests, %0d controller updates, %0d PHY updates",
                c, pm_oscstarts[c], pm_counts[c], pm_retrains[c], pm_ctrlupds[c], pm_phyupds[c]);
       total_retrains += pm_retrains[c];
+      for (int k = 0; k < PM_KINDS; k++)
+        if (pm_flags[c][k] > PM_PRINTS)
+          report_error($sformatf("phy_maintenance: ch%0d %0d findings of %s in all", c, pm_flags[c][k], pm_kind_name[k]));
       if (pm_oscstarts[c] < PM_TRAFFIC_CYCLES / PM_OSC_INTERVAL - 1)
         report_error($sformatf("phy_maintenance: ch%0d only %0d OSCSTART in about %0d cycles", c, pm_oscstarts[c],
                                PM_TRAFFIC_CYCLES));

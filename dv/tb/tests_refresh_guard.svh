@@ -97,14 +97,18 @@
   localparam bit [35:0] RG_ROW_BASE = 36'h0100_0000;
   localparam int RG_PHASE_CYCLES = 6000;
 
-  // Keep eight bursts queued on every port, all on the hot rows
-  task automatic rg_hammer(int cycles, int write_pct);
+  // Four hot lines: two bank groups, two columns of one bank and another row of that bank
+  localparam int RG_HOT_LINE = 100;
+  int rg_hot[4] = '{RG_HOT_LINE, RG_HOT_LINE + 1, RG_HOT_LINE + 32, RG_HOT_LINE + 2048};
+
+  // Keep eight bursts queued on every port, on the hot rows or on the four hot lines
+  task automatic rg_hammer(int cycles, int write_pct, bit hot_lines = 0);
     longint stop = cycle + cycles;
     while (cycle < stop) begin
       for (int p = 0; p < NP; p++)
         while (ports[p].ar_q.size() + ports[p].aw_q.size() < 8) begin
           bit is_write = ($urandom_range(0, 99) < write_pct);
-          bit [35:0] a = RG_ROW_BASE + (36'($urandom_range(0, 2047)) << 6);
+          bit [35:0] a = RG_ROW_BASE + (36'(hot_lines ? rg_hot[$urandom_range(0, 3)] : $urandom_range(0, 2047)) << 6);
           post(make_txn(is_write, p, 8'($urandom_range(0, 3)), a, 8'($urandom_range(0, 1)), 3'd5,
                         BURST_INCR));
         end
@@ -131,6 +135,7 @@
       for (int c = 0; c < NC; c++) refs_before[c] = ref_count[c];
       rg_hammer(RG_PHASE_CYCLES, 70);
       rg_hammer(RG_PHASE_CYCLES, 20);
+      rg_hammer(RG_PHASE_CYCLES, 50, 1);
       wait_idle(400000, "hot-row traffic");
       for (int c = 0; c < NC; c++)
         $display("[%0t] refresh_guarantee: rate code %0d ch%0d %0d refresh commands, device debt max %0d, %0d overruns so far",
