@@ -2236,9 +2236,11 @@ REFAB as a whole round of REFPB, because it refreshes every bank.
      - large
      - One port reads on ID A a line of a bank that another port keeps busy
        with row misses, then on ID B lines of idle banks, then more bursts on
-       both IDs. In some rounds A's burst starts in an idle bank before its
-       slow line. Bursts of one ID must complete in AR order, and a burst of B
-       whose data came from the DRAM well before A's must not wait for A.
+       both IDs. In every other round A's burst starts in an idle bank before
+       its slow line, and B is posted once A's first line has been read, so
+       A's R beats can start first. Every line read holds known data. Bursts
+       of one ID must complete in AR order, and a burst of B whose data came
+       from the DRAM well before A's slow line must not wait for A.
    * - ``top_deep_sleep_admission``
      - large
      - Both channels reach deep sleep. Every port then posts single-line reads

@@ -87,6 +87,19 @@
       ta2 = make_txn(0, 0, id_a, a2, 8'd1, 3'd5, BURST_INCR);
       tb2 = make_txn(0, 0, id_b, b2, 8'd1, 3'd5, BURST_INCR);
       post(ta1);
+
+      // In odd rounds B is posted once A's first line has been read, so A's R beats can start
+      // before B's data is in
+      if (round % 2) begin
+        int waited = 0;
+        ro_arm(2, a1 - 36'h40);
+        while (ro_rd_time[2] < 0 && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        ro_armed[2] = 0;
+        if (ro_rd_time[2] < 0) report_error($sformatf("read_order_ids: round %0d, RD of A's first line not seen", round));
+      end
       post(tb1);
       post(ta2);
       post(tb2);
