@@ -1,4 +1,5 @@
 --timescale 1ps/1ps
++incdir+dv/tb
 -f rtl/chn_dmc.f
 -f dv/models/macros.f
 dv/models/chn_dv_pkg.sv
@@ -8,3 +9,4 @@ dv/tb/chn_mem_model.sv
 dv/tb/chn_axi_bfm.sv
 dv/tb/chn_apb_bfm.sv
 dv/tb/tb_top.sv
+-f dv/tb/checkers.f

@@ -1,4 +1,5 @@
 --timescale 1ps/1ps
++incdir+dv/tb
 -f rtl/chn_dmc.f
 -GSMALL=1
 -f dv/models/macros.f
@@ -9,3 +10,4 @@ dv/tb/chn_mem_model.sv
 dv/tb/chn_axi_bfm.sv
 dv/tb/chn_apb_bfm.sv
 dv/tb/tb_top.sv
+-f dv/tb/checkers.f

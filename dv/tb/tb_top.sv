@@ -2084,6 +2084,11 @@ module tb_top #(
   `include "tests_governor.svh"
   `include "tests_counters.svh"
   `include "tests_mixed.svh"
+  `include "tests_refresh_guard.svh"
+  `include "tests_mr4_temp.svh"
+  `include "tests_phy_maint.svh"
+  `include "tests_read_order.svh"
+  `include "tests_ds_admission.svh"
 
   // Test selection
   initial begin
@@ -2123,6 +2128,11 @@ module tb_top #(
       "governor": test_governor();
       "counters": test_counters();
       "mixed": test_mixed();
+      "refresh_guarantee": test_refresh_guarantee();
+      "mr4_temperature": test_mr4_temperature();
+      "phy_maintenance": test_phy_maintenance();
+      "read_order_ids": test_read_order_ids();
+      "deep_sleep_admission": test_deep_sleep_admission();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");

@@ -1,2 +1,0 @@
--f dv/tb/tb_large.f
--f dv/tb/checkers.f

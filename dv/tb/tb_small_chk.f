@@ -1,2 +1,0 @@
--f dv/tb/tb_small.f
--f dv/tb/checkers.f
