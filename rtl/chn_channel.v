@@ -221,6 +221,7 @@ module chn_channel #(
   wire [CHN_CD_W-1:0] osc_req_cd;
   wire osc_req_ready;
   wire [NB-1:0] ref_block_act;
+  wire [NB-1:0] ref_block_col;
   wire ref_due;
 
   // Write data RAM read port
@@ -297,6 +298,7 @@ module chn_channel #(
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
       .ref_block_act(ref_block_act),
+      .ref_block_col(ref_block_col),
       .pwr_hold(pwr_hold),
       .upd_hold(upd_hold),
       .tm_act_ok(tm_act_ok),
@@ -443,6 +445,7 @@ module chn_channel #(
       .ref_req_cd(ref_req_cd),
       .ref_req_ready(ref_req_ready),
       .ref_block_act(ref_block_act),
+      .ref_block_col(ref_block_col),
       .ref_due(ref_due),
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),

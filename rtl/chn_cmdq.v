@@ -39,6 +39,7 @@ module chn_cmdq #(
     osc_req_cd,
     osc_req_ready,
     ref_block_act,
+    ref_block_col,
     pwr_hold,
     upd_hold,
     tm_act_ok,
@@ -109,6 +110,7 @@ module chn_cmdq #(
   input wire [CHN_CD_W-1:0] osc_req_cd;
   output wire osc_req_ready;
   input wire [NB-1:0] ref_block_act;
+  input wire [NB-1:0] ref_block_col;
   input wire pwr_hold;
   input wire upd_hold;
   input wire [2*NB-1:0] tm_act_ok;
@@ -616,6 +618,7 @@ module chn_cmdq #(
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
       .ref_block_act(ref_block_act),
+      .ref_block_col(ref_block_col),
       .pwr_hold(pwr_hold),
       .upd_hold(upd_hold),
       .tm_act_ok(tm_act_ok),

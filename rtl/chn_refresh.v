@@ -20,6 +20,7 @@ module chn_refresh #(
     ref_req_cd,
     ref_req_ready,
     ref_block_act,
+    ref_block_col,
     ref_due,
     ref_clear,
     ref_debt,
@@ -49,6 +50,7 @@ module chn_refresh #(
   output wire [CHN_CD_W-1:0] ref_req_cd;
   input wire ref_req_ready;
   output wire [NUM_BANKS-1:0] ref_block_act;
+  output reg [NUM_BANKS-1:0] ref_block_col;
   output wire ref_due;
   output wire ref_clear;
   output wire [CHN_CR_DEBT_W-1:0] ref_debt;
@@ -202,7 +204,12 @@ module chn_refresh #(
 
   wire mandatory = cfg_enable & init_done & (debt_q >= limit_s);
   wire debt_pos = debt_q > 7'sd0;
-  wire wake_debt = debt_pos & (debt_q >= limit_s - 7'sd1);
+  wire near_limit = debt_q >= limit_s - 7'sd1;
+  wire wake_debt = debt_pos & near_limit;
+
+  // A tick that brings the debt to the limit is due in its own cycle, so that no self-refresh
+  // entry can start in the cycle the debt reaches the limit
+  wire tick_due = cfg_enable & tick & near_limit;
 
   // Read MR4 periodically
   reg [CHN_CR_MR4_INTERVAL_W-1:0] mr4_count_q;
@@ -224,6 +231,10 @@ module chn_refresh #(
   reg armed_self_q;
 
   wire job_issue = ref_req_valid & ref_req_ready;
+
+  // Advance the per-bank pointer past the bank just refreshed
+  wire [BI_W-1:0] rr_bank_d = ~refpb_hit[rr_bank_q] ? rr_bank_q :
+      (rr_bank_q == LAST_BANK) ? {BI_W{1'b0}} : rr_bank_q + 1'b1;
   wire job_done;
 
   // Pick the lowest bank that needs RFM
@@ -335,10 +346,7 @@ module chn_refresh #(
       job_bank_q <= job_bank_d;
       job_all_q <= job_all_d;
 
-      // Advance the per-bank pointer past the bank just refreshed
-      if (refpb_hit[rr_bank_q]) begin
-        rr_bank_q <= (rr_bank_q == LAST_BANK) ? {BI_W{1'b0}} : rr_bank_q + 1'b1;
-      end
+      rr_bank_q <= rr_bank_d;
 
       // Stay off the bus from self-refresh entry to the swap
       if (!sw_armed) begin
@@ -421,8 +429,22 @@ module chn_refresh #(
 
   assign ref_block_act = job_banks | mand_banks | raa_block_q;
 
+  // Stop column commands to the banks of an urgent refresh, so that its PRE or PREA is not
+  // pushed out by page hits. Registered from the next debt, so it matches mand_banks.
+  wire mandatory_d = cfg_enable & init_done & (debt_d >= limit_s);
+  integer n;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_block_col <= {NB{1'b0}};
+    end else begin
+      for (n = 0; n < NB; n = n + 1) begin
+        ref_block_col[n] <= mandatory_d & (~cfg_per_bank | (rr_bank_d == n[BI_W-1:0]));
+      end
+    end
+  end
+
   // Status
-  wire need_wake = mandatory | (cfg_enable & wake_debt) | want_mr4 | want_rfm;
+  wire need_wake = mandatory | tick_due | (cfg_enable & wake_debt) | want_mr4 | want_rfm;
   // A job left over from the cycle of a power-down entry is dropped and wakes nothing
   assign ref_due = init_done & ((st_active & (job_q != JOB_NONE)) | ((st_active | st_pd) & need_wake));
   assign ref_clear = ~mandatory;

@@ -50,6 +50,7 @@ module chn_sched #(
     osc_req_cd,
     osc_req_ready,
     ref_block_act,
+    ref_block_col,
     pwr_hold,
     upd_hold,
     tm_act_ok,
@@ -139,6 +140,7 @@ module chn_sched #(
   input wire [CHN_CD_W-1:0] osc_req_cd;
   output wire osc_req_ready;
   input wire [NB-1:0] ref_block_act;
+  input wire [NB-1:0] ref_block_col;
   input wire pwr_hold;
   input wire upd_hold;
   input wire [2*NB-1:0] tm_act_ok;
@@ -264,7 +266,7 @@ module chn_sched #(
     for (b = 0; b < NB; b = b + 1) begin
       key_col = col_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
       hit_cand = (col_wr ? s1_wr_v[b] : s1_rd_v[b]) & key_col[K_HIT];
-      base_ok = hit_cand & s1_fresh & ~touched_q[b] & (col_wr | rrb_avail);
+      base_ok = hit_cand & s1_fresh & ~touched_q[b] & ~ref_block_col[b] & (col_wr | rrb_avail);
       col_ok0[b] = free[0] & (col_wr ? tm_wr_ok[b] : tm_rd_ok[b]);
       col_ok1[b] = free[1] & (col_wr ? tm_wr_ok[NB+b] : tm_rd_ok[NB+b]);
       col_elig[b] = base_ok & (~tm_wck_synced | col_ok0[b] | col_ok1[b]);

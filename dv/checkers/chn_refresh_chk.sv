@@ -12,9 +12,12 @@ module chn_refresh_chk #(
     pstate,
     debt_q,
     job_q,
+    rr_bank_q,
     tm_bank_open,
     ref_req_valid,
     ref_req_cd,
+    ref_block_act,
+    ref_block_col,
     ref_clear,
     ref_debt
 );
@@ -31,9 +34,12 @@ module chn_refresh_chk #(
   input wire [CHN_PST_W-1:0] pstate;
   input wire [6:0] debt_q;
   input wire [1:0] job_q;
+  input wire [$clog2(NUM_BANKS)-1:0] rr_bank_q;
   input wire [NUM_BANKS-1:0] tm_bank_open;
   input wire ref_req_valid;
   input wire [CHN_CD_W-1:0] ref_req_cd;
+  input wire [NUM_BANKS-1:0] ref_block_act;
+  input wire [NUM_BANKS-1:0] ref_block_col;
   input wire ref_clear;
   input wire [CHN_CR_DEBT_W-1:0] ref_debt;
 
@@ -48,11 +54,38 @@ module chn_refresh_chk #(
   wire stable_cfg = (cfg_prev == cfg_ref);
   wire signed [6:0] debt = $signed(debt_q);
 
+  // A lower limit written under a higher debt leaves an excess that may only shrink
+  wire over_limit = debt > $signed({3'b000, limit});
+  reg lowered_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lowered_q <= 1'b0;
+    else lowered_q <= over_limit & (lowered_q | ~stable_cfg);
+  end
+
   a_debt_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) stable_cfg |-> debt <= $signed(
-      {3'b000, limit}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (stable_cfg && over_limit) |-> (lowered_q && debt <= $past(
+      debt
+  )))
   else $error("refresh: debt %0d above its limit %0d", debt, limit);
+
+  // Banks of a refresh at the limit take neither ACT nor column commands
+  wire enabled = init_done && cfg_ref[CHN_CR_ENABLE];
+  wire mandatory = enabled && (debt >= $signed({3'b000, limit}));
+  wire [NUM_BANKS-1:0] urgent_banks = !mandatory ? '0 :
+      cfg_ref[CHN_CR_PER_BANK] ? (NUM_BANKS'(1) << rr_bank_q) : '1;
+
+  a_block_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n) (stable_cfg && init_done == $past(
+      init_done
+  )) |-> (ref_block_col == urgent_banks && (ref_block_act & urgent_banks) == urgent_banks))
+  else
+    $error(
+        "refresh: column block %h, ACT block %h for urgent banks %h",
+        ref_block_col,
+        ref_block_act,
+        urgent_banks
+    );
 
   a_debt_credit :
   assert property (@(posedge clk) disable iff (!rst_n) stable_cfg |-> debt >= -$signed(
@@ -114,9 +147,12 @@ bind chn_refresh chn_refresh_chk #(
     .pstate(pstate),
     .debt_q(debt_q),
     .job_q(job_q),
+    .rr_bank_q(rr_bank_q),
     .tm_bank_open(tm_bank_open),
     .ref_req_valid(ref_req_valid),
     .ref_req_cd(ref_req_cd),
+    .ref_block_act(ref_block_act),
+    .ref_block_col(ref_block_col),
     .ref_clear(ref_clear),
     .ref_debt(ref_debt)
 );

@@ -61,6 +61,7 @@ module tb_chn_cmdq;
   reg osc_req_valid = 1'b0;
   reg [CHN_CD_W-1:0] osc_req_cd = '0;
   reg [NB-1:0] ref_block_act = '0;
+  reg [NB-1:0] ref_block_col = '0;
   reg pwr_hold = 1'b0;
   reg upd_hold = 1'b0;
   reg [2*NB-1:0] tm_act_ok = '0;
@@ -139,6 +140,7 @@ module tb_chn_cmdq;
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
       .ref_block_act(ref_block_act),
+      .ref_block_col(ref_block_col),
       .pwr_hold(pwr_hold),
       .upd_hold(upd_hold),
       .tm_act_ok(tm_act_ok),
@@ -393,6 +395,8 @@ module tb_chn_cmdq;
         wr = (cmd == CHN_CMD_WR);
         if (!ok_col(b, c, wr))
           fail($sformatf("%s to bank %0d breaks the model timing", wr ? "WR" : "RD", b));
+        if (ref_block_col[b])
+          fail($sformatf("%s to bank %0d while its refresh blocks columns", wr ? "WR" : "RD", b));
         if (m_row[b] != cd[CHN_CD_ROW+:CHN_ROW_W])
           fail($sformatf(
                "column command to bank %0d row %0h, open row %0h",
@@ -1166,16 +1170,19 @@ module tb_chn_cmdq;
 
   task automatic refresh_all();
     ref_block_act = '1;
+    ref_block_col = '1;
     step(2);
     ref_q.push_back(make_cd(CHN_CMD_PREA, 0));
     while (ref_q.size() > 0) step(1);
     ref_q.push_back(make_cd(CHN_CMD_REFAB, 0));
     while (ref_q.size() > 0) step(1);
     ref_block_act = '0;
+    ref_block_col = '0;
   endtask
 
   task automatic refresh_bank(input int b);
     ref_block_act[b] = 1'b1;
+    ref_block_col[b] = 1'b1;
     step(2);
     // Withdraw the precharge if the scheduler closes the bank first
     if (m_open[b]) begin
@@ -1188,6 +1195,7 @@ module tb_chn_cmdq;
     ref_q.push_back(make_cd(CHN_CMD_REFPB, b));
     while (ref_q.size() > 0) step(1);
     ref_block_act[b] = 1'b0;
+    ref_block_col[b] = 1'b0;
   endtask
 
   task automatic test_dr3();

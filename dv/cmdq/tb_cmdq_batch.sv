@@ -127,6 +127,7 @@ module tb_cmdq_batch;
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
       .ref_block_act(ref_block_act),
+      .ref_block_col({NB{1'b0}}),
       .pwr_hold(pwr_hold),
       .upd_hold(upd_hold),
       .tm_act_ok(tm_act_ok),

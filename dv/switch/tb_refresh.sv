@@ -36,6 +36,7 @@ module tb_refresh;
   wire [CHN_CD_W-1:0] ref_req_cd;
   wire ref_req_ready;
   wire [NB-1:0] ref_block_act;
+  wire [NB-1:0] ref_block_col;
   wire ref_due;
   wire ref_clear;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
@@ -61,6 +62,7 @@ module tb_refresh;
       .ref_req_cd(ref_req_cd),
       .ref_req_ready(ref_req_ready),
       .ref_block_act(ref_block_act),
+      .ref_block_col(ref_block_col),
       .ref_due(ref_due),
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),

@@ -24,6 +24,7 @@ module tb_refresh_reset;
   wire ref_req_valid;
   wire [CHN_CD_W-1:0] ref_req_cd;
   wire [NB-1:0] ref_block_act;
+  wire [NB-1:0] ref_block_col;
   wire ref_due;
   wire ref_clear;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
@@ -50,6 +51,7 @@ module tb_refresh_reset;
       .ref_req_cd(ref_req_cd),
       .ref_req_ready(1'b0),
       .ref_block_act(ref_block_act),
+      .ref_block_col(ref_block_col),
       .ref_due(ref_due),
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
