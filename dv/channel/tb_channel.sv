@@ -533,6 +533,37 @@ module tb_channel
     end
   end
 
+  // Refresh debt seen on the DFI, counted from the programmed interval and the REF commands
+  bit debt_watch;
+  longint debt_watch_start;
+  longint refs_seen;
+  int debt_peak;
+  int debt_over;
+
+  always @(posedge clk) begin
+    if (rst_n && debt_watch) begin
+      int c;
+      int est;
+      for (int ph = 0; ph < CHN_PHASES; ph++) begin
+        c = int'(dfi_cmd[ph*CHN_CMD_W+:CHN_CMD_W]);
+        if (c == CHN_CMD_REFPB) refs_seen++;
+        if (c == CHN_CMD_REFAB) refs_seen += cfg_ref[CHN_CR_PER_BANK] ? NUM_BANKS : 1;
+      end
+      est = int'((cycle - debt_watch_start) / cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W] -
+                 refs_seen);
+      if (est > debt_peak) debt_peak = est;
+      // One interval of slack covers the phase of the controller's interval counter
+      if (est > REF_DEBT_LIMIT + 1 || ref_debt > REF_DEBT_LIMIT) begin
+        debt_over++;
+        if (debt_over <= 5)
+          error(
+              $sformatf(
+              "refresh debt %0d on the DFI, %0d reported, limit %0d", est, ref_debt, REF_DEBT_LIMIT
+              ));
+      end
+    end
+  end
+
   // Configuration defaults of every case
   task automatic configure();
     for (int p = 0; p < NUM_PORTS; p++)
@@ -601,6 +632,7 @@ module tb_channel
     offered_reads = 0;
     offered_writes = 0;
     max_read_latency = 0;
+    debt_watch = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
@@ -835,6 +867,34 @@ module tb_channel
     end_case();
   endtask
 
+  // Page hits to one bank at full rate while refresh is postponed to its limit
+  task automatic case_refresh_hot_bank();
+    longint row_base;
+    start_case("refresh_hot_bank", 100, 100);
+    refs_seen = 0;
+    debt_peak = 0;
+    debt_over = 0;
+    debt_watch_start = cycle;
+    debt_watch = 1'b1;
+    // Bank 5 (line address bits 4, 3, 1, 0 = 0101 in the map's order), one row, 32 columns
+    row_base = (longint'(37) << 11) | 5'b01001;
+    for (int i = 0; i < 6000; i++) begin
+      longint laddr;
+      laddr = row_base | (longint'(rand_below(32)) << 5);
+      if (rand_below(2) == 0) push_write(rand_below(NUM_PORTS), laddr);
+      else push_read(rand_below(NUM_PORTS), laddr);
+    end
+    drain(200000);
+    debt_watch = 1'b0;
+    $display("[tb_channel] refresh_hot_bank: %0d refreshes, peak debt %0d on the DFI, limit %0d",
+             refs_seen, debt_peak, REF_DEBT_LIMIT);
+    if (debt_peak < REF_DEBT_LIMIT - 1)
+      error($sformatf("debt peaked at %0d, so refresh was never postponed to its limit", debt_peak
+            ));
+    read_back();
+    end_case();
+  endtask
+
   // Review case 1: a read slot recycled twice while a linked write waits
   task automatic case_generation_wrap();
     start_case("generation_wrap", 100, 60);
@@ -969,6 +1029,7 @@ module tb_channel
     if (only == "all" || only == "mixed") case_mixed();
     if (only == "all" || only == "updates") case_updates();
     if (only == "all" || only == "power") case_power();
+    if (only == "all" || only == "refresh_hot_bank") case_refresh_hot_bank();
 
     model_errors = u_phy.error_count();
     $display("[tb_channel] %0d data errors, %0d model violations, %0d utilization targets missed",
