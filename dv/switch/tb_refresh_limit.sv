@@ -104,7 +104,7 @@ module tb_refresh_limit;
       if (first_tick < 0 && init_done && ref_debt == prev_debt + 1) begin
         first_tick = cyc - 1;
         model_debt = ref_debt;
-        model_on = 1;
+        model_on   = 1;
         $display("[%0d] limit %0d: first tick in cycle %0d", cyc, limit, first_tick);
       end
       prev_debt = ref_debt;
@@ -116,7 +116,8 @@ module tb_refresh_limit;
         end
         if (model_debt > limit) fail($sformatf("debt %0d above the limit %0d", model_debt, limit));
       end
-      if (ref_debt > limit) fail($sformatf("reported debt %0d above the limit %0d", ref_debt, limit));
+      if (ref_debt > limit)
+        fail($sformatf("reported debt %0d above the limit %0d", ref_debt, limit));
 
       // Plan the next power state
       if (in_self && cyc + 1 == plan_exit) begin
@@ -163,14 +164,15 @@ module tb_refresh_limit;
     entries = 0;
     entries_near_tick = 0;
     for (int e = 0; e < EPISODES; e++) begin
-      next_tick = first_tick + ((cyc - first_tick) / INTERVAL + 2) * INTERVAL;
+      next_tick  = first_tick + ((cyc - first_tick) / INTERVAL + 2) * INTERVAL;
       plan_enter = next_tick - 2 + (e % 5);
-      plan_exit = next_tick + INTERVAL - 1 - (e / 5) % 4;
+      plan_exit  = next_tick + INTERVAL - 1 - (e / 5) % 4;
       while (cyc < next_tick + 2 * INTERVAL) @(posedge clk);
       if (pstate != CHN_PST_ACTIVE) fail("self-refresh stand-in did not exit");
     end
-    $display("[%0d] limit %0d: %0d self-refresh entries, %0d of them within two cycles after a tick",
-             cyc, lim, entries, entries_near_tick);
+    $display(
+        "[%0d] limit %0d: %0d self-refresh entries, %0d of them within two cycles after a tick",
+        cyc, lim, entries, entries_near_tick);
     if (entries < EPISODES / 2) fail($sformatf("only %0d self-refresh entries", entries));
   endtask
 
