@@ -193,3 +193,28 @@ run plants the failing case and must be caught.
        ``switch_refresh_debt``. The blackout still exceeds its budget when
        the PHY relocks faster than tFC, a known issue shown by
        ``switch_unit_fast_relock``
+   * - DR18
+     - Hot lines with RFM keep one bank's page hits flowing while its refresh
+       is at the debt limit. The refresh blocks only ACTs, so each RD or WR
+       restarts tRTP or tWRPRE, its PRE waits past the next tick and the debt
+       reaches 9 to 11 against a limit of 8.
+     - high
+     - An urgent refresh (debt at DEBT_LIMIT) also blocks RD and WR to its
+       banks in the global pick, from the cycle after the tick, and its PRE
+       or PREA issues ahead of the pick. Its REF command then issues within
+       a bound W of the timing parameters, and the specification requires W
+       to fit in one refresh interval.
+     - Channel cases ``dr3`` (``channel_refresh_debt``) and
+       ``refresh_hot_bank``. Command queue test (no column command to a
+       blocked bank). Refresh checker (debt limit, urgent block) in every
+       testbench with a refresh manager. Proof ``refresh``
+   * - DR19
+     - At a debt limit of 1, the power manager enters self-refresh in the
+       cycle a tick raises the debt to the limit, because the debt was 0 and
+       nothing was due in the cycle before. The device leaves self-refresh
+       just before the next tick and the debt ends one over the limit.
+     - high
+     - The refresh manager signals a refresh due in the cycle of a tick that
+       brings the debt to DEBT_LIMIT, so no self-refresh entry starts then.
+     - Refresh unit test ``refresh_limit_unit`` (entries around each tick at
+       limits 1 to 3). Proof ``refresh`` (every limit from 1 to 15)

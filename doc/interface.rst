@@ -1735,11 +1735,20 @@ interval is scaled by the MR4 code when MR4_EN is set.
 Each interval adds one to the refresh debt of the channel and each refresh
 command removes one. While traffic is pending the refresh manager postpones
 refresh, up to DEBT_LIMIT. When the channel is idle it pulls refresh in, down
-to a debt of minus CREDIT. At DEBT_LIMIT refresh becomes mandatory. A
-mandatory refresh blocks new ACTs to the banks it needs, closes them and
-issues before anything else but the sequencer. The debt never exceeds
-DEBT_LIMIT, also across a switch. While the device is in self-refresh (SR,
-SRPD or DS) the debt is frozen and the device refreshes itself.
+to a debt of minus CREDIT. While the device is in self-refresh (SR, SRPD or
+DS) the debt does not grow, because the device refreshes itself, and each
+interval there pays back one command of a positive debt. The debt never
+exceeds DEBT_LIMIT, also across a switch, as long as you keep to the
+programming rules below.
+
+At DEBT_LIMIT refresh becomes urgent. The refresh manager drops an RFM or MR4
+read that has not issued yet and starts the refresh at once. From the cycle
+after the tick that raised the debt to DEBT_LIMIT, no ACT, RD or WR is issued
+to the banks the refresh needs, which are its bank for REFPB and every bank
+for REFAB. Its PRE or PREA, and then its REFPB or REFAB, issue as soon as the
+timing parameters allow, ahead of any command the scheduler would pick for
+those banks. Only the sequencer's commands go first. An urgent refresh wakes
+the channel from power-down.
 
 With MR4_EN set, the refresh manager reads MR4 every MR4_INTERVAL cycles. The
 codes above scale the interval by a power of two. Codes 000 and 111 also set
@@ -1750,6 +1759,65 @@ per ACT. At IMT the refresh manager issues RFMPB to that bank. At MMT, ACTs
 to the bank are blocked until its count falls. A refresh of the bank (REFAB,
 or REFPB of that bank) removes REF_DEC and an RFMPB removes RFM_DEC, never
 below zero.
+
+The REF command of an urgent refresh issues at most W controller cycles after
+the tick that raised the debt to DEBT_LIMIT. In the formula, r is the number
+of CK per controller cycle (2 at 6400 MT/s, 1 at 3200 MT/s and 1/2 at 1600
+MT/s), and ceil(t) stands for t / r rounded up to whole cycles, for a timing
+parameter t in CK::
+
+   W = 4 + X + U + max(ceil(max(tRAS, tRTP, tWRPRE)) + ceil(tRP) + 1, ceil(S))
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+     - What it covers
+   * - 4
+     -
+     - The debt and job registers, and dropping an RFM or MR4 read that has
+       not issued
+   * - X
+     - ceil(tCKE + tXP) + L + 3 with PD_EN set, otherwise 0
+     - A power-down entered just before the tick. It lasts at least tCKE,
+       and L is the time the PHY takes to drop ``dfi_lp_ack`` (at most
+       HS_TIMEOUT cycles when HS_TIMEOUT is not 0).
+   * - U
+     - Set by the PHY
+     - The longest time that PHY-requested and controller-requested update
+       windows hold the command bus within one refresh interval
+   * - max(tRAS, tRTP, tWRPRE)
+     -
+     - From the last ACT, RD or WR to the refresh's banks, all issued no
+       later than the tick, to its PRE or PREA
+   * - tRP
+     - tRPpb for REFPB, tRPab for REFAB
+     - From the PRE or PREA to the REF command
+   * - 1
+     -
+     - The step from the PRE request to the REF request
+   * - S
+     - max(tpbR2pbR, tRFMpb, tMRR) for REFPB, max(tRFCab, tRFMpb, tMRR) for
+       REFAB
+     - The previous refresh command, an RFMPB to the same bank issued before
+       the refresh started, and an MR4 or oscillator read
+
+The terms add up causes that can follow each other, so W is an upper bound,
+not a typical wait.
+
+The debt stays within DEBT_LIMIT only if an urgent refresh ends before the
+next tick. You must therefore program
+
+* W < P, where P is REF_INTERVAL, or REF_INTERVAL / 4 with MR4_EN set, the
+  shortest interval the MR4 codes produce,
+* with SR_EN set, also ceil(tXSR) + 4 + U + ceil(S) < P, because a
+  self-refresh exit can come just before the tick that raises the debt to
+  DEBT_LIMIT, and no command issues for tXSR after it.
+
+An idle channel pulls refresh in before its self-refresh timer expires, so
+the debt at self-refresh entry is usually far below DEBT_LIMIT. The second
+rule covers the case where it is not.
 
 Power states
 ~~~~~~~~~~~~
