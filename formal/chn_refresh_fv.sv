@@ -7,7 +7,8 @@ module chn_refresh_fv #(
     parameter integer SWAP_MAX = 16,
     parameter integer PERIOD_MIN = 24,
     parameter integer MARGIN = 2,
-    parameter integer LIMIT_MIN = 1
+    parameter integer LIMIT_MIN = 1,
+    parameter integer LIMIT_MAX = 15
 ) (
     clk,
     rst_n,
@@ -47,6 +48,7 @@ module chn_refresh_fv #(
   wire ref_req_valid;
   wire [CHN_CD_W-1:0] ref_req_cd;
   wire [NB-1:0] ref_block_act;
+  wire [NB-1:0] ref_block_col;
   wire ref_due;
   wire ref_clear;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
@@ -74,6 +76,7 @@ module chn_refresh_fv #(
       .ref_req_cd   (ref_req_cd),
       .ref_req_ready(ref_req_ready),
       .ref_block_act(ref_block_act),
+      .ref_block_col(ref_block_col),
       .ref_due      (ref_due),
       .ref_clear    (ref_clear),
       .ref_debt     (ref_debt),
@@ -98,6 +101,7 @@ module chn_refresh_fv #(
     if (!init_q) assume (cfg_ref == cfg_q);
     assume ((cfg_interval >> 2) >= PERIOD_MIN);
     assume (cfg_limit >= LIMIT_MIN);
+    assume (cfg_limit <= LIMIT_MAX);
   end
 
   // Initialization completes once
@@ -113,6 +117,12 @@ module chn_refresh_fv #(
   assign iss_cd[CHN_CD_W-1:0] = grant ? ref_req_cd : env_cd[CHN_CD_W-1:0];
   assign iss_cd[2*CHN_CD_W-1:CHN_CD_W] = env_cd[2*CHN_CD_W-1:CHN_CD_W];
 
+  // Power state and switch history
+  reg [2:0] pst_q;
+  reg armed_q;
+  reg armed_exit_q;
+  reg ref_due_q;
+
   // Other traffic never refreshes and never activates a blocked or open bank
   genvar ph;
   generate
@@ -127,6 +137,10 @@ module chn_refresh_fv #(
           if (cmd == CHN_CMD_ACT) begin
             assume (!ref_block_act[bank[BI_W-1:0]]);
             assume (!bank_open_q[bank[BI_W-1:0]]);
+            // A bank opens only in the active state, and never from self-refresh entry to the
+            // swap, because the active copy is empty and the shadow copy waits
+            assume (pstate == CHN_PST_ACTIVE);
+            assume (!sw_armed || (pst_q == CHN_PST_ACTIVE && !armed_exit_q));
           end
         end
         if (ph == 0 && grant) assume (!valid);
@@ -158,10 +172,6 @@ module chn_refresh_fv #(
   end
 
   // Device power state: legal steps only, self-refresh entered with banks closed
-  reg [2:0] pst_q;
-  reg armed_q;
-  reg armed_exit_q;
-  reg ref_due_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_due_q <= 1'b0;
@@ -228,8 +238,9 @@ module chn_refresh_fv #(
     assume (wait_swap_q < SWAP_MAX);
   end
 
-  // Debt never passes its limit
   wire signed [6:0] debt = dut.debt_q;
+
+  // Debt never passes its limit
   always @(posedge clk) begin
     if (rst_n) begin
       a_debt_limit : assert (debt <= $signed({3'b000, cfg_limit}));

@@ -17,7 +17,7 @@ proofs=(
   "timing_6400_bmc7 chn_timing.sby bmc_6400"
   "timing_3200_bmc14 chn_timing.sby bmc_3200"
   "timing_1600_bmc15 chn_timing.sby bmc_1600"
-  "refresh chn_refresh.sby prove"
+  "refresh chn_refresh.sby prove_limit1"
   "refresh_limit2 chn_refresh.sby prove_limit2"
   "regulator_small chn_regulator.sby prove_small"
   "regulator_large chn_regulator.sby prove_large"
