@@ -50,6 +50,7 @@ module chn_sched #(
     osc_req_cd,
     osc_req_ready,
     ref_block_act,
+    ref_block_col,
     pwr_hold,
     upd_hold,
     tm_act_ok,
@@ -142,6 +143,7 @@ module chn_sched #(
   input wire [CHN_CD_W-1:0] osc_req_cd;
   output wire osc_req_ready;
   input wire [NB-1:0] ref_block_act;
+  input wire [NB-1:0] ref_block_col;
   input wire pwr_hold;
   input wire upd_hold;
   input wire [2*NB-1:0] tm_act_ok;
@@ -270,7 +272,7 @@ module chn_sched #(
     for (b = 0; b < NB; b = b + 1) begin
       key_col = col_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
       hit_cand = (col_wr ? s1_wr_v[b] : s1_rd_v[b]) & key_col[K_HIT];
-      base_ok = hit_cand & s1_fresh & ~touched_q[b] & (col_wr | rrb_avail);
+      base_ok = hit_cand & s1_fresh & ~touched_q[b] & ~ref_block_col[b] & (col_wr | rrb_avail);
       col_ok0[b] = free[0] & (col_wr ? tm_wr_ok[b] : tm_rd_ok[b]);
       col_ok1[b] = free[1] & (col_wr ? tm_wr_ok[NB+b] : tm_rd_ok[NB+b]);
       col_elig[b] = base_ok & (~tm_wck_synced | col_ok0[b] | col_ok1[b]);
@@ -648,7 +650,8 @@ module chn_sched #(
       prep_want[b] = (col_wr ? (s1_rd_v[b] & ~s1_rd_key[b*KEY_W+K_HIT] & ~s1_rd_open[b]) :
           (s1_wr_v[b] & ~s1_wr_key[b*KEY_W+K_HIT] & ~s1_wr_open[b])) & ~batch_v[b] &
           ~tm_bank_open[b] & ~ref_block_act[b] & s1_fresh & ~touched_q[b];
-      batch_hit[b] = col_wr ? s1_wr_key[b*KEY_W+K_HIT] : s1_rd_key[b*KEY_W+K_HIT];
+      batch_hit[b] = (col_wr ? s1_wr_key[b*KEY_W+K_HIT] : s1_rd_key[b*KEY_W+K_HIT]) &
+          ~ref_block_col[b];
       batch_miss[b] = batch_v[b] & ~batch_hit[b];
     end
   end
