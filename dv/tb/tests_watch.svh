@@ -72,17 +72,20 @@
   //
   // The blackout starts at the later of the end of the last data transfer at the old rate and
   // the end of any refresh that was mandatory at arming, or at arming when the active copies were
-  // empty then. Arming is not visible on the DFI, so it is bounded. It comes after the last
-  // preparation MRW and after every preparation refresh, and before SRE. With a column command
-  // after the last preparation MRW, requests were in the active copies, so the start is the later
-  // of the data and the mandatory refresh. Without one, the copies were empty and the start lies
-  // between the last preparation command and SRE. A refresh counts as mandatory at arming when
-  // the device model's refresh debt, in the controller's commands, was at DEBT_LIMIT at the last
-  // preparation command. The check uses the earliest start and the first queue command, the
-  // longest reading, and the report gives the shortest reading as well.
+  // empty then. Neither arming nor the controller's refresh debt is visible on the DFI, so both
+  // are bounded. The preparation pulls refresh in until the debt is zero, so no refresh is
+  // mandatory at arming. Arming comes after the last preparation MRW and before the first SRE.
+  // With a column command after that MRW, requests were in the active copies, and the start is
+  // the end of the last data slot. Without one, the copies were empty, and the start lies between
+  // the end of the preparation and the first SRE. A refresh in that gap is a preparation
+  // refresh, because the drain starts none once the copies are empty, and the preparation ends
+  // with its tRFC, because the debt it pays lies outside the blackout. The check takes the
+  // earliest start and the first queue command, the longest reading, and the report gives the
+  // shortest reading as well.
   typedef struct {
     longint t_prep;
     longint t_sre;
+    longint t_sre_last;
     longint t_fsp_op;
     longint t_init;
     longint t_relock;
@@ -94,11 +97,9 @@
     longint t_arm_lo;
     longint t_data;
     longint t_col;
-    longint t_mandatory;
     longint start_lo;
     longint start_hi;
     bit empty_at_arm;
-    int debt_at_arm;
     int from_rate;
     int to_rate;
     bit by_software;
@@ -124,12 +125,9 @@
   longint sw_col_last = -1;
   longint sw_prep_mrw = -1;
   longint sw_prep_ref = -1;
-  longint sw_mandatory_end = -1;
-  int sw_debt_prep = 0;
-  bit sw_mandatory_open = 0;
-  bit sw_per_bank[NC];
   bit sw_init_q = 0;
-  bit sw_complete_q = 0;
+  logic [NC-1:0] sw_complete_q = '0;
+  logic [NC-1:0] sw_relocked = '0;
   int sw_budget_misses = 0;
   int sw_undecided = 0;
   longint sw_blackout_max = 0;
@@ -138,20 +136,6 @@
   function automatic longint max_of(longint a, longint b);
     return (a > b) ? a : b;
   endfunction
-
-  // Refresh debt of a channel in the controller's refresh commands, from the device model
-  function automatic int watch_debt_commands(int c);
-    int sixteenths = (c == 0) ? g_ch[0].u_phy.u_device.debt16 : g_ch[NC-1].u_phy.u_device.debt16;
-    return sw_per_bank[c] ? sixteenths : sixteenths / 16;
-  endfunction
-
-  function automatic int watch_debt_worst();
-    int worst = watch_debt_commands(0);
-    if (NC > 1 && watch_debt_commands(NC - 1) > worst) worst = watch_debt_commands(NC - 1);
-    return worst;
-  endfunction
-
-  initial for (int c = 0; c < NC; c++) sw_per_bank[c] = 1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -167,29 +151,14 @@
         if ((dfi_rddata_en[c*2+:2] | dfi_wrdata_en[c*2+:2]) != 0) sw_data_last = cycle + 1;
         for (int ph = 0; ph < 2; ph++) begin
           automatic logic [4:0] cmd = dfi_cmd[(c*2+ph)*5+:5];
-          automatic int r = watch_rate(c);
-          if (cmd == CHN_CMD_REFAB) sw_per_bank[c] = 0;
-          if (cmd == CHN_CMD_REFPB) sw_per_bank[c] = 1;
           if (cmd == CHN_CMD_RD || cmd == CHN_CMD_WR) sw_col_last = cycle;
           // Preparation commands and the refreshes of the drain
-          if (prep && cmd == CHN_CMD_MRW && !(sre || sw_cur.t_sre >= 0)) begin
-            sw_prep_mrw = cycle;
-            sw_debt_prep = watch_debt_worst();
-            sw_mandatory_open = (sw_debt_prep >= chn_dv_pkg::REF_DEBT_LIMIT);
-            if (!sw_mandatory_open) sw_mandatory_end = -1;
-          end
-          if (prep && (cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB)) begin
-            automatic longint rfc = watch_tp_cycles(r, cmd == CHN_CMD_REFAB ? CHN_TP_TRFCAB : CHN_TP_TRFCPB);
-            if (sw_mandatory_open) begin
-              sw_mandatory_end = max_of(sw_mandatory_end, cycle + rfc);
-              if (watch_debt_commands(c) <= chn_dv_pkg::REF_DEBT_LIMIT) sw_mandatory_open = 0;
-            end else if (sw_col_last < sw_prep_mrw) begin
-              // With the copies empty a refresh that is not mandatory is a preparation refresh
-              sw_prep_ref = cycle;
-            end
-          end
+          if (prep && !sre && cmd == CHN_CMD_MRW) sw_prep_mrw = cycle;
+          if (prep && !sre && (cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB) && sw_col_last < sw_prep_mrw)
+            sw_prep_ref = max_of(sw_prep_ref, cycle + watch_tp_cycles(watch_rate(c), cmd == CHN_CMD_REFAB ?
+                                                                                     CHN_TP_TRFCAB : CHN_TP_TRFCPB));
           if (c == 0 && cmd == CHN_CMD_MRW && dfi_ma[ph*8+:8] == CHN_MR_FSP) mr16 = 1;
-          if (c == 0 && cmd == CHN_CMD_SRE) sre = 1;
+          if (cmd == CHN_CMD_SRE) sre = 1;
           if (c == 0 && cmd == CHN_CMD_MRW && dfi_ma[ph*8+:8] == CHN_MR_FSP && sw_phase == SW_PREP &&
               sw_cur.t_sre >= 0)
             sw_cur.t_fsp_op = cycle;
@@ -208,40 +177,41 @@
             sw_cur.by_software = (sw_request_target >= 0);
             sw_prep_mrw = cycle;
             sw_prep_ref = -1;
-            sw_mandatory_end = -1;
-            sw_debt_prep = watch_debt_worst();
-            sw_mandatory_open = (sw_debt_prep >= chn_dv_pkg::REF_DEBT_LIMIT);
             sw_phase = SW_PREP;
             if (sw_watch_ready) sw_watch_start();
           end
         SW_PREP: begin
-          if ((sre || dfi_init_start[0] === 1'b1) && sw_cur.t_sre < 0) begin
-            sw_cur.t_sre = cycle;
+          if (sre && sw_cur.t_sre < 0) sw_cur.t_sre = cycle;
+          if (sre) sw_cur.t_sre_last = cycle;
+          // Both channels are in self-refresh at the handshake, so no data of the old rate follows
+          if (dfi_init_start[0] === 1'b1 && !sw_init_q) begin
+            if (sw_cur.t_sre < 0) sw_cur.t_sre = cycle;
             sw_cur.t_data = sw_data_last;
             sw_cur.t_col = sw_col_last;
-            sw_cur.t_mandatory = sw_mandatory_end;
-            sw_cur.debt_at_arm = sw_debt_prep;
             sw_cur.empty_at_arm = (sw_col_last < sw_prep_mrw);
             sw_cur.t_arm_lo = max_of(sw_prep_mrw, sw_prep_ref);
-            sw_cur.start_lo = max_of(sw_data_last, sw_mandatory_end);
+            sw_cur.start_lo = sw_data_last;
             if (sw_cur.empty_at_arm) begin
               sw_cur.start_lo = max_of(sw_cur.start_lo, sw_cur.t_arm_lo);
-              sw_cur.start_hi = max_of(sw_cur.start_lo, cycle);
+              sw_cur.start_hi = max_of(sw_cur.start_lo, sw_cur.t_sre);
             end else begin
               sw_cur.start_hi = sw_cur.start_lo;
             end
-          end
-          if (dfi_init_start[0] === 1'b1 && !sw_init_q) begin
             sw_cur.t_init = cycle;
+            sw_relocked = '0;
             sw_cur.to_rate = int'(dfi_frequency[1:0]);
             sw_phase = SW_HANDSHAKE;
           end
         end
-        SW_HANDSHAKE:
-          if (dfi_init_complete[0] === 1'b1 && !sw_complete_q) begin
-            sw_cur.t_relock = cycle;
-            sw_phase = SW_RELOCKED;
-          end
+        // The channels relock on their own, and the switch waits for the slower one
+        SW_HANDSHAKE: begin
+          for (int c = 0; c < NC; c++)
+            if (dfi_init_complete[c] === 1'b1 && !sw_complete_q[c] && !sw_relocked[c]) begin
+              sw_relocked[c] = 1'b1;
+              sw_cur.t_relock = cycle;
+            end
+          if (&sw_relocked) sw_phase = SW_RELOCKED;
+        end
         SW_RELOCKED:
           if (zq) begin
             sw_cur.t_zq = cycle;
@@ -261,17 +231,17 @@
             sw_cur.blackout_lo = settle - sw_cur.start_hi;
             if (sw_cur.blackout > sw_blackout_max) sw_blackout_max = sw_cur.blackout;
             if (sw_cur.blackout_lo > sw_blackout_low_max) sw_blackout_low_max = sw_cur.blackout_lo;
-            $display("[%0t] watch: %s switch %0d -> %0d, prepared at cycle %0d, SRE +%0d, FSP-OP MRW +%0d, handshake +%0d, relock %0d cycles, SRX +%0d, ZQLATCH +%0d, swap +%0d (%s)",
+            $display("[%0t] watch: %s switch %0d -> %0d, prepared at cycle %0d, SRE +%0d and +%0d, FSP-OP MRW +%0d, handshake +%0d, relock %0d cycles, SRX +%0d, ZQLATCH +%0d, swap +%0d (%s)",
                      $time, sw_cur.by_software ? "software" : "governor", sw_cur.from_rate, sw_cur.to_rate,
-                     sw_cur.t_prep, sw_cur.t_sre - sw_cur.t_prep, sw_cur.t_fsp_op - sw_cur.t_prep,
+                     sw_cur.t_prep, sw_cur.t_sre - sw_cur.t_prep, sw_cur.t_sre_last - sw_cur.t_prep,
+                     sw_cur.t_fsp_op - sw_cur.t_prep,
                      sw_cur.t_init - sw_cur.t_prep, relock, sw_cur.t_srx - sw_cur.t_prep,
                      sw_cur.t_zq - sw_cur.t_prep, sw_cur.t_swap - sw_cur.t_prep,
                      queue_cmd ? "first queue command" : "ZQLATCH plus tZQLAT");
-            $display("  blackout %0d cycles (at least %0d), budget %0d (64 + tXSR %0d + relock %0d); start %s at +%0d: last data +%0d, last column command +%0d, last preparation command +%0d, mandatory refresh end %0d (debt %0d commands at arming)",
+            $display("  blackout %0d cycles (at least %0d), budget %0d (64 + tXSR %0d + relock %0d); start %s at +%0d: last data +%0d, last column command +%0d, end of the preparation +%0d",
                      sw_cur.blackout, sw_cur.blackout_lo, sw_cur.budget, txsr, relock,
                      sw_cur.empty_at_arm ? "with empty copies" : "after the drain", sw_cur.start_lo - sw_cur.t_prep,
-                     sw_cur.t_data - sw_cur.t_prep, sw_cur.t_col - sw_cur.t_prep, sw_cur.t_arm_lo - sw_cur.t_prep,
-                     sw_cur.t_mandatory < 0 ? -1 : sw_cur.t_mandatory - sw_cur.t_prep, sw_cur.debt_at_arm);
+                     sw_cur.t_data - sw_cur.t_prep, sw_cur.t_col - sw_cur.t_prep, sw_cur.t_arm_lo - sw_cur.t_prep);
             if (sw_cur.blackout > sw_cur.budget) begin
               sw_budget_misses++;
               if (sw_cur.blackout_lo <= sw_cur.budget) sw_undecided++;
@@ -301,7 +271,7 @@
       endcase
     end
     sw_init_q = (dfi_init_start[0] === 1'b1);
-    sw_complete_q = (dfi_init_complete[0] === 1'b1);
+    for (int c = 0; c < NC; c++) sw_complete_q[c] = (dfi_init_complete[c] === 1'b1);
   end
 
   function automatic int count_switches(bit by_software);
