@@ -2243,3 +2243,30 @@ timing and power-state rules, and every switch blackout against its budget as
        so consecutive lines go to different channels. Every run first checks
        that eight consecutive lines reach the channel, bank group, bank and
        column that the hash gives.
+   * - ``top_governor_race_small``
+     - small
+     - These three tests run the PHY model with a relock of at least 110
+       cycles, longer than tFC, so that a blackout over budget in them is
+       not the known short-relock case. The governor steps 6400 to 3200 after one quiet window, and the
+       testbench learns from switches at rest how long after a swap its
+       request comes. Software then requests 1600 at 25 offsets, one cycle
+       apart, around the governor's request. Each trial must end at 1600,
+       either by one switch (software first, or both in one cycle) or by the
+       governor's switch and then the held software switch. The outcomes must
+       change once, from the first kind to the second, as the offset grows.
+   * - ``top_governor_ds_exit_large``, ``top_governor_ds_exit_small``
+     - large, small
+     - The governor's step-down time after a swap is learned with the power
+       states off. With them on, the channels reach deep sleep, and a read
+       wakes them about 400 cycles before the governor's request, so the
+       request arrives during tXDSM. The step down must come after the exit
+       time and within one window of it, with every read correct.
+   * - ``top_governor_queue_large``, ``top_governor_queue_small``
+     - large, small
+     - At 1600 MT/s every port keeps one-line reads to one bank of channel 0,
+       so the read copy fills while the busy slots stay below HIGH. With
+       QUEUE_HIGH above the queue depth there must be no step for six
+       windows. With QUEUE_HIGH at half the depth the governor must step up
+       to 3200, and a window before the request must hold more than
+       QUEUE_HIGH entries on average, counted from the ports as reads
+       accepted minus RD commands per port, at most the port's cap.

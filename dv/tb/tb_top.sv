@@ -2056,6 +2056,7 @@ module tb_top #(
   `include "tests_governor.svh"
   `include "tests_counters.svh"
   `include "tests_mixed.svh"
+  `include "tests_governor2.svh"
 
   // Test selection
   initial begin
@@ -2095,6 +2096,9 @@ module tb_top #(
       "governor": test_governor();
       "counters": test_counters();
       "mixed": test_mixed();
+      "governor_race": test_governor_race();
+      "governor_ds_exit": test_governor_ds_exit();
+      "governor_queue": test_governor_queue();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
