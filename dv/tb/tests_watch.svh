@@ -76,12 +76,13 @@
   // are bounded. The preparation pulls refresh in until the debt is zero, so no refresh is
   // mandatory at arming. Arming comes after the last preparation MRW and before the first SRE.
   // With a column command after that MRW, requests were in the active copies, and the start is
-  // the end of the last data slot. Without one, the copies were empty, and the start lies between
-  // the end of the preparation and the first SRE. A refresh in that gap is a preparation
-  // refresh, because the drain starts none once the copies are empty, and the preparation ends
-  // with its tRFC, because the debt it pays lies outside the blackout. The check takes the
-  // earliest start and the first queue command, the longest reading, and the report gives the
-  // shortest reading as well.
+  // the end of the last data transfer. That is the last DFI data slot or, at the device pins, up
+  // to two CK later, and the watch takes both. Without a column command, the copies were empty,
+  // and the start lies between the end of the preparation and the first SRE. A refresh in that
+  // gap is a preparation refresh, because the drain starts none once the copies are empty, and
+  // the preparation ends with its tRFC, because the debt it pays lies outside the blackout. The
+  // check takes the earliest start and the first queue command, the longest reading, and the
+  // report gives the shortest reading as well.
   typedef struct {
     longint t_prep;
     longint t_sre;
@@ -195,7 +196,12 @@
               sw_cur.start_lo = max_of(sw_cur.start_lo, sw_cur.t_arm_lo);
               sw_cur.start_hi = max_of(sw_cur.start_lo, sw_cur.t_sre);
             end else begin
-              sw_cur.start_hi = sw_cur.start_lo;
+              // The transfer ends at the device pins up to RL - PHYRDEN or WL - PHYWRDATA later
+              automatic longint pins = max_of(watch_tp_cycles(sw_cur.from_rate, CHN_TP_RL) -
+                                              watch_tp_cycles(sw_cur.from_rate, CHN_TP_PHYRDEN),
+                                              watch_tp_cycles(sw_cur.from_rate, CHN_TP_WL) -
+                                              watch_tp_cycles(sw_cur.from_rate, CHN_TP_PHYWRDATA));
+              sw_cur.start_hi = sw_cur.start_lo + pins;
             end
             sw_cur.t_init = cycle;
             sw_relocked = '0;
