@@ -158,7 +158,8 @@
 
     // Settings kept for the whole run
     u_apb.wr(CHN_REG_MR4_INTERVAL, 32'd2500);
-    u_apb.wr(CHN_REG_RFM_RAA, 32'h1008_3010);
+    // A low RFM threshold, so that RFM comes in every run
+    u_apb.wr(CHN_REG_RFM_RAA, 32'h0804_2008);
     u_apb.wr(CHN_REG_PWR_PD_IDLE, 32'd16);
     u_apb.wr(CHN_REG_PWR_SR_IDLE, 32'd500);
     u_apb.wr(CHN_REG_PWR_SRPD_IDLE, 32'd200);
