@@ -158,8 +158,8 @@
 
     // Settings kept for the whole run
     u_apb.wr(CHN_REG_MR4_INTERVAL, 32'd2500);
-    // A low RFM threshold, so that RFM comes in every run
-    u_apb.wr(CHN_REG_RFM_RAA, 32'h0804_2008);
+    // A lower RFM threshold on one channel, whose runs are shorter, so that RFM comes in every run
+    u_apb.wr(CHN_REG_RFM_RAA, NC == 1 ? 32'h0804_2008 : 32'h1008_3010);
     u_apb.wr(CHN_REG_PWR_PD_IDLE, 32'd16);
     u_apb.wr(CHN_REG_PWR_SR_IDLE, 32'd500);
     u_apb.wr(CHN_REG_PWR_SRPD_IDLE, 32'd200);
