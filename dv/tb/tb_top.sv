@@ -2089,6 +2089,7 @@ module tb_top #(
   `include "tests_phy_maint.svh"
   `include "tests_read_order.svh"
   `include "tests_ds_admission.svh"
+  `include "tests_governor2.svh"
 
   // Test selection
   initial begin
@@ -2133,6 +2134,9 @@ module tb_top #(
       "phy_maintenance": test_phy_maintenance();
       "read_order_ids": test_read_order_ids();
       "deep_sleep_admission": test_deep_sleep_admission();
+      "governor_race": test_governor_race();
+      "governor_ds_exit": test_governor_ds_exit();
+      "governor_queue": test_governor_queue();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");

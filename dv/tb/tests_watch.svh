@@ -69,20 +69,43 @@
 
   // Switch records seen on the DFI. A switch is seen from the MRW of MR16 of its preparation to
   // the first queue command after its ZQLATCH.
+  //
+  // The blackout starts at the later of the end of the last data transfer at the old rate and
+  // the end of any refresh that was mandatory at arming, or at arming when the active copies were
+  // empty then. Neither arming nor the controller's refresh debt is visible on the DFI, so both
+  // are bounded. The preparation pulls refresh in until the debt is zero, so no refresh is
+  // mandatory at arming. Arming comes after the last preparation MRW and before the first SRE.
+  // With a column command after that MRW, requests were in the active copies, and the start is
+  // the end of the last data transfer. That is the last DFI data slot or, at the device pins, up
+  // to two CK later, and the watch takes both. Without a column command, the copies were empty,
+  // and the start lies between the end of the preparation and the first SRE. A refresh in that
+  // gap is a preparation refresh, because the drain starts none once the copies are empty, and
+  // the preparation ends with its tRFC, because the debt it pays lies outside the blackout. The
+  // check takes the earliest start and the first queue command, the longest reading, and the
+  // report gives the shortest reading as well.
   typedef struct {
     longint t_prep;
     longint t_sre;
+    longint t_sre_last;
+    longint t_fsp_op;
     longint t_init;
     longint t_relock;
+    longint t_srx;
     longint t_zq;
     longint t_first;
     longint t_swap;
-    longint start_late;
-    longint start_early;
+    longint t_settle;
+    longint t_arm_lo;
+    longint t_data;
+    longint t_col;
+    longint start_lo;
+    longint start_hi;
+    bit empty_at_arm;
     int from_rate;
     int to_rate;
     bit by_software;
     longint blackout;
+    longint blackout_lo;
     longint budget;
   } watch_switch_t;
 
@@ -100,14 +123,16 @@
   bit sw_watch_ready = 0;
   longint sw_last_swap = 0;
   longint sw_data_last = -1;
-  longint sw_ref_end = -1;
-  longint sw_mrw_last = -1;
-  longint sw_exit_end = -1;
+  longint sw_col_last = -1;
+  longint sw_prep_mrw = -1;
+  longint sw_prep_ref = -1;
   bit sw_init_q = 0;
-  bit sw_complete_q = 0;
+  logic [NC-1:0] sw_complete_q = '0;
+  logic [NC-1:0] sw_relocked = '0;
   int sw_budget_misses = 0;
+  int sw_undecided = 0;
   longint sw_blackout_max = 0;
-  longint sw_blackout_early_max = 0;
+  longint sw_blackout_low_max = 0;
 
   function automatic longint max_of(longint a, longint b);
     return (a > b) ? a : b;
@@ -122,19 +147,23 @@
       automatic bit sre = 0;
       automatic bit zq = 0;
       automatic bit queue_cmd = 0;
+      automatic bit prep = (sw_phase == SW_PREP && sw_cur.t_sre < 0);
       for (int c = 0; c < NC; c++) begin
-        if ((dfi_rddata_en[c*2+:2] | dfi_wrdata_en[c*2+:2]) != 0) sw_data_last = cycle;
+        if ((dfi_rddata_en[c*2+:2] | dfi_wrdata_en[c*2+:2]) != 0) sw_data_last = cycle + 1;
         for (int ph = 0; ph < 2; ph++) begin
           automatic logic [4:0] cmd = dfi_cmd[(c*2+ph)*5+:5];
-          automatic int r = watch_rate(c);
-          if (cmd == CHN_CMD_REFAB) sw_ref_end = max_of(sw_ref_end, cycle + watch_tp_cycles(r, CHN_TP_TRFCAB));
-          if (cmd == CHN_CMD_REFPB) sw_ref_end = max_of(sw_ref_end, cycle + watch_tp_cycles(r, CHN_TP_TRFCPB));
-          if (cmd == CHN_CMD_MRW) sw_mrw_last = cycle;
-          if (cmd == CHN_CMD_PDX) sw_exit_end = max_of(sw_exit_end, cycle + watch_tp_cycles(r, CHN_TP_TXP));
-          if (cmd == CHN_CMD_SRX && sw_phase == SW_IDLE)
-            sw_exit_end = max_of(sw_exit_end, cycle + watch_tp_cycles(r, CHN_TP_TXSR));
+          if (cmd == CHN_CMD_RD || cmd == CHN_CMD_WR) sw_col_last = cycle;
+          // Preparation commands and the refreshes of the drain
+          if (prep && !sre && cmd == CHN_CMD_MRW) sw_prep_mrw = cycle;
+          if (prep && !sre && (cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB) && sw_col_last < sw_prep_mrw)
+            sw_prep_ref = max_of(sw_prep_ref, cycle + watch_tp_cycles(watch_rate(c), cmd == CHN_CMD_REFAB ?
+                                                                                     CHN_TP_TRFCAB : CHN_TP_TRFCPB));
           if (c == 0 && cmd == CHN_CMD_MRW && dfi_ma[ph*8+:8] == CHN_MR_FSP) mr16 = 1;
-          if (c == 0 && cmd == CHN_CMD_SRE) sre = 1;
+          if (cmd == CHN_CMD_SRE) sre = 1;
+          if (c == 0 && cmd == CHN_CMD_MRW && dfi_ma[ph*8+:8] == CHN_MR_FSP && sw_phase == SW_PREP &&
+              sw_cur.t_sre >= 0)
+            sw_cur.t_fsp_op = cycle;
+          if (c == 0 && cmd == CHN_CMD_SRX && sw_phase == SW_RELOCKED) sw_cur.t_srx = cycle;
           if (c == 0 && cmd == CHN_CMD_ZQLATCH) zq = 1;
           if (cmd inside {CHN_CMD_ACT, CHN_CMD_RD, CHN_CMD_WR, CHN_CMD_PRE}) queue_cmd = 1;
         end
@@ -147,32 +176,48 @@
             sw_cur.t_prep = cycle;
             sw_cur.from_rate = rate0;
             sw_cur.by_software = (sw_request_target >= 0);
+            sw_prep_mrw = cycle;
+            sw_prep_ref = -1;
             sw_phase = SW_PREP;
             if (sw_watch_ready) sw_watch_start();
           end
         SW_PREP: begin
-          if (sre && sw_cur.t_sre < 0) begin
-            sw_cur.t_sre = cycle;
-            // Latest point the blackout can start, and the earliest
-            sw_cur.start_late = max_of(max_of(sw_data_last, sw_ref_end), max_of(sw_mrw_last, sw_exit_end));
-            sw_cur.start_early = sw_data_last;
-          end
+          if (sre && sw_cur.t_sre < 0) sw_cur.t_sre = cycle;
+          if (sre) sw_cur.t_sre_last = cycle;
+          // Both channels are in self-refresh at the handshake, so no data of the old rate follows
           if (dfi_init_start[0] === 1'b1 && !sw_init_q) begin
-            sw_cur.t_init = cycle;
-            sw_cur.to_rate = int'(dfi_frequency[1:0]);
-            if (sw_cur.t_sre < 0) begin
-              sw_cur.t_sre = cycle;
-              sw_cur.start_late = max_of(max_of(sw_data_last, sw_ref_end), max_of(sw_mrw_last, sw_exit_end));
-              sw_cur.start_early = sw_data_last;
+            if (sw_cur.t_sre < 0) sw_cur.t_sre = cycle;
+            sw_cur.t_data = sw_data_last;
+            sw_cur.t_col = sw_col_last;
+            sw_cur.empty_at_arm = (sw_col_last < sw_prep_mrw);
+            sw_cur.t_arm_lo = max_of(sw_prep_mrw, sw_prep_ref);
+            sw_cur.start_lo = sw_data_last;
+            if (sw_cur.empty_at_arm) begin
+              sw_cur.start_lo = max_of(sw_cur.start_lo, sw_cur.t_arm_lo);
+              sw_cur.start_hi = max_of(sw_cur.start_lo, sw_cur.t_sre);
+            end else begin
+              // The transfer ends at the device pins up to RL - PHYRDEN or WL - PHYWRDATA later
+              automatic longint pins = max_of(watch_tp_cycles(sw_cur.from_rate, CHN_TP_RL) -
+                                              watch_tp_cycles(sw_cur.from_rate, CHN_TP_PHYRDEN),
+                                              watch_tp_cycles(sw_cur.from_rate, CHN_TP_WL) -
+                                              watch_tp_cycles(sw_cur.from_rate, CHN_TP_PHYWRDATA));
+              sw_cur.start_hi = sw_cur.start_lo + pins;
             end
+            sw_cur.t_init = cycle;
+            sw_relocked = '0;
+            sw_cur.to_rate = int'(dfi_frequency[1:0]);
             sw_phase = SW_HANDSHAKE;
           end
         end
-        SW_HANDSHAKE:
-          if (dfi_init_complete[0] === 1'b1 && !sw_complete_q) begin
-            sw_cur.t_relock = cycle;
-            sw_phase = SW_RELOCKED;
-          end
+        // The channels relock on their own, and the switch waits for the slower one
+        SW_HANDSHAKE: begin
+          for (int c = 0; c < NC; c++)
+            if (dfi_init_complete[c] === 1'b1 && !sw_complete_q[c] && !sw_relocked[c]) begin
+              sw_relocked[c] = 1'b1;
+              sw_cur.t_relock = cycle;
+            end
+          if (&sw_relocked) sw_phase = SW_RELOCKED;
+        end
         SW_RELOCKED:
           if (zq) begin
             sw_cur.t_zq = cycle;
@@ -184,21 +229,31 @@
             automatic longint txsr = watch_tp_cycles(sw_cur.to_rate, CHN_TP_TXSR);
             automatic longint relock = sw_cur.t_relock - sw_cur.t_init;
             sw_cur.t_first = queue_cmd ? cycle : -1;
+            sw_cur.t_settle = settle;
             sw_cur.t_swap = queue_cmd ? cycle : settle;
             sw_cur.budget = 64 + txsr + relock;
-            sw_cur.blackout = sw_cur.t_swap - sw_cur.start_late;
+            // Longest reading to the first queue command, shortest to the end of tZQLAT
+            sw_cur.blackout = sw_cur.t_swap - sw_cur.start_lo;
+            sw_cur.blackout_lo = settle - sw_cur.start_hi;
             if (sw_cur.blackout > sw_blackout_max) sw_blackout_max = sw_cur.blackout;
-            if (sw_cur.t_swap - sw_cur.start_early > sw_blackout_early_max)
-              sw_blackout_early_max = sw_cur.t_swap - sw_cur.start_early;
-            $display("[%0t] watch: %s switch %0d -> %0d, prepared at cycle %0d, SRE +%0d, relock %0d cycles, ZQLATCH +%0d, swap +%0d (%s); blackout %0d cycles (from the last data %0d), budget %0d (64 + tXSR %0d + relock %0d)",
+            if (sw_cur.blackout_lo > sw_blackout_low_max) sw_blackout_low_max = sw_cur.blackout_lo;
+            $display("[%0t] watch: %s switch %0d -> %0d, prepared at cycle %0d, SRE +%0d and +%0d, FSP-OP MRW +%0d, handshake +%0d, relock %0d cycles, SRX +%0d, ZQLATCH +%0d, swap +%0d (%s)",
                      $time, sw_cur.by_software ? "software" : "governor", sw_cur.from_rate, sw_cur.to_rate,
-                     sw_cur.t_prep, sw_cur.t_sre - sw_cur.t_prep, relock, sw_cur.t_zq - sw_cur.t_prep,
-                     sw_cur.t_swap - sw_cur.t_prep, queue_cmd ? "first queue command" : "ZQLATCH plus tZQLAT",
-                     sw_cur.blackout, sw_cur.t_swap - sw_cur.start_early, sw_cur.budget, txsr, relock);
+                     sw_cur.t_prep, sw_cur.t_sre - sw_cur.t_prep, sw_cur.t_sre_last - sw_cur.t_prep,
+                     sw_cur.t_fsp_op - sw_cur.t_prep,
+                     sw_cur.t_init - sw_cur.t_prep, relock, sw_cur.t_srx - sw_cur.t_prep,
+                     sw_cur.t_zq - sw_cur.t_prep, sw_cur.t_swap - sw_cur.t_prep,
+                     queue_cmd ? "first queue command" : "ZQLATCH plus tZQLAT");
+            $display("  blackout %0d cycles (at least %0d), budget %0d (64 + tXSR %0d + relock %0d); start %s at +%0d: last data +%0d, last column command +%0d, end of the preparation +%0d",
+                     sw_cur.blackout, sw_cur.blackout_lo, sw_cur.budget, txsr, relock,
+                     sw_cur.empty_at_arm ? "with empty copies" : "after the drain", sw_cur.start_lo - sw_cur.t_prep,
+                     sw_cur.t_data - sw_cur.t_prep, sw_cur.t_col - sw_cur.t_prep, sw_cur.t_arm_lo - sw_cur.t_prep);
             if (sw_cur.blackout > sw_cur.budget) begin
               sw_budget_misses++;
-              report_error($sformatf("switch %0d -> %0d: blackout %0d cycles over the budget of %0d",
-                                     sw_cur.from_rate, sw_cur.to_rate, sw_cur.blackout, sw_cur.budget));
+              if (sw_cur.blackout_lo <= sw_cur.budget) sw_undecided++;
+              report_error($sformatf("switch %0d -> %0d: blackout %0d cycles (at least %0d) over the budget of %0d",
+                                     sw_cur.from_rate, sw_cur.to_rate, sw_cur.blackout, sw_cur.blackout_lo,
+                                     sw_cur.budget));
             end
             // A software switch goes to a requested target, and the latest one ends the requests
             if (sw_cur.by_software) begin
@@ -222,7 +277,7 @@
       endcase
     end
     sw_init_q = (dfi_init_start[0] === 1'b1);
-    sw_complete_q = (dfi_init_complete[0] === 1'b1);
+    for (int c = 0; c < NC; c++) sw_complete_q[c] = (dfi_init_complete[c] === 1'b1);
   end
 
   function automatic int count_switches(bit by_software);
