@@ -2084,6 +2084,14 @@ Counters
 Reading a LO register latches the matching HI register, so a LO read followed
 by a HI read gives a consistent 64-bit value.
 
+Every counter saturates and never wraps. The byte counters stop at all ones
+(2^64 - 32 bytes), CNT_LAT_COUNT at 2^32 - 1, and CNT_LAT_SUM stops in the
+same cycle as CNT_LAT_COUNT, so their quotient stays the mean latency of the
+counted bursts. A latency longer than 65,535 cycles is counted as 65,535 in
+CNT_LAT_SUM and CNT_LAT_MAX. The residency counters and CNT_SWITCHES stop at
+2^32 - 1. CNT_CTRL.CLEAR sets every counter to zero, and a count that falls
+in the cycle of the clear is lost.
+
 Ordering
 --------
 

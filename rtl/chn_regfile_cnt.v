@@ -141,20 +141,19 @@ module chn_regfile_cnt #(
       end
     end else begin
       for (p = 0; p < NP; p = p + 1) begin
-        if (stat_rd_beat[p]) begin
+        if (stat_rd_beat[p] && (rd_beats_q[p] != {BEATS_W{1'b1}})) begin
           rd_beats_q[p] <= rd_beats_q[p] + 1'b1;
         end
-        if (stat_wr_beat[p]) begin
+        if (stat_wr_beat[p] && (wr_beats_q[p] != {BEATS_W{1'b1}})) begin
           wr_beats_q[p] <= wr_beats_q[p] + 1'b1;
         end
-        if (stat_lat_valid[p]) begin
-          lat_sum_q[p] <= lat_sum_q[p] + {48'd0, stat_lat_value[p*16+:16]};
-          if (lat_count_q[p] != 32'hFFFF_FFFF) begin
-            lat_count_q[p] <= lat_count_q[p] + 1'b1;
-          end
-          if (stat_lat_value[p*16+:16] > lat_max_q[p]) begin
-            lat_max_q[p] <= stat_lat_value[p*16+:16];
-          end
+        // Stop the sum with the count, so that their quotient stays the mean latency
+        if (stat_lat_valid[p] && (lat_count_q[p] != 32'hFFFF_FFFF)) begin
+          lat_sum_q[p]   <= lat_sum_q[p] + {48'd0, stat_lat_value[p*16+:16]};
+          lat_count_q[p] <= lat_count_q[p] + 1'b1;
+        end
+        if (stat_lat_valid[p] && (stat_lat_value[p*16+:16] > lat_max_q[p])) begin
+          lat_max_q[p] <= stat_lat_value[p*16+:16];
         end
       end
       if (latch_rd) begin
