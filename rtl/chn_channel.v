@@ -47,6 +47,7 @@ module chn_channel #(
     ref_debt,
     pstate,
     data_busy,
+    phy_idle,
     cmd_issued,
     mrr_seq_valid,
     mrr_seq_data,
@@ -140,6 +141,7 @@ module chn_channel #(
   output wire [CHN_CR_DEBT_W-1:0] ref_debt;
   output wire [CHN_PST_W-1:0] pstate;
   output wire data_busy;
+  output wire phy_idle;
   output wire cmd_issued;
   output wire mrr_seq_valid;
   output wire [CHN_OP_W-1:0] mrr_seq_data;
@@ -392,6 +394,7 @@ module chn_channel #(
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
       .mrr_data(mrr_data),
+      .phy_idle(phy_idle),
       .drift_alarm(drift_alarm),
       .hs_timeout(phy_hs_timeout),
       .ret_valid(ret_valid),

@@ -323,6 +323,7 @@ module chn_dmc #(
   wire [NC*CHN_CR_DEBT_W-1:0] ch_ref_debt;
   wire [NC*CHN_PST_W-1:0] ch_pstate;
   wire [NC-1:0] ch_data_busy;
+  wire [NC-1:0] ch_phy_idle;
   wire [NC-1:0] ch_cmd_issued;
   wire [NC-1:0] ch_mrr_valid;
   wire [NC*CHN_OP_W-1:0] ch_mrr_data;
@@ -613,6 +614,7 @@ module chn_dmc #(
           .ref_debt(ch_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W]),
           .pstate(ch_pstate[c*CHN_PST_W+:CHN_PST_W]),
           .data_busy(ch_data_busy[c]),
+          .phy_idle(ch_phy_idle[c]),
           .cmd_issued(ch_cmd_issued[c]),
           .mrr_seq_valid(ch_mrr_valid[c]),
           .mrr_seq_data(ch_mrr_data[c*CHN_OP_W+:CHN_OP_W]),
@@ -705,6 +707,7 @@ module chn_dmc #(
       .ch_ref_debt(ch_ref_debt),
       .ch_pstate(ch_pstate),
       .ch_data_busy(ch_data_busy),
+      .ch_phy_idle(ch_phy_idle),
       .ch_cmd_issued(ch_cmd_issued),
       .ch_mrr_valid(ch_mrr_valid),
       .ch_mrr_data(ch_mrr_data),

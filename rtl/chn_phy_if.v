@@ -32,6 +32,7 @@ module chn_phy_if #(
     mrr_valid,
     mrr_tag,
     mrr_data,
+    phy_idle,
     drift_alarm,
     hs_timeout,
     ret_valid,
@@ -95,6 +96,7 @@ module chn_phy_if #(
   output wire mrr_valid;
   output wire [CHN_TAG_W-1:0] mrr_tag;
   output wire [CHN_OP_W-1:0] mrr_data;
+  output wire phy_idle;
   output wire drift_alarm;
   output wire hs_timeout;
   output wire ret_valid;
@@ -325,6 +327,9 @@ module chn_phy_if #(
       .rd_error(rd_error)
   );
 
+  // No write data left to send and no read or MRR data left to come back
+  assign phy_idle = wr_idle & rd_idle;
+
   // Run update windows, oscillator reads and retraining
   chn_phy_upd u_upd (
       .clk(clk),
@@ -333,7 +338,7 @@ module chn_phy_if #(
       .init_done(init_done),
       .sw_armed(sw_armed),
       .tm_bus_idle(tm_bus_idle),
-      .dfi_idle(wr_idle & rd_idle),
+      .dfi_idle(phy_idle),
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
       .mrr_data(mrr_data),

@@ -33,6 +33,7 @@ module chn_switch #(
     ch_ref_debt,
     ch_pstate,
     ch_data_busy,
+    ch_phy_idle,
     ch_cmd_issued,
     ch_mrr_valid,
     ch_mrr_data,
@@ -89,6 +90,7 @@ module chn_switch #(
   input wire [NUM_CH*CHN_CR_DEBT_W-1:0] ch_ref_debt;
   input wire [NUM_CH*CHN_PST_W-1:0] ch_pstate;
   input wire [NUM_CH-1:0] ch_data_busy;
+  input wire [NUM_CH-1:0] ch_phy_idle;
   // Issue and MRR views are not needed by this sequence
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NUM_CH-1:0] ch_cmd_issued;
@@ -706,9 +708,13 @@ module chn_switch #(
           end
         end
 
-        // End the handshake once the PHY has relocked, while tFC may still run until SRX
+        // Start the handshake only once the PHY holds no read, MRR or write data, because the
+        // bus clean at the device still leaves read data on its way back through the PHY. End it
+        // once the PHY has relocked, while tFC may still run until SRX.
         ST_FREQ: begin
-          init_start_q <= 1'b1;
+          if (&ch_phy_idle) begin
+            init_start_q <= 1'b1;
+          end
           if (init_start_q && (&hs_done)) begin
             init_start_q <= 1'b0;
             state_q <= ST_SRX;

@@ -17,6 +17,7 @@ module chn_switch_chk #(
     seq_cmd_cd,
     ch_active_empty,
     ch_pstate,
+    ch_phy_idle,
     dfi_init_start
 );
 
@@ -36,6 +37,7 @@ module chn_switch_chk #(
   input wire [NUM_CH*CHN_CD_W-1:0] seq_cmd_cd;
   input wire [NUM_CH-1:0] ch_active_empty;
   input wire [NUM_CH*CHN_PST_W-1:0] ch_pstate;
+  input wire [NUM_CH-1:0] ch_phy_idle;
   input wire [NUM_CH-1:0] dfi_init_start;
 
   // Allowed state steps of the sequencer
@@ -161,6 +163,11 @@ module chn_switch_chk #(
   ))
   else $error("switch: frequency change while a channel is out of self-refresh");
 
+  a_freq_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (init_done && dfi_init_start[0]) |-> &ch_phy_idle)
+  else $error("switch: frequency change while read, MRR or write data is still in the PHY");
+
 endmodule
 
 bind chn_switch chn_switch_chk #(
@@ -180,5 +187,6 @@ bind chn_switch chn_switch_chk #(
     .seq_cmd_cd(seq_cmd_cd),
     .ch_active_empty(ch_active_empty),
     .ch_pstate(ch_pstate),
+    .ch_phy_idle(ch_phy_idle),
     .dfi_init_start(dfi_init_start)
 );

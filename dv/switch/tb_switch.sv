@@ -51,6 +51,7 @@ module tb_switch;
   wire [NC*CHN_CR_DEBT_W-1:0] ch_ref_debt;
   wire [NC*CHN_PST_W-1:0] ch_pstate;
   wire [NC-1:0] ch_data_busy;
+  wire [NC-1:0] ch_phy_idle;
   wire [NC-1:0] ch_cmd_issued;
   wire [NC-1:0] ch_mrr_valid = '0;
   wire [NC*CHN_OP_W-1:0] ch_mrr_data = '0;
@@ -103,6 +104,7 @@ module tb_switch;
       .ch_ref_debt(ch_ref_debt),
       .ch_pstate(ch_pstate),
       .ch_data_busy(ch_data_busy),
+      .ch_phy_idle(ch_phy_idle),
       .ch_cmd_issued(ch_cmd_issued),
       .ch_mrr_valid(ch_mrr_valid),
       .ch_mrr_data(ch_mrr_data),
@@ -223,6 +225,9 @@ module tb_switch;
   integer ap_cnt[NC];
   // The auto-precharge model draws from its own generator, leaving the stream of $urandom as it was
   reg [31:0] ap_rng = 32'h1F2E_3D4C;
+  // Read data comes back through the PHY after the device transfer, from a generator of its own
+  reg [31:0] ret_rng = 32'h2D4B_6F81;
+  integer ret_cnt[NC];
   integer act_q[NC];
   integer sh_q[NC];
   integer busy_cnt[NC];
@@ -272,6 +277,7 @@ module tb_switch;
   reg [NC*CHN_CR_DEBT_W-1:0] st_ref_debt = '0;
   reg [NC*CHN_PST_W-1:0] st_pstate = {NC{CHN_PST_RESET}};
   reg [NC-1:0] st_data_busy = '0;
+  reg [NC-1:0] st_phy_idle = '1;
   assign ch_active_empty = st_active_empty;
   assign ch_banks_closed = st_banks_closed;
   assign ch_banks_open = st_banks_open;
@@ -279,6 +285,7 @@ module tb_switch;
   assign ch_ref_debt = st_ref_debt;
   assign ch_pstate = st_pstate;
   assign ch_data_busy = st_data_busy;
+  assign ch_phy_idle = st_phy_idle;
   assign ch_cmd_issued = seq_cmd_valid & seq_cmd_ready;
 
   task automatic publish();
@@ -291,6 +298,7 @@ module tb_switch;
       st_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W] <= 4'(debt[c]);
       st_pstate[c*CHN_PST_W+:CHN_PST_W] <= 3'(pst[c]);
       st_data_busy[c] <= (busy_cnt[c] != 0);
+      st_phy_idle[c] <= (ret_cnt[c] == 0);
     end
   endtask
 
@@ -457,11 +465,17 @@ module tb_switch;
 
         // Drain the active queue while the device is up
         if (busy_cnt[c] != 0) busy_cnt[c] = busy_cnt[c] - 1;
+        if (ret_cnt[c] != 0) ret_cnt[c] = ret_cnt[c] - 1;
         if (ap_cnt[c] != 0) ap_cnt[c] = ap_cnt[c] - 1;
         if (traffic_on && act_q[c] != 0 && pst[c] == CHN_PST_ACTIVE && debt[c] < REF_LIMIT &&
             !(seq_cmd_valid[c] && seq_cmd_ready[c]) && ($urandom % 3) == 0) begin
           act_q[c] = act_q[c] - 1;
           busy_cnt[c] = 4 + ($urandom % 6);
+          // The PHY returns read data up to 16 cycles after the transfer on the device bus
+          ret_rng = ret_rng ^ (ret_rng << 13);
+          ret_rng = ret_rng ^ (ret_rng >> 17);
+          ret_rng = ret_rng ^ (ret_rng << 5);
+          ret_cnt[c] = busy_cnt[c] + 1 + int'(ret_rng[3:0]);
           // The last access to a bank closes it by auto-precharge, other accesses leave it open
           ap_rng = ap_rng ^ (ap_rng << 13);
           ap_rng = ap_rng ^ (ap_rng >> 17);
@@ -524,6 +538,8 @@ module tb_switch;
             end else if (dfi_init_start[c] && init_done) begin
               if (pst[c] != CHN_PST_SR)
                 fail($sformatf("ch%0d frequency change out of self-refresh", c));
+              if (ret_cnt[c] != 0)
+                fail($sformatf("ch%0d frequency change with read data still in the PHY", c));
               if (dfi_frequency[c*CHN_RATE_W+:CHN_RATE_W] != u_dut.target_q) begin
                 fail($sformatf("ch%0d frequency change to the wrong rate", c));
               end
@@ -723,6 +739,7 @@ module tb_switch;
       act_q[c] = 0;
       sh_q[c] = 0;
       busy_cnt[c] = 0;
+      ret_cnt[c] = 0;
       debt[c] = 0;
       tick_cnt[c] = 0;
       mand_wait[c] = 0;
