@@ -159,6 +159,7 @@ module chn_switch #(
   wire [CHN_CR_INTERVAL_W-1:0] cfg_interval = cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W];
   wire [CHN_CR_DEBT_W-1:0] cfg_limit = cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W];
   wire cfg_ref_enable = cfg_ref[CHN_CR_ENABLE];
+  wire cfg_per_bank = cfg_ref[CHN_CR_PER_BANK];
   wire [15:0] cfg_hs_timeout = cfg_phy[CHN_CY_HS_TIMEOUT+:16];
 
   // Convert a CK count of a rate into controller cycles
@@ -221,6 +222,12 @@ module chn_switch #(
   reg [CHN_TP_W-1:0] tp_fc_q;
   reg [CHN_TP_W-1:0] tp_zqcal_q;
 
+  // Refresh times of the profile being loaded and of the active set
+  reg [CHN_TP_W-1:0] tp_rfcab_q;
+  reg [CHN_TP_W-1:0] tp_rfcpb_q;
+  reg [CHN_TP_W-1:0] act_rfcab_q;
+  reg [CHN_TP_W-1:0] act_rfcpb_q;
+
   // Timing-set write stage
   reg tset_en_q;
   reg [CHN_TP_IDX_W-1:0] tset_idx_q;
@@ -241,6 +248,7 @@ module chn_switch #(
   reg bo_run_q;
   reg [15:0] bo_count_q;
   reg [NC-1:0] bo_mand_q;
+  reg [NC*CYC_W-1:0] bo_rfc_q;
   reg done_q;
   reg [15:0] blackout_q;
 
@@ -440,6 +448,10 @@ module chn_switch #(
       tp_zqlat_q <= {CHN_TP_W{1'b0}};
       tp_fc_q <= {CHN_TP_W{1'b0}};
       tp_zqcal_q <= {CHN_TP_W{1'b0}};
+      tp_rfcab_q <= {CHN_TP_W{1'b0}};
+      tp_rfcpb_q <= {CHN_TP_W{1'b0}};
+      act_rfcab_q <= {CHN_TP_W{1'b0}};
+      act_rfcpb_q <= {CHN_TP_W{1'b0}};
       tset_en_q <= 1'b0;
       tset_idx_q <= {CHN_TP_IDX_W{1'b0}};
       tset_data_q <= {CHN_TP_W{1'b0}};
@@ -545,6 +557,8 @@ module chn_switch #(
             CHN_TP_TZQLAT[CHN_TP_IDX_W-1:0]: tp_zqlat_q <= prof_tp_data;
             CHN_TP_TFC[CHN_TP_IDX_W-1:0]: tp_fc_q <= prof_tp_data;
             CHN_TP_TZQCAL[CHN_TP_IDX_W-1:0]: tp_zqcal_q <= prof_tp_data;
+            CHN_TP_TRFCAB[CHN_TP_IDX_W-1:0]: tp_rfcab_q <= prof_tp_data;
+            CHN_TP_TRFCPB[CHN_TP_IDX_W-1:0]: tp_rfcpb_q <= prof_tp_data;
             default: ;
           endcase
           tp_idx_q <= tp_idx_q + 1'b1;
@@ -563,6 +577,8 @@ module chn_switch #(
         ST_INIT_SWAP: begin
           if (!tset_en_q) begin
             rate_q <= target_q;
+            act_rfcab_q <= tp_rfcab_q;
+            act_rfcpb_q <= tp_rfcpb_q;
             mr_pass_q <= 1'b0;
             state_q <= ST_MR16;
           end
@@ -754,6 +770,8 @@ module chn_switch #(
 
         ST_SWAP: begin
           rate_q <= target_q;
+          act_rfcab_q <= tp_rfcab_q;
+          act_rfcpb_q <= tp_rfcpb_q;
           fsp_q <= ~fsp_q;
           armed_q <= 1'b0;
           own_q <= 1'b0;
@@ -767,13 +785,34 @@ module chn_switch #(
     end
   end
 
-  // Measure the blackout from the last old-rate transfer or mandatory refresh to the swap
+  // Measure the blackout from the last old-rate transfer, or from the end of a refresh that was
+  // mandatory at arming, to the swap. The refresh ends tRFC of the active set after its command,
+  // which is the cycle the channel stops reporting it mandatory.
+  wire [CYC_W-1:0] rfc_cycles = ck_to_cycles(cfg_per_bank ? act_rfcpb_q : act_rfcab_q, rate_q);
+  reg [NC-1:0] bo_rfc_run;
+  integer r;
+  integer t;
+  always @(*) begin
+    for (r = 0; r < NC; r = r + 1) begin
+      bo_rfc_run[r] = (bo_rfc_q[r*CYC_W+:CYC_W] != {CYC_W{1'b0}});
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bo_run_q   <= 1'b0;
       bo_count_q <= 16'd0;
       bo_mand_q  <= {NC{1'b0}};
+      bo_rfc_q   <= {NC * CYC_W{1'b0}};
     end else begin
+      // Time the refresh that was mandatory at arming
+      for (t = 0; t < NC; t = t + 1) begin
+        if (bo_run_q && bo_mand_q[t] && ch_ref_clear[t]) begin
+          bo_rfc_q[t*CYC_W+:CYC_W] <= rfc_cycles;
+        end else if (bo_rfc_run[t]) begin
+          bo_rfc_q[t*CYC_W+:CYC_W] <= bo_rfc_q[t*CYC_W+:CYC_W] - 1'b1;
+        end
+      end
       if (state_q == ST_ARM) begin
         bo_run_q   <= 1'b1;
         bo_count_q <= 16'd0;
@@ -782,7 +821,7 @@ module chn_switch #(
         bo_run_q <= 1'b0;
       end else if (bo_run_q) begin
         bo_mand_q <= bo_mand_q & ~ch_ref_clear;
-        if ((|ch_data_busy) || (|bo_mand_q)) begin
+        if ((|ch_data_busy) || (|bo_mand_q) || (|bo_rfc_run)) begin
           bo_count_q <= 16'd0;
         end else if (bo_count_q != 16'hFFFF) begin
           bo_count_q <= bo_count_q + 1'b1;

@@ -18,6 +18,8 @@ module chn_switch_chk #(
     ch_active_empty,
     ch_pstate,
     ch_phy_idle,
+    sw_done,
+    sw_blackout,
     dfi_init_start
 );
 
@@ -38,7 +40,14 @@ module chn_switch_chk #(
   input wire [NUM_CH-1:0] ch_active_empty;
   input wire [NUM_CH*CHN_PST_W-1:0] ch_pstate;
   input wire [NUM_CH-1:0] ch_phy_idle;
+  input wire sw_done;
+  input wire [15:0] sw_blackout;
   input wire [NUM_CH-1:0] dfi_init_start;
+
+  // Report each switch with the blackout that the counters will see
+  always @(posedge clk) begin
+    if (rst_n && sw_done) $display("[%0t] switch: done at rate %0d, blackout %0d cycles", $time, cur_rate, sw_blackout);
+  end
 
   // Allowed state steps of the sequencer
   function automatic bit step_legal(input logic [4:0] from, input logic [4:0] to);
@@ -188,5 +197,7 @@ bind chn_switch chn_switch_chk #(
     .ch_active_empty(ch_active_empty),
     .ch_pstate(ch_pstate),
     .ch_phy_idle(ch_phy_idle),
+    .sw_done(sw_done),
+    .sw_blackout(sw_blackout),
     .dfi_init_start(dfi_init_start)
 );

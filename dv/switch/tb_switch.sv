@@ -317,6 +317,7 @@ module tb_switch;
   integer last_busy = 0;
   reg [NC-1:0] mand_pend = '0;
   reg [NC-1:0] clear_prev = '1;
+  integer rfc_left[NC];
   integer exp_blackout = 0;
   integer swap_cyc = 0;
   integer armed_fsp[NC];
@@ -596,8 +597,18 @@ module tb_switch;
         mand_pend = ~clear_prev;
         for (int c = 0; c < NC; c++) armed_fsp[c] = fsp_op[c];
       end
+      // A refresh that was mandatory at arming ends tRFCab of the old set after it clears
       if (arm_cyc >= 0 && !sw_swap) begin
-        if ((|mand_pend) || (|busy_seen)) last_busy = cyc;
+        automatic bit rfc_busy = 0;
+        for (int c = 0; c < NC; c++) begin
+          if (rfc_left[c] > 0) begin
+            rfc_busy = 1;
+            rfc_left[c] = rfc_left[c] - 1;
+          end
+          if (mand_pend[c] && clear_seen[c])
+            rfc_left[c] = cycles(tset[tset_active][CHN_TP_TRFCAB], cur_rate);
+        end
+        if ((|mand_pend) || (|busy_seen) || rfc_busy) last_busy = cyc;
         mand_pend = mand_pend & ~clear_seen;
       end
       if (sw_swap && init_done) begin
@@ -740,6 +751,7 @@ module tb_switch;
       sh_q[c] = 0;
       busy_cnt[c] = 0;
       ret_cnt[c] = 0;
+      rfc_left[c] = 0;
       debt[c] = 0;
       tick_cnt[c] = 0;
       mand_wait[c] = 0;
