@@ -104,7 +104,8 @@
   longint sw_mrw_last = -1;
   longint sw_exit_end = -1;
   bit sw_init_q = 0;
-  bit sw_complete_q = 0;
+  logic [NC-1:0] sw_complete_all_q = '0;
+  logic [NC-1:0] sw_relock_seen = '0;
   int sw_budget_misses = 0;
   longint sw_blackout_max = 0;
   longint sw_blackout_early_max = 0;
@@ -134,7 +135,7 @@
           if (cmd == CHN_CMD_SRX && sw_phase == SW_IDLE)
             sw_exit_end = max_of(sw_exit_end, cycle + watch_tp_cycles(r, CHN_TP_TXSR));
           if (c == 0 && cmd == CHN_CMD_MRW && dfi_ma[ph*8+:8] == CHN_MR_FSP) mr16 = 1;
-          if (c == 0 && cmd == CHN_CMD_SRE) sre = 1;
+          if (cmd == CHN_CMD_SRE) sre = 1;
           if (c == 0 && cmd == CHN_CMD_ZQLATCH) zq = 1;
           if (cmd inside {CHN_CMD_ACT, CHN_CMD_RD, CHN_CMD_WR, CHN_CMD_PRE}) queue_cmd = 1;
         end
@@ -151,7 +152,8 @@
             if (sw_watch_ready) sw_watch_start();
           end
         SW_PREP: begin
-          if (sre && sw_cur.t_sre < 0) begin
+          // The channels drain together, so the last self-refresh entry on any channel counts
+          if (sre) begin
             sw_cur.t_sre = cycle;
             // Latest point the blackout can start, and the earliest
             sw_cur.start_late = max_of(max_of(sw_data_last, sw_ref_end), max_of(sw_mrw_last, sw_exit_end));
@@ -165,14 +167,19 @@
               sw_cur.start_late = max_of(max_of(sw_data_last, sw_ref_end), max_of(sw_mrw_last, sw_exit_end));
               sw_cur.start_early = sw_data_last;
             end
+            sw_relock_seen = '0;
             sw_phase = SW_HANDSHAKE;
           end
         end
-        SW_HANDSHAKE:
-          if (dfi_init_complete[0] === 1'b1 && !sw_complete_q) begin
+        // The handshake ends when the slower channel has relocked
+        SW_HANDSHAKE: begin
+          for (int c = 0; c < NC; c++)
+            if (dfi_init_complete[c] === 1'b1 && !sw_complete_all_q[c]) sw_relock_seen[c] = 1'b1;
+          if (&sw_relock_seen) begin
             sw_cur.t_relock = cycle;
             sw_phase = SW_RELOCKED;
           end
+        end
         SW_RELOCKED:
           if (zq) begin
             sw_cur.t_zq = cycle;
@@ -222,7 +229,7 @@
       endcase
     end
     sw_init_q = (dfi_init_start[0] === 1'b1);
-    sw_complete_q = (dfi_init_complete[0] === 1'b1);
+    for (int c = 0; c < NC; c++) sw_complete_all_q[c] = (dfi_init_complete[c] === 1'b1);
   end
 
   function automatic int count_switches(bit by_software);
