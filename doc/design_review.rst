@@ -246,3 +246,43 @@ run plants the failing case and must be caught.
        Top-level tests ``switch_basic`` on both builds. The blackout still
        exceeds its budget when the PHY relocks faster than tFC, a known
        issue shown by ``switch_unit_fast_relock``
+   * - DR22
+     - An MR4 read (or the last read of a drain) leaves the device bus quiet
+       while its data is still on its way back through the PHY, which may
+       take up to 16 cycles after the enable. SRE and the FSP-OP write follow
+       at once and the frequency change starts with the data in flight, so
+       the read data or MR4 code is lost.
+     - high
+     - The PHY interface reports when it holds no write data to send and no
+       read or MRR data to receive. The sequencer starts the handshake only
+       then. The switch checker asserts it for every handshake.
+     - Switch unit test (read data returning after the device transfer),
+       which fails on a copy without the wait. Top-level tests
+       ``mixed_small_b`` and ``governor_large``
+   * - DR23
+     - Under heavy load the DFI watch of the top-level tests reported
+       blackouts of 334 to 743 cycles against budgets of 243 to 272. The
+       watch took the start at the self-refresh entry of channel 0 while
+       channel 1 was still draining, and the relock of channel 0 while the
+       handshake ends at the slower channel. From the last data on either
+       channel, only the device rules remain (write recovery and tRPpb to
+       SRE, tFC or the relock, tXSR, tZQLAT), and no refresh or
+       mode-register write falls after the last data.
+     - medium
+     - None needed in the design. The watch takes the last self-refresh
+       entry of any channel and the longest relock. The specification
+       states both. The blackout still exceeds its budget when the PHY
+       relocks faster than tFC.
+     - Top-level tests ``switch_basic_large`` (step times) and
+       ``governor_large``. Known issue ``switch_unit_fast_relock``
+   * - DR24
+     - A refresh mandatory at arming ends tRFC after its command, but the
+       blackout counter started at the command. The DFI watch also read
+       CNT_BLACKOUT_MAX against its own figure taken at channel 0, 362
+       against 537 cycles.
+     - low
+     - The counter waits for tRFC of the active set after the mandatory
+       refresh. The specification states that the counter runs to the swap
+       and how much longer the DFI figure is.
+     - Switch unit test (blackout against its reference model). Top-level
+       test ``counters_large``

@@ -1901,6 +1901,10 @@ both channels from the start of the preparation to the swap.
 5. MRW of MR16 with FSP-OP set to the target set point.
 6. Frequency-change handshake with ``dfi_frequency`` at the target rate,
    started in the cycle after the MRW so that tFC runs during the relock.
+   The handshake never starts while the PHY interface of a channel still
+   has write data to send or read or MRR data to receive. Read data can
+   come back up to 16 cycles after its enable, after the device bus is
+   already quiet, so ``dfi_init_start`` can rise some cycles after the MRW.
    ``dfi_init_start`` falls in the cycle after ``dfi_init_complete`` rises.
 7. SRX in the first cycle in which the handshake is complete and tFC has
    passed since the MRW, then tXSR of the new profile.
@@ -1918,10 +1922,22 @@ the active copy has emptied.
 
 The blackout runs from the later of the end of the last data transfer at the
 old rate and the end of any refresh that was mandatory at arming, to the swap,
-from which the queues issue at the new rate. When the active copies are empty
-at arming it starts at arming. A testbench that sees only the DFI can measure
-it to the first queue command after the ZQLATCH. That figure is a few cycles
-longer and is held to the same budget. The blackout must stay within 64 cycles plus tXSR of the new
+from which the queues issue at the new rate. Both channels switch together, so
+the last data transfer is the last one on the device data bus of either
+channel, and a refresh ends tRFCab (tRFCpb with PER_BANK set) of the old
+timing set after its command. When the active copies are empty at arming it
+starts at arming. CNT_BLACKOUT_MAX counts the cycles from the end of that
+transfer or refresh up to and including the swap, which is the number of
+cycles until the first one in which the queues may issue.
+
+A testbench that sees only the DFI can measure the blackout from the last
+``dfi_rddata_en`` or ``dfi_wrdata_en`` on either channel to the first queue
+command after the ZQLATCH. That figure is longer than the counter by the
+difference RL minus PHYRDEN (WL minus PHYWRDATA for a write) of the old rate,
+in cycles, plus the cycles from the first cycle after the swap to the first
+queue command. It is held to the same budget. The relock time of the budget
+is that of the channel whose PHY relocks last, because the handshake ends
+only when every channel has relocked. The blackout must stay within 64 cycles plus tXSR of the new
 profile (in cycles) plus the PHY's relock time (from the rise of
 ``dfi_init_start`` to the rise of ``dfi_init_complete``). Because the mode
 registers are written and the refresh debt is paid during the preparation,
