@@ -17,6 +17,9 @@ module chn_switch_chk #(
     seq_cmd_cd,
     ch_active_empty,
     ch_pstate,
+    ch_phy_idle,
+    sw_done,
+    sw_blackout,
     dfi_init_start
 );
 
@@ -36,7 +39,15 @@ module chn_switch_chk #(
   input wire [NUM_CH*CHN_CD_W-1:0] seq_cmd_cd;
   input wire [NUM_CH-1:0] ch_active_empty;
   input wire [NUM_CH*CHN_PST_W-1:0] ch_pstate;
+  input wire [NUM_CH-1:0] ch_phy_idle;
+  input wire sw_done;
+  input wire [15:0] sw_blackout;
   input wire [NUM_CH-1:0] dfi_init_start;
+
+  // Report each switch with the blackout that the counters will see
+  always @(posedge clk) begin
+    if (rst_n && sw_done) $display("[%0t] switch: done at rate %0d, blackout %0d cycles", $time, cur_rate, sw_blackout);
+  end
 
   // Allowed state steps of the sequencer
   function automatic bit step_legal(input logic [4:0] from, input logic [4:0] to);
@@ -161,6 +172,11 @@ module chn_switch_chk #(
   ))
   else $error("switch: frequency change while a channel is out of self-refresh");
 
+  a_freq_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (init_done && dfi_init_start[0]) |-> &ch_phy_idle)
+  else $error("switch: frequency change while read, MRR or write data is still in the PHY");
+
 endmodule
 
 bind chn_switch chn_switch_chk #(
@@ -180,5 +196,8 @@ bind chn_switch chn_switch_chk #(
     .seq_cmd_cd(seq_cmd_cd),
     .ch_active_empty(ch_active_empty),
     .ch_pstate(ch_pstate),
+    .ch_phy_idle(ch_phy_idle),
+    .sw_done(sw_done),
+    .sw_blackout(sw_blackout),
     .dfi_init_start(dfi_init_start)
 );
