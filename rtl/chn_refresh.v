@@ -91,6 +91,7 @@ module chn_refresh #(
   // Signed debt bounds
   wire signed [DEBT_W-1:0] limit_s = $signed({{(DEBT_W - CHN_CR_DEBT_W) {1'b0}}, cfg_limit});
   wire signed [DEBT_W-1:0] credit_s = -$signed({{(DEBT_W - CHN_CR_DEBT_W) {1'b0}}, cfg_credit});
+  localparam signed [DEBT_W-1:0] DEBT_MAX = 7'sd63;
 
   // Device state views
   wire st_active = (pstate == CHN_PST_ACTIVE);
@@ -182,7 +183,10 @@ module chn_refresh #(
     debt_d = debt_q - pay;
     if (tick) begin
       if (!st_self) begin
-        debt_d = debt_d + 7'sd1;
+        // Saturate, because a wrap to a large credit would stop refresh
+        if (debt_d < DEBT_MAX) begin
+          debt_d = debt_d + 7'sd1;
+        end
       end else if (debt_q > 7'sd0) begin
         debt_d = debt_d - 7'sd1;
       end
