@@ -1314,7 +1314,9 @@ Power and PHY registers
      - 23:0
      -
      - 0
-     - Cycles between oscillator reads (0 = off)
+     - Cycles from one OSCSTART to the next (0 = off). When the count of a
+       run has not returned by then, the next OSCSTART waits for it (see
+       `PHY maintenance`_).
    * - 0x0488
      - PHY_OSC_THRESH
      - 15:0
@@ -1326,7 +1328,7 @@ Power and PHY registers
      - 15:0
      -
      - 256
-     - Cycles from OSCSTART to the MRR of the count
+     - Cycles from OSCSTART to the request of the MRR of MR35 (2 at least)
 
 Governor registers
 ~~~~~~~~~~~~~~~~~~
@@ -1900,6 +1902,44 @@ by MRR. The first count after initialization is the baseline. A later count
 that differs from the baseline by more than PHY_OSC_THRESH raises
 ``dfi_retrain_req`` and sets STATUS.DRIFT and INT_STATUS.DRIFT. The first count
 after a retraining becomes the new baseline.
+
+The interval runs from one OSCSTART to the next, so the run and the reads do
+not lengthen it. The next OSCSTART is requested PHY_OSC_INTERVAL cycles after
+the cycle in which the previous one issued. Only one run is in flight at a
+time. If the PHY has not yet returned the MR36 byte by then, which happens
+when PHY_OSC_INTERVAL is shorter than the run and its reads, the OSCSTART is
+requested 5 cycles after the cycle of ``dfi_rddata_valid`` that carries that
+byte, and the next interval runs from this later OSCSTART. The first OSCSTART
+after initialization is requested PHY_OSC_INTERVAL cycles after INIT_DONE is
+set. An OSCSTART issues in the first cycle that the timing parameters allow.
+
+The MRR of MR35 is requested PHY_OSC_RUNTIME cycles after OSCSTART, and the
+MRR of MR36 follows it. An MRR needs a cycle without a column command and a
+free read slot on the data bus, which steady column traffic would never leave.
+Once an oscillator MRR has waited 8 cycles, the scheduler therefore issues no
+new RD, WR or CASWS until the MRR of MR36 has issued. Row commands go on
+meanwhile. Both MRRs then issue within this many cycles of OSCSTART::
+
+   T_OSC = PHY_OSC_RUNTIME + 11 + C(max(tWTR_L, tCCD_L, 6)) + C(tMRR)
+
+* C(n) is n CK of the active rate in cycles: n/2 rounded up at 6400 MT/s, n
+  at 3200 MT/s and 2n at 1600 MT/s.
+* The longest of tWTR_L, tCCD_L and 6 CK (the span of a BL32 burst on the
+  data bus) is the wait after the last column command before the hold.
+* The 11 cycles are the 8 cycles of wait, the registered readiness and the
+  alternate command cycles at 1600 MT/s.
+
+With the README's timing sets and PHY_OSC_RUNTIME of 256, T_OSC is 287 cycles
+at 6400 MT/s, 293 at 3200 MT/s and 309 at 1600 MT/s.
+
+An oscillator command takes the slot of a refresh request that cannot issue
+in that cycle, and a refresh command that can issue goes first. The bounds on
+OSCSTART and T_OSC leave out an open PHY-update or controller-update window,
+which holds every command until it closes. They also leave out the refresh,
+MR4 and sequencer commands that issue meanwhile, each with its own spacing to
+the next command (tRFCab after REFAB, tMRR after an MR4 read). From arming a
+switch to the swap no oscillator command is requested, and a run that is due
+then starts after the swap.
 
 Frequency switch
 ~~~~~~~~~~~~~~~~

@@ -214,11 +214,30 @@ module chn_phy_upd (
     end
   end
 
+  // Time the interval from each OSCSTART, so that the run and the reads do not lengthen it
+  wire osc_on = init_done & (osc_interval != {TW{1'b0}});
+  wire osc_start_fire = (ostate == O_START) & osc_req_ready;
+  wire osc_due = osc_on & (osc_timer >= osc_interval - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      osc_timer <= {TW{1'b0}};
+    end else if (!osc_on || osc_start_fire) begin
+      osc_timer <= {{(TW - 1) {1'b0}}, osc_on};
+    end else if (!osc_due) begin
+      osc_timer <= osc_timer + 1'b1;
+    end
+  end
+
+  // Request the first MRR PHY_OSC_RUNTIME cycles after OSCSTART, two at the least, because
+  // the timer starts in the cycle after OSCSTART and the request is registered
+  wire [CW:0] run_elapsed = {1'b0, run_timer} + {{(CW - 1) {1'b0}}, 2'd2};
+  wire run_end = run_elapsed >= {1'b0, osc_runtime};
+
   // Read the oscillator count at intervals
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ostate <= O_IDLE;
-      osc_timer <= {TW{1'b0}};
       run_timer <= {CW{1'b0}};
       osc_pend <= 1'b0;
       osc_req_cd <= {CHN_CD_W{1'b0}};
@@ -228,21 +247,14 @@ module chn_phy_upd (
     end else begin
       case (ostate)
         O_IDLE: begin
-          if (!init_done || (osc_interval == {TW{1'b0}})) begin
-            osc_timer <= {TW{1'b0}};
-          end else if (osc_timer >= osc_interval - 1'b1) begin
-            if (!sw_armed) begin
-              osc_timer <= {TW{1'b0}};
-              ostate <= O_START;
-              osc_pend <= 1'b1;
-            end
-            osc_req_cd <= {CHN_CD_W{1'b0}};
-            osc_req_cd[CHN_CD_V] <= 1'b1;
-            osc_req_cd[CHN_CD_CMD+:CHN_CMD_W] <= CHN_CMD_OSCSTART;
-            osc_req_cd[CHN_CD_TAG+:CHN_TAG_W] <= CHN_MRR_DST_OSC;
-          end else begin
-            osc_timer <= osc_timer + 1'b1;
+          if (osc_due && !sw_armed) begin
+            ostate   <= O_START;
+            osc_pend <= 1'b1;
           end
+          osc_req_cd <= {CHN_CD_W{1'b0}};
+          osc_req_cd[CHN_CD_V] <= 1'b1;
+          osc_req_cd[CHN_CD_CMD+:CHN_CMD_W] <= CHN_CMD_OSCSTART;
+          osc_req_cd[CHN_CD_TAG+:CHN_TAG_W] <= CHN_MRR_DST_OSC;
         end
         O_START: begin
           if (osc_req_ready) begin
@@ -252,7 +264,7 @@ module chn_phy_upd (
           end
         end
         O_RUN: begin
-          if (run_timer >= osc_runtime) begin
+          if (run_end) begin
             ostate <= O_READ_LSB;
             osc_pend <= 1'b1;
             osc_req_cd[CHN_CD_CMD+:CHN_CMD_W] <= CHN_CMD_MRR;

@@ -188,8 +188,10 @@ module chn_sched #(
   wire bg_interleave = cfg_sched[CHN_CS_BG_INTERLEAVE];
 
   // Pick the maintenance request by source priority
+  wire osc_pass;
+  wire ref_first = ref_req_valid & ~osc_pass;
   wire m_valid = seq_req_valid | ref_req_valid | osc_req_valid;
-  wire [CHN_CD_W-1:0] m_cd = seq_req_valid ? seq_req_cd : ref_req_valid ? ref_req_cd : osc_req_cd;
+  wire [CHN_CD_W-1:0] m_cd = seq_req_valid ? seq_req_cd : ref_first ? ref_req_cd : osc_req_cd;
   wire [CHN_CMD_W-1:0] m_cmd = m_cd[CHN_CD_CMD+:CHN_CMD_W];
   wire [NB_IDX_W-1:0] m_bank = m_cd[CHN_CD_BANK+:NB_IDX_W];
   wire m_is_pre = (m_cmd == CHN_CMD_PRE);
@@ -233,7 +235,10 @@ module chn_sched #(
     end
   endgenerate
 
-  wire [1:0] m_ok_raw = seq_req_valid ? src_ok[1:0] : ref_req_valid ? src_ok[3:2] : src_ok[5:4];
+  // An oscillator command takes the slot of a refresh request that cannot issue in this cycle
+  assign osc_pass = osc_req_valid & ~(|(src_ok[3:2] & free)) & (|(src_ok[5:4] & free));
+
+  wire [1:0] m_ok_raw = seq_req_valid ? src_ok[1:0] : ref_first ? src_ok[3:2] : src_ok[5:4];
   wire [1:0] m_ok = m_ok_raw & free;
 
   // The sequencer issues while it owns the power state, so pwr_hold does not stop it
@@ -417,13 +422,33 @@ module chn_sched #(
     end
   end
 
+  // Hold new column commands once a due oscillator MRR has waited OSC_WAIT cycles, until both
+  // of its reads have issued. An MRR needs a cycle without a column command and read timing
+  // in every bank group, which column traffic would otherwise keep from it.
+  localparam integer OSC_WAIT_W = 3;
+  localparam [OSC_WAIT_W-1:0] OSC_WAIT = 7;
+  reg [OSC_WAIT_W-1:0] osc_wait_q;
+  wire osc_mrr_due = osc_req_valid & ~seq_req_valid &
+      (osc_req_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_MRR);
+  wire osc_col_hold = osc_mrr_due & (osc_wait_q == OSC_WAIT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      osc_wait_q <= {OSC_WAIT_W{1'b0}};
+    end else if (!osc_mrr_due) begin
+      osc_wait_q <= {OSC_WAIT_W{1'b0}};
+    end else if (!osc_col_hold) begin
+      osc_wait_q <= osc_wait_q + {{(OSC_WAIT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
   // The pick gives way to a maintenance command on its bank, or one that needs the cycle
   wire m_conflict = m_fire & (~m_bank_type | c_m_bank);
   wire [1:0] casws_ok = free & {cmd_ok1[CHN_CMD_CASWS], cmd_ok0[CHN_CMD_CASWS]};
   wire c_cas = ~tm_wck_synced;
   wire [1:0] c_ok = (c_cas ? casws_ok : c_ok_bank) & ~m_phase_oh;
   wire act_first;
-  wire c_fire = go & c_found & ~m_conflict & (|c_ok) & ~act_first;
+  wire c_fire = go & c_found & ~m_conflict & (|c_ok) & ~act_first & ~osc_col_hold;
   wire c_phase = ~c_ok[0];
   wire c_issue = c_fire & ~c_cas;
 
@@ -597,8 +622,8 @@ module chn_sched #(
   endgenerate
 
   assign seq_req_ready = m_fire & seq_req_valid;
-  assign ref_req_ready = m_fire & ~seq_req_valid & ref_req_valid;
-  assign osc_req_ready = m_fire & ~seq_req_valid & ~ref_req_valid;
+  assign ref_req_ready = m_fire & ~seq_req_valid & ref_first;
+  assign osc_req_ready = m_fire & ~seq_req_valid & ~ref_first;
 
   // Banks whose state or candidate changed this cycle
   reg [NB-1:0] touched_d;

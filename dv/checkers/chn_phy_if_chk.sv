@@ -22,7 +22,10 @@ module chn_phy_if_chk #(
     rrb_overflow,
     rd_error,
     wr_late,
-    beat_fifo_count
+    beat_fifo_count,
+    beat_v,
+    mrr_valid,
+    rd_idle
 );
 
   `include "chn_defs.vh"
@@ -49,6 +52,9 @@ module chn_phy_if_chk #(
   input wire rd_error;
   input wire wr_late;
   input wire [6:0] beat_fifo_count;
+  input wire [1:0] beat_v;
+  input wire mrr_valid;
+  input wire rd_idle;
 
   wire any_cmd = iss_cd[CHN_CD_V] | iss_cd[CHN_CD_W+CHN_CD_V];
 
@@ -138,6 +144,49 @@ module chn_phy_if_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !wr_late)
   else $error("phy_if: write data fetched too late for its slot");
 
+  // Count read slots and MRRs at issue, and the beats and bytes they return
+  longint rd_slots;
+  longint rd_beats;
+  longint mrr_issued;
+  longint mrr_returned;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_slots <= 0;
+      rd_beats <= 0;
+      mrr_issued <= 0;
+      mrr_returned <= 0;
+    end else begin
+      automatic longint slots = 0;
+      automatic longint mrrs = 0;
+      for (int q = 0; q < 2; q++) begin
+        logic [CHN_CD_W-1:0] cd;
+        cd = iss_cd[q*CHN_CD_W+:CHN_CD_W];
+        if (cd[CHN_CD_V] && cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_RD) slots += cd[CHN_CD_BL16] ? 2 : 4;
+        if (cd[CHN_CD_V] && cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_MRR) mrrs += 1;
+      end
+      rd_slots <= rd_slots + slots;
+      mrr_issued <= mrr_issued + mrrs;
+      rd_beats <= rd_beats + beat_v[0] + beat_v[1];
+      mrr_returned <= mrr_returned + mrr_valid;
+    end
+  end
+
+  // MRR data never reaches the return buffer, and each MRR gives one byte
+  a_mrr_not_to_port :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_beats <= rd_slots)
+  else $error("phy_if: more beats to the return buffer than read slots issued");
+
+  a_beats_balance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_idle && beat_v == 2'b00 && !mrr_valid |-> rd_beats == rd_slots && mrr_returned == mrr_issued)
+  else $error("phy_if: beats or MRR bytes do not match the reads and MRRs issued");
+
+  // No data enable inside an open update window
+  a_no_data_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_phyupd_ack || dfi_ctrlupd_req |-> dfi_wrdata_en == 2'b00 && dfi_rddata_en == 2'b00)
+  else $error("phy_if: data enable inside an update window");
+
   // Update handshakes
   a_phyupd_ack :
   assert property (@(posedge clk) disable iff (!rst_n) dfi_phyupd_ack |-> upd_hold)
@@ -176,5 +225,8 @@ bind chn_phy_if chn_phy_if_chk #(
     .rrb_overflow(rrb_overflow),
     .rd_error(rd_error),
     .wr_late(wr_late),
-    .beat_fifo_count(u_rd.fifo_count)
+    .beat_fifo_count(u_rd.fifo_count),
+    .beat_v(beat_v),
+    .mrr_valid(mrr_valid),
+    .rd_idle(rd_idle)
 );

@@ -220,6 +220,46 @@ module tb_phy_if;
     return (k < 2) ? k : k - 2;
   endfunction
 
+  // Oscillator request times: the interval runs from OSCSTART to OSCSTART, the next OSCSTART
+  // also waits for the count of the run before, and the first MRR follows the run
+  int osc_interval;
+  int osc_runtime;
+  longint osc_start_cyc;
+  bit osc_start_now;
+  longint osc_count_cyc;
+  int osc_bytes;
+  bit start_req_q;
+  bit lsb_req_q;
+  int osc_starts_checked;
+
+  task automatic check_osc();
+    bit start_req;
+    bit lsb_req;
+    longint expect_cyc;
+    start_req = osc_req_valid && osc_req_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_OSCSTART;
+    lsb_req = osc_req_valid && osc_req_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_MRR &&
+        osc_req_cd[CHN_CD_MA+:CHN_MA_W] == CHN_MR_OSC_LSB;
+    if (start_req && !start_req_q && osc_start_cyc >= 0) begin
+      expect_cyc = osc_start_cyc + osc_interval;
+      if (osc_count_cyc + 3 > expect_cyc) expect_cyc = osc_count_cyc + 3;
+      if (osc_count_cyc < osc_start_cyc) fail("OSCSTART requested before the last count returned");
+      else if (cyc != expect_cyc)
+        fail($sformatf("OSCSTART requested %0d cycles after the last one, expected %0d", cyc -
+                       osc_start_cyc, expect_cyc - osc_start_cyc));
+      osc_starts_checked++;
+    end
+    if (lsb_req && !lsb_req_q) begin
+      expect_cyc = osc_start_cyc + ((osc_runtime > 2) ? osc_runtime : 2);
+      if (cyc != expect_cyc)
+        fail($sformatf("oscillator MRR requested %0d cycles after OSCSTART, expected %0d",
+                       cyc - osc_start_cyc, expect_cyc - osc_start_cyc));
+    end
+    start_req_q = start_req;
+    lsb_req_q = lsb_req;
+    if (osc_start_now) osc_start_cyc = cyc;
+    osc_start_now = 1'b0;
+  endtask
+
   // Scheduler stand-in: one column command per cycle, MRR and osc requests alone
   logic [CHN_CD_W-1:0] cd;
   int stim_mode;
@@ -249,6 +289,7 @@ module tb_phy_if;
       end
       iss_cd[q*CHN_CD_W+:CHN_CD_W] = cd;
       osc_req_ready = 1'b1;
+      if (cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_OSCSTART) osc_start_now = 1'b1;
       return;
     end
 
@@ -457,6 +498,8 @@ module tb_phy_if;
       if (mrr_pending_value.size() == 0 || mrr_data !== mrr_pending_value.pop_front())
         fail("oscillator MRR data");
       mrr_checked++;
+      osc_bytes++;
+      if (osc_bytes % 2 == 0) osc_count_cyc = cyc;
     end else if (mrr_valid) begin
       fail("MRR with an unknown tag");
     end
@@ -553,9 +596,18 @@ module tb_phy_if;
         ((rate == CHN_RATE_3200) ? $urandom_range(2, 24) : $urandom_range(1, 24));
     cfg_phy = '0;
     cfg_phy[CHN_CY_CTRLUPD+:CHN_CY_INTERVAL_W] = 700;
-    cfg_phy[CHN_CY_OSC_INTERVAL+:CHN_CY_INTERVAL_W] = 400;
+    // Odd segments run the oscillator with an interval shorter than the run and its reads
+    osc_interval = (seg % 2 == 1) ? 40 : 400;
+    osc_runtime = 30;
+    osc_start_cyc = -1;
+    osc_start_now = 1'b0;
+    osc_count_cyc = -1;
+    osc_bytes = 0;
+    start_req_q = 1'b0;
+    lsb_req_q = 1'b0;
+    cfg_phy[CHN_CY_OSC_INTERVAL+:CHN_CY_INTERVAL_W] = osc_interval[CHN_CY_INTERVAL_W-1:0];
     cfg_phy[CHN_CY_OSC_THRESH+:16] = 16;
-    cfg_phy[CHN_CY_OSC_RUNTIME+:16] = 30;
+    cfg_phy[CHN_CY_OSC_RUNTIME+:16] = osc_runtime[15:0];
     cfg_phy[CHN_CY_HS_TIMEOUT+:16] = 40;
     osc_count = 1000;
     osc_reads = 0;
@@ -589,6 +641,7 @@ module tb_phy_if;
       ret_ready   = (seg % 2 == 1) ? ($urandom_range(0, 7) == 0) : ($urandom_range(0, 3) != 0);
       if (n > CYCLES / 2 && osc_reads >= 2 && drift_seen == 0) osc_count = 1100;
       check_return();
+      check_osc();
       @(posedge clk);
       #0.1;
       iss_prev = iss_cd;
@@ -630,9 +683,11 @@ module tb_phy_if;
     if (phyupd_done == 0 || ctrlupd_done == 0) fail("no update handshake completed");
     if (drift_seen == 0 || retrains == 0) fail("oscillator drift not reported");
     if (slow_ctrl && timeouts_seen == 0) fail("slow controller-update answer not reported");
+    if (osc_starts_checked == 0) fail("no OSCSTART interval checked");
     $display(
-        "segment %0d rate %0d (running totals): %0d reads, %0d writes, %0d lines, %0d write slots, %0d MRR, %0d/%0d updates, %0d retrains, %0d buffer-full cycles, %0d errors",
+        "segment %0d rate %0d (running totals): %0d reads, %0d writes, %0d lines, %0d write slots, %0d MRR, %0d OSCSTART intervals, %0d/%0d updates, %0d retrains, %0d buffer-full cycles, %0d errors",
         seg, rate, reads_issued, writes_issued, lines_checked, writes_checked, mrr_checked,
+        osc_starts_checked,
         phyupd_done, ctrlupd_done, retrains, full_cycles, errors - e0);
   endtask
 
