@@ -274,3 +274,30 @@ run plants the failing case and must be caught.
      - Port unit test (reservation limit, write burst limit) and its
        checker's ``a_ar_room``, ``a_ar_ready_exact``, ``a_aw_room`` and
        ``a_aw_ready_exact``
+   * - DR24
+     - PHY_OSC_INTERVAL is 2,000 cycles and PHY_OSC_RUNTIME 256. The
+       interval timer starts only after the count has been read, so OSCSTART
+       comes every 2,286 to 2,387 cycles at 6400 and 1600 MT/s, the interval
+       plus the run plus the reads.
+     - medium
+     - The interval runs from one OSCSTART to the next. When the count of a
+       run has not returned by the end of the interval, the next OSCSTART is
+       requested 5 cycles after it returns, and the interval runs from there.
+       The register table and the PHY maintenance section state the rule.
+     - PHY interface unit test (exact OSCSTART and MRR request times, with an
+       interval shorter than the run in odd segments). Top-level tests
+       ``phy_maintenance_6400`` and ``phy_maintenance_1600``
+   * - DR25
+     - At 1600 MT/s under fill and write traffic, the MRR of MR35 and MR36
+       comes 460 to 2,182 cycles after OSCSTART. An MRR needs a cycle without
+       a column command and read timing in every bank group (tWTR_L after a
+       write, 30 cycles at 1600 MT/s), which steady column traffic never
+       leaves. A refresh request that waits for its own timing also keeps a
+       ready OSCSTART or MRR from its slot for up to 400 cycles.
+     - medium
+     - Once an oscillator MRR has waited 8 cycles, the scheduler issues no
+       new column command until the MRR of MR36 has issued. An oscillator
+       command takes the slot of a refresh request that cannot issue in that
+       cycle. The PHY maintenance section gives the bound T_OSC as a formula
+       of PHY_OSC_RUNTIME, tWTR_L, tCCD_L and tMRR.
+     - Top-level tests ``phy_maintenance_6400`` and ``phy_maintenance_1600``

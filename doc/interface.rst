@@ -1328,7 +1328,7 @@ Power and PHY registers
      - 15:0
      -
      - 256
-     - Cycles from OSCSTART to the request of the MRR of MR35 (2 at least)
+     - Cycles of the oscillator run, from OSCSTART to the MRR of MR35
 
 Governor registers
 ~~~~~~~~~~~~~~~~~~
@@ -1913,24 +1913,25 @@ byte, and the next interval runs from this later OSCSTART. The first OSCSTART
 after initialization is requested PHY_OSC_INTERVAL cycles after INIT_DONE is
 set. An OSCSTART issues in the first cycle that the timing parameters allow.
 
-The MRR of MR35 is requested PHY_OSC_RUNTIME cycles after OSCSTART, and the
-MRR of MR36 follows it. An MRR needs a cycle without a column command and a
+The MRR of MR35 is requested PHY_OSC_RUNTIME + 1 cycles after OSCSTART (2 at
+the least), so that the run lasts PHY_OSC_RUNTIME cycles at the device also
+when OSCSTART takes phase 1 and the MRR phase 0. The MRR of MR36 follows it. An MRR needs a cycle without a column command and a
 free read slot on the data bus, which steady column traffic would never leave.
 Once an oscillator MRR has waited 8 cycles, the scheduler therefore issues no
 new RD, WR or CASWS until the MRR of MR36 has issued. Row commands go on
 meanwhile. Both MRRs then issue within this many cycles of OSCSTART::
 
-   T_OSC = PHY_OSC_RUNTIME + 11 + C(max(tWTR_L, tCCD_L, 6)) + C(tMRR)
+   T_OSC = PHY_OSC_RUNTIME + 12 + C(max(tWTR_L, tCCD_L, 6)) + C(tMRR)
 
 * C(n) is n CK of the active rate in cycles: n/2 rounded up at 6400 MT/s, n
   at 3200 MT/s and 2n at 1600 MT/s.
 * The longest of tWTR_L, tCCD_L and 6 CK (the span of a BL32 burst on the
   data bus) is the wait after the last column command before the hold.
-* The 11 cycles are the 8 cycles of wait, the registered readiness and the
-  alternate command cycles at 1600 MT/s.
+* The 12 cycles are the cycle after the run, the 8 cycles of wait, the
+  registered readiness and the alternate command cycles at 1600 MT/s.
 
-With the README's timing sets and PHY_OSC_RUNTIME of 256, T_OSC is 287 cycles
-at 6400 MT/s, 293 at 3200 MT/s and 309 at 1600 MT/s.
+With the README's timing sets and PHY_OSC_RUNTIME of 256, T_OSC is 288 cycles
+at 6400 MT/s, 294 at 3200 MT/s and 310 at 1600 MT/s.
 
 An oscillator command takes the slot of a refresh request that cannot issue
 in that cycle, and a refresh command that can issue goes first. The bounds on

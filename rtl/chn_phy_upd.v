@@ -229,9 +229,9 @@ module chn_phy_upd (
     end
   end
 
-  // Request the first MRR PHY_OSC_RUNTIME cycles after OSCSTART, two at the least, because
-  // the timer starts in the cycle after OSCSTART and the request is registered
-  wire [CW:0] run_elapsed = {1'b0, run_timer} + {{(CW - 1) {1'b0}}, 2'd2};
+  // Request the first MRR PHY_OSC_RUNTIME + 1 cycles after OSCSTART, because OSCSTART may take
+  // phase 1 and the MRR phase 0, and the run must last PHY_OSC_RUNTIME whole cycles
+  wire [CW:0] run_elapsed = {1'b0, run_timer} + {{CW{1'b0}}, 1'b1};
   wire run_end = run_elapsed >= {1'b0, osc_runtime};
 
   // Read the oscillator count at intervals

@@ -249,7 +249,7 @@ module tb_phy_if;
       osc_starts_checked++;
     end
     if (lsb_req && !lsb_req_q) begin
-      expect_cyc = osc_start_cyc + ((osc_runtime > 2) ? osc_runtime : 2);
+      expect_cyc = osc_start_cyc + ((osc_runtime > 1) ? osc_runtime + 1 : 2);
       if (cyc != expect_cyc)
         fail($sformatf("oscillator MRR requested %0d cycles after OSCSTART, expected %0d",
                        cyc - osc_start_cyc, expect_cyc - osc_start_cyc));
