@@ -725,6 +725,10 @@ module chn_dmc #(
       .dfi_frequency(dfi_frequency)
   );
 
+  // Count a SWITCH.REQ write as a request from the cycle the register file takes it
+  wire gov_sw_request = ctl_sw_req | sw_pending |
+      (reg_req & reg_write & (reg_addr == CHN_REG_SWITCH) & reg_wdata[8]);
+
   // Rate governor
   chn_governor #(
       .NUM_CH(NC)
@@ -734,6 +738,7 @@ module chn_dmc #(
       .cfg_gov(cfg_gov),
       .init_done(init_done),
       .sw_busy(sw_busy),
+      .sw_request(gov_sw_request),
       .cur_rate(cur_rate),
       .ch_bus_slots(ch_bus_slots),
       .ch_queue_occ(ch_queue_occ),

@@ -8,6 +8,7 @@ module chn_governor #(
     cfg_gov,
     init_done,
     sw_busy,
+    sw_request,
     cur_rate,
     ch_bus_slots,
     ch_queue_occ,
@@ -23,6 +24,7 @@ module chn_governor #(
   input wire [CHN_CG_W-1:0] cfg_gov;
   input wire init_done;
   input wire sw_busy;
+  input wire sw_request;
   input wire [CHN_RATE_W-1:0] cur_rate;
   input wire [NUM_CH*CHN_PHASES-1:0] ch_bus_slots;
   input wire [NUM_CH*8-1:0] ch_queue_occ;
@@ -100,7 +102,8 @@ module chn_governor #(
   end
 
   // Window accumulation
-  wire running = gov_enable & init_done & ~sw_busy & (window_len != {WIN_W{1'b0}});
+  wire switch_claimed = sw_busy | sw_request;
+  wire running = gov_enable & init_done & ~switch_claimed & (window_len != {WIN_W{1'b0}});
   reg [WIN_W-1:0] win_count_q;
   reg [BUSY_W-1:0] busy_acc_q;
   reg [OCC_W-1:0] occ_acc_q;
@@ -191,7 +194,9 @@ module chn_governor #(
     end
   end
 
-  assign gov_req = gov_req_q;
+  // Drop a decision that meets a switch request in its own cycle, so software wins the tie and
+  // nothing is left for the sequencer to hold
+  assign gov_req = gov_req_q & ~switch_claimed;
   assign gov_target = target_q;
 
 endmodule

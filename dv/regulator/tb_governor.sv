@@ -38,6 +38,7 @@ module tb_governor;
   // Load seen by the governor: constant slots per cycle and queue depth
   logic init_done = 1'b0;
   wire sw_busy;
+  logic sw_request = 1'b0;
   logic [1:0] cur_rate = CHN_RATE_6400;
   int slots_per_cycle = 0;
   int queue_depth = 0;
@@ -63,6 +64,7 @@ module tb_governor;
       .cfg_gov(cfg_gov),
       .init_done(init_done),
       .sw_busy(sw_busy),
+      .sw_request(sw_request),
       .cur_rate(cur_rate),
       .ch_bus_slots(ch_bus_slots),
       .ch_queue_occ(ch_queue_occ),
@@ -73,20 +75,31 @@ module tb_governor;
   int errors = 0;
   int requests = 0;
   logic [1:0] last_target;
+  longint last_cycle;
   logic hold_busy = 1'b0;
   logic switch_busy = 1'b0;
+  longint cycle = 0;
 
   assign sw_busy = hold_busy | switch_busy;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Check every cycle: no request before init done or while a switch is requested or runs
+  always @(posedge clk) begin
+    if (rst_n && gov_req && (sw_busy || sw_request || !init_done)) begin
+      errors++;
+      $error(
+          "tb_governor: FAIL request at cycle %0d while a switch is requested or runs, or before init done",
+          cycle);
+    end
+  end
 
   // Sequencer stand-in: take every request after a short switch
   always @(posedge clk) begin
     if (rst_n && gov_req) begin
       requests++;
       last_target = gov_target;
-      if (sw_busy || !init_done) begin
-        errors++;
-        $error("tb_governor: FAIL request while busy or before init done");
-      end
+      last_cycle  = cycle;
       switch_busy <= 1'b1;
       repeat (40) @(posedge clk);
       cur_rate <= last_target;
@@ -108,7 +121,83 @@ module tb_governor;
     end
   endtask
 
+  // Software switch as the governor sees it: three cycles of request on its way to the
+  // sequencer (register write, strobe, held request), then 40 busy cycles. Without the request
+  // cycles only the busy cycles are seen. Returns the first cycle with neither.
+  task automatic software_switch(input logic [1:0] target, input bit with_request,
+                                 output longint end_cycle);
+    if (with_request) begin
+      sw_request <= 1'b1;
+      repeat (3) @(posedge clk);
+      sw_request <= 1'b0;
+    end
+    hold_busy <= 1'b1;
+    repeat (40) @(posedge clk);
+    cur_rate  <= target;
+    hold_busy <= 1'b0;
+    end_cycle = cycle + 1;
+  endtask
+
+  // Wait for the next governor request; returns its cycle and target, or -1
+  task automatic next_request(input int limit, output longint at, output logic [1:0] target);
+    int n = requests;
+    longint start = cycle;
+    while (requests == n && cycle - start < limit) @(posedge clk);
+    at = (requests == n) ? -1 : last_cycle;
+    target = last_target;
+    while (switch_busy) @(posedge clk);
+  endtask
+
+  // A software switch whose first cycle is at an offset from the governor's step down
+  task automatic race_trial(input int offset, input bit with_request, input longint delay);
+    longint back_end;
+    longint soft_end;
+    longint expect_at;
+    longint at;
+    logic [1:0] target;
+    int n;
+    int errors_before = errors;
+    software_switch(CHN_RATE_6400, 1, back_end);
+    expect_at = back_end + delay;
+    n = requests;
+    while (cycle < expect_at + offset - 1) @(posedge clk);
+    software_switch(CHN_RATE_3200, with_request, soft_end);
+    if (offset > 0) begin
+      // Governor first: its step down stands, and the software switch follows
+      if (requests != n + 1 || last_cycle != expect_at || last_target != CHN_RATE_3200) begin
+        errors++;
+        $error(
+            "tb_governor: FAIL offset %0d: %0d requests, last at cycle %0d to %0d, expected one at %0d to 3200",
+            offset, requests - n, last_cycle, last_target, expect_at);
+      end
+      while (switch_busy) @(posedge clk);
+      if (last_cycle + 41 > soft_end) soft_end = last_cycle + 41;
+      n = requests;
+    end else if (requests != n) begin
+      errors++;
+      $error("tb_governor: FAIL offset %0d: governor request at cycle %0d with software first",
+             offset, last_cycle);
+    end
+    // Fresh windows from the end of the last switch
+    next_request(4 * WINDOW, at, target);
+    if (at != soft_end + delay || target != CHN_RATE_1600) begin
+      errors++;
+      $error("tb_governor: FAIL offset %0d: next request at cycle %0d to %0d, expected %0d to 1600",
+             offset, at, target, soft_end + delay);
+    end else if (errors == errors_before) begin
+      $display("tb_governor: %s at offset %0d from the step down: %s, then 1600 at cycle %0d",
+               with_request ? "software request" : "sequencer busy", offset,
+               offset > 0 ? "governor first" : "governor decision dropped", at);
+    end
+  endtask
+
   initial begin
+    longint delay_first;
+    longint delay_second;
+    longint switch_end;
+    longint at;
+    logic [1:0] target;
+
     repeat (3) @(posedge clk);
     rst_n = 1;
 
@@ -171,6 +260,25 @@ module tb_governor;
     expect_requests("sequencer busy", 6, 0, CHN_RATE_6400);
     hold_busy = 0;
     expect_requests("after the sequencer finishes", 3, 2, CHN_RATE_1600);
+
+    $display("tb_governor: switch requests around the governor's own step down");
+    software_switch(CHN_RATE_6400, 1, switch_end);
+    next_request(4 * WINDOW, at, target);
+    delay_first = at - switch_end;
+    software_switch(CHN_RATE_6400, 0, switch_end);
+    next_request(4 * WINDOW, at, target);
+    delay_second = at - switch_end;
+    if (delay_first != delay_second || delay_first < WINDOW) begin
+      errors++;
+      $error(
+          "tb_governor: FAIL step down %0d and %0d cycles after a switch, expected one delay of at least a window",
+          delay_first, delay_second);
+    end
+    $display("tb_governor: step down %0d cycles after a switch ends", delay_first);
+    for (int offset = -3; offset <= 1; offset++) begin
+      race_trial(offset, 1, delay_first);
+      race_trial(offset, 0, delay_first);
+    end
 
     if (errors == 0) $display("PASS tb_governor");
     else begin
