@@ -299,3 +299,17 @@ run plants the failing case and must be caught.
        brings the debt to DEBT_LIMIT, so no self-refresh entry starts then.
      - Refresh unit test ``refresh_limit_unit`` (entries around each tick at
        limits 1 to 3). Proof ``refresh`` (every limit from 1 to 15)
+   * - DR26
+     - The governor's step down from 6400 falls due while a SWITCH write to
+       1600 is still in the register file's pipeline or held in
+       STATUS.PENDING, which the governor did not watch. Its request reaches
+       the sequencer behind the software request, so either it replaces the
+       software target (one switch to 3200) or it is held and runs after the
+       swap (1600, then an unrequested step up to 3200).
+     - medium
+     - The governor stops for a switch from the cycle the register file takes
+       a SWITCH write with REQ set, through STATUS.PENDING and
+       STATUS.SWITCH_BUSY, and drops a decision that meets such a request in
+       its own cycle. It then starts new windows. A tie goes to software.
+     - Governor unit test (switch requests around the governor's own step
+       down). ``top_governor_race_small``

@@ -1976,8 +1976,10 @@ You request a switch with SWITCH.TARGET and SWITCH.REQ, or the governor does.
 A request to the active rate completes at once. It sets INT_STATUS.SWITCH_DONE
 and counts in CNT_SWITCHES with a blackout of zero. A request made while a
 switch runs is held in STATUS.PENDING, and the latest target is taken when the
-current switch ends. A software request and a governor request in one
-cycle resolve in favour of software.
+current switch ends. The governor drops its own decision rather than have it
+held, so only a software request waits in STATUS.PENDING behind a running
+switch. `Rate governor`_ gives the outcome when a software request and a
+governor request meet.
 
 The sequencer runs on both channels in lockstep and owns the power state of
 both channels from the start of the preparation to the swap.
@@ -2041,8 +2043,41 @@ cycle at 1600 MT/s). After QUIET_WINDOWS quiet windows in a row it requests
 one step down (6400 to 3200, 3200 to 1600), never past FLOOR. When a window's
 busy slots pass HIGH / 256 of that number, or the fullest active copy holds
 more than QUEUE_HIGH entries on average over the window, it requests one step
-up, never past CEILING. It requests nothing before INIT_DONE or while a switch runs, and its
-quiet-window count restarts after every switch.
+up, never past CEILING. It requests nothing before INIT_DONE.
+
+The governor also requests nothing while a switch is requested or runs. For
+this rule a software switch counts from the ``clk`` cycle in which the register
+file takes a SWITCH write with REQ set. That is the cycle in which the write
+leaves the APB bridge's clock crossing, two to four ``clk`` cycles after the
+``pclk`` edge that samples PENABLE high, depending on the phase of the two
+clocks. It counts even when TARGET is 3 or names the active rate. It counts
+in that cycle and the next, while the register file passes the request to the
+sequencer, and then for as long as STATUS.PENDING or STATUS.SWITCH_BUSY is
+set. SWITCH_BUSY falls in the cycle in which STATUS.RATE shows the new rate.
+The governor's own switch counts from its request to its swap in the same way.
+
+A decision that the governor takes at the end of a window is dropped, not
+held, when a switch is requested or runs in the cycle in which the governor
+would request. After the last such cycle the governor starts new windows with
+a quiet-window count of zero, so its next decision rests on whole windows at
+the new rate.
+
+A software request and a governor request therefore resolve as follows. In
+either case the software target is the last one taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Outcome
+   * - The register file takes the SWITCH write before the governor's request,
+       or in the same cycle
+     - The governor's decision is dropped. One switch runs, to the software
+       target.
+   * - The governor's request comes at least one cycle before the register
+       file takes the SWITCH write
+     - The governor's switch runs first. The software request is held in
+       STATUS.PENDING and runs after the governor's swap, so two switches run.
 
 Counters
 ~~~~~~~~
