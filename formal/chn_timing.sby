@@ -1,32 +1,32 @@
-# No issued command breaks a programmed timing or power-state rule (two banks)
-# Bounded proofs from reset: 7 cycles at 6400 (14 CK), 14 at 3200 (14 CK), 15 at 1600 (8 CK)
+# No issued command breaks a programmed timing, power-state or data-bus slot rule
+# Unbounded proofs by k-induction, at each rate with two banks, and with eight banks (two bank
+# groups) at 6400 for the bank-group rules; rate and timing set fixed after reset
 [tasks]
-bmc_6400
-bmc_3200
-bmc_1600
-cover any_rate
+prove_6400 prove
+prove_3200 prove
+prove_1600 prove
+prove_groups prove
+cover
 
 [options]
-bmc_6400: mode bmc
-bmc_6400: depth 7
-bmc_3200: mode bmc
-bmc_3200: depth 14
-bmc_1600: mode bmc
-bmc_1600: depth 15
+prove: mode prove
+prove_6400: depth 3
+prove_3200: depth 3
+prove_1600: depth 4
+prove_groups: depth 3
 cover: mode cover
 cover: depth 30
 
 [engines]
-bmc_6400: smtbmc yices
-bmc_3200: smtbmc yices
-bmc_1600: smtbmc yices
+prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
-any_rate: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv
-bmc_6400: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G RATE=0
-bmc_3200: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G RATE=1
-bmc_1600: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G RATE=2
+prove_6400: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2 -G RATE=0
+prove_3200: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2 -G RATE=1
+prove_1600: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2 -G RATE=2
+prove_groups: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=8 -G RATE=0
+cover: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2
 prep -top chn_timing_fv
 flatten
 memory_map

@@ -2,7 +2,11 @@
 
 module chn_timing_fv #(
     parameter integer NUM_BANKS = 2,
-    parameter integer RATE = -1
+    parameter integer RATE = -1,
+    parameter integer PAR_MAX = 15,
+    parameter integer LAT_MAX = 15,
+    parameter integer XDSM_MAX = 3,
+    parameter integer WCK_IDLE_MAX = 7
 ) (
     clk,
     rst_n,
@@ -19,9 +23,14 @@ module chn_timing_fv #(
   `include "chn_regs.vh"
 
   localparam integer NB = NUM_BANKS;
+  localparam integer NBG = (NB > 4) ? (NB / 4) : 1;
   localparam integer BI_W = (NB > 1) ? $clog2(NB) : 1;
-  localparam integer EW = 5;
+  localparam integer EW = 6;
   localparam [EW-1:0] SAT = {EW{1'b1}};
+  localparam integer XW = 8;
+  localparam [XW-1:0] XSAT = {XW{1'b1}};
+  localparam integer HM = LAT_MAX + 8;
+  localparam integer WL_W = CHN_TP_W + 5;
 
   input wire clk;
   input wire rst_n;
@@ -87,70 +96,87 @@ module chn_timing_fv #(
   reg init_q = 1'b1;
   always @(posedge clk) init_q <= 1'b0;
   always @(*) if (init_q) assume (!rst_n);
+  always @(*) if (!init_q) assume (rst_n);
 
   // Rate and power settings fixed after reset
   reg [CHN_RATE_W-1:0] rate_q;
-  reg [  CHN_CW_W-1:0] cfg_pwr_q;
+  reg [CHN_CW_WCK_IDLE_W-1:0] wck_idle_q;
+  wire [CHN_CW_WCK_IDLE_W-1:0] wck_idle = cfg_pwr[CHN_CW_WCK_IDLE+:CHN_CW_WCK_IDLE_W];
   always @(posedge clk) begin
     rate_q <= cur_rate;
-    cfg_pwr_q <= cfg_pwr;
+    wck_idle_q <= wck_idle;
   end
   always @(*) begin
     assume (cur_rate == CHN_RATE_6400 || cur_rate == CHN_RATE_3200 || cur_rate == CHN_RATE_1600);
     if (RATE >= 0) assume (cur_rate == RATE);
+    assume (wck_idle <= WCK_IDLE_MAX);
     if (!init_q) begin
       assume (cur_rate == rate_q);
-      assume (cfg_pwr == cfg_pwr_q);
+      assume (wck_idle == wck_idle_q);
     end
   end
 
-  // The timing sets are cut to arbitrary constants for this proof (see the script), so nothing
-  // is loaded and no swap happens; every parameter of the active set stays below 16 CK
-  wire run_q = 1'b1;
+  // The timing sets are cut to arbitrary constants in the script, so nothing is loaded and no
+  // swap happens. Every parameter lies in 0 to PAR_MAX CK, the latencies in 0 to LAT_MAX and
+  // tXDSM in 0 to XDSM_MAX units of 16 CK.
   integer k;
   always @(*) begin
     assume (!tset_wr_en && !sw_swap);
-    for (k = 0; k < CHN_TP_NUM; k = k + 1) assume (dut.tset0[k] < 16);
-    // Data latencies are fixed, since no data-bus rule is checked here
-    assume (dut.tset0[CHN_TP_RL] == 16'd6 && dut.tset0[CHN_TP_WL] == 16'd4);
-    assume (dut.tset0[CHN_TP_PHYRDEN] == 16'd5 && dut.tset0[CHN_TP_PHYWRDATA] == 16'd3);
-  end
-  wire [3:0] par_q[0:CHN_TP_NUM-1];
-  genvar gk;
-  generate
-    for (gk = 0; gk < CHN_TP_NUM; gk = gk + 1) begin : g_par
-      assign par_q[gk] = dut.tset0[gk][3:0];
+    for (k = 0; k < CHN_TP_NUM; k = k + 1) begin
+      if (k == CHN_TP_RL || k == CHN_TP_WL || k == CHN_TP_PHYRDEN || k == CHN_TP_PHYWRDATA)
+        assume (dut.tset0[k] <= LAT_MAX);
+      else if (k == CHN_TP_TXDSM) assume (dut.tset0[k] <= XDSM_MAX);
+      else assume (dut.tset0[k] <= PAR_MAX);
     end
-  endgenerate
-  wire [4:0] t_rcd = {1'b0, par_q[CHN_TP_TRCD]};
-  wire [4:0] t_rppb = {1'b0, par_q[CHN_TP_TRPPB]};
-  wire [4:0] t_rpab = {1'b0, par_q[CHN_TP_TRPAB]};
-  wire [4:0] t_ras = {1'b0, par_q[CHN_TP_TRAS]};
-  wire [4:0] t_rc = {1'b0, par_q[CHN_TP_TRC]};
-  wire [4:0] t_rrd = {1'b0, par_q[CHN_TP_TRRD]};
-  wire [4:0] t_faw = {1'b0, par_q[CHN_TP_TFAW]};
-  wire [4:0] t_ccdl = {1'b0, par_q[CHN_TP_TCCDL]};
-  wire [4:0] t_wtrl = {1'b0, par_q[CHN_TP_TWTRL]};
-  wire [4:0] t_rtw = {1'b0, par_q[CHN_TP_TRTW]};
-  wire [4:0] t_rtp = {1'b0, par_q[CHN_TP_TRTP]};
-  wire [4:0] t_wrpre = {1'b0, par_q[CHN_TP_TWRPRE]};
-  wire [4:0] t_rfcab = {1'b0, par_q[CHN_TP_TRFCAB]};
-  wire [4:0] t_rfcpb = {1'b0, par_q[CHN_TP_TRFCPB]};
-  wire [4:0] t_pbr2pbr = {1'b0, par_q[CHN_TP_TPBR2PBR]};
-  wire [4:0] t_pbr2act = {1'b0, par_q[CHN_TP_TPBR2ACT]};
-  wire [4:0] t_mrw = {1'b0, par_q[CHN_TP_TMRW]};
-  wire [4:0] t_mrd = {1'b0, par_q[CHN_TP_TMRD]};
-  wire [4:0] t_mrr = {1'b0, par_q[CHN_TP_TMRR]};
-  wire [4:0] t_zqlat = {1'b0, par_q[CHN_TP_TZQLAT]};
-  wire [4:0] t_cke = {1'b0, par_q[CHN_TP_TCKE]};
-  wire [4:0] t_xp = {1'b0, par_q[CHN_TP_TXP]};
-  wire [4:0] t_sr = {1'b0, par_q[CHN_TP_TSR]};
-  wire [4:0] t_xsr = {1'b0, par_q[CHN_TP_TXSR]};
-  wire [4:0] t_cmdpd = {1'b0, par_q[CHN_TP_TCMDPD]};
-  wire [4:0] t_wckenl = {1'b0, par_q[CHN_TP_TWCKENL]};
-  wire [4:0] t_rfmpb = {1'b0, par_q[CHN_TP_TRFMPB]};
-  wire [4:0] t_zqcal = {1'b0, par_q[CHN_TP_TZQCAL]};
-  wire [4:0] t_fc = {1'b0, par_q[CHN_TP_TFC]};
+  end
+
+  function automatic [EW-1:0] par(input integer idx);
+    par = dut.tset0[idx][EW-1:0];
+  endfunction
+
+  wire [EW-1:0] t_rcd = par(CHN_TP_TRCD);
+  wire [EW-1:0] t_rppb = par(CHN_TP_TRPPB);
+  wire [EW-1:0] t_rpab = par(CHN_TP_TRPAB);
+  wire [EW-1:0] t_ras = par(CHN_TP_TRAS);
+  wire [EW-1:0] t_rc = par(CHN_TP_TRC);
+  wire [EW-1:0] t_rrd = par(CHN_TP_TRRD);
+  wire [EW-1:0] t_faw = par(CHN_TP_TFAW);
+  wire [EW-1:0] t_ccds = par(CHN_TP_TCCDS);
+  wire [EW-1:0] t_ccdl = par(CHN_TP_TCCDL);
+  wire [EW-1:0] t_wtrs = par(CHN_TP_TWTRS);
+  wire [EW-1:0] t_wtrl = par(CHN_TP_TWTRL);
+  wire [EW-1:0] t_rtw = par(CHN_TP_TRTW);
+  wire [EW-1:0] t_rtp = par(CHN_TP_TRTP);
+  wire [EW-1:0] t_wrpre = par(CHN_TP_TWRPRE);
+  wire [EW-1:0] t_rfcab = par(CHN_TP_TRFCAB);
+  wire [EW-1:0] t_rfcpb = par(CHN_TP_TRFCPB);
+  wire [EW-1:0] t_pbr2pbr = par(CHN_TP_TPBR2PBR);
+  wire [EW-1:0] t_pbr2act = par(CHN_TP_TPBR2ACT);
+  wire [EW-1:0] t_mrw = par(CHN_TP_TMRW);
+  wire [EW-1:0] t_mrd = par(CHN_TP_TMRD);
+  wire [EW-1:0] t_mrr = par(CHN_TP_TMRR);
+  wire [EW-1:0] t_zqlat = par(CHN_TP_TZQLAT);
+  wire [EW-1:0] t_cke = par(CHN_TP_TCKE);
+  wire [EW-1:0] t_xp = par(CHN_TP_TXP);
+  wire [EW-1:0] t_sr = par(CHN_TP_TSR);
+  wire [EW-1:0] t_xsr = par(CHN_TP_TXSR);
+  wire [EW-1:0] t_cmdpd = par(CHN_TP_TCMDPD);
+  wire [EW-1:0] t_wckenl = par(CHN_TP_TWCKENL);
+  wire [EW-1:0] t_rfmpb = par(CHN_TP_TRFMPB);
+  wire [EW-1:0] t_zqcal = par(CHN_TP_TZQCAL);
+  wire [EW-1:0] t_fc = par(CHN_TP_TFC);
+  wire [XW-1:0] t_xdsm = {dut.tset0[CHN_TP_TXDSM][XW-5:0], 4'b0000};
+  wire [EW-1:0] l_rl = par(CHN_TP_RL);
+  wire [EW-1:0] l_wl = par(CHN_TP_WL);
+  wire [EW-1:0] l_rden = par(CHN_TP_PHYRDEN);
+  wire [EW-1:0] l_wrdata = par(CHN_TP_PHYWRDATA);
+
+  // First cycle after reset, which the engine computed for its reset rate
+  reg run_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_q <= 1'b0;
+    else run_q <= 1'b1;
+  end
 
   // CK stepping of the rate
   reg odd_q;
@@ -166,16 +192,18 @@ module chn_timing_fv #(
   wire [CHN_BANK_W-1:0] bank_full[0:1];
   wire [BI_W-1:0] bank[0:1];
   wire [1:0] ap;
+  wire [1:0] bl16;
   wire [CHN_MA_W-1:0] ma[0:1];
   genvar gq;
   generate
     for (gq = 0; gq < 2; gq = gq + 1) begin : g_dec
       wire [CHN_CD_W-1:0] cd = env_cd[gq*CHN_CD_W+:CHN_CD_W];
-      assign v[gq] = cd[CHN_CD_V] & run_q & (cd[CHN_CD_CMD+:CHN_CMD_W] != CHN_CMD_NOP);
+      assign v[gq] = cd[CHN_CD_V] & (cd[CHN_CD_CMD+:CHN_CMD_W] != CHN_CMD_NOP);
       assign cmd[gq] = cd[CHN_CD_CMD+:CHN_CMD_W];
       assign bank_full[gq] = cd[CHN_CD_BANK+:CHN_BANK_W];
       assign bank[gq] = cd[CHN_CD_BANK+:BI_W];
       assign ap[gq] = cd[CHN_CD_AP];
+      assign bl16[gq] = cd[CHN_CD_BL16];
       assign ma[gq] = cd[CHN_CD_MA+:CHN_MA_W];
       assign iss_cd[gq*CHN_CD_W+:CHN_CD_W] = v[gq] ? cd : {CHN_CD_W{1'b0}};
     end
@@ -199,8 +227,8 @@ module chn_timing_fv #(
     for (q = 0; q < 2; q = q + 1) begin
       case (cmd[q])
         CHN_CMD_ACT: ready[q] = tm_act_ok[q*NB+bank[q]];
-        CHN_CMD_RD: ready[q] = tm_rd_ok[q*NB+bank[q]] & tm_wck_synced;
-        CHN_CMD_WR: ready[q] = tm_wr_ok[q*NB+bank[q]] & tm_wck_synced;
+        CHN_CMD_RD: ready[q] = tm_rd_ok[q*NB+bank[q]];
+        CHN_CMD_WR: ready[q] = tm_wr_ok[q*NB+bank[q]];
         CHN_CMD_PRE: ready[q] = tm_pre_ok[q*NB+bank[q]];
         CHN_CMD_REFPB: ready[q] = tm_refpb_ok[q*NB+bank[q]];
         CHN_CMD_RFMPB: ready[q] = tm_rfm_ok[q*NB+bank[q]];
@@ -219,18 +247,43 @@ module chn_timing_fv #(
     end
   end
 
-  // Elapsed CK since each event, saturating
+  // Events of this cycle by phase, bit 0 phase 0
+  function automatic [1:0] at(input [CHN_CMD_W-1:0] c);
+    at = {v[1] & (cmd[1] == c), v[0] & (cmd[0] == c)};
+  endfunction
+  function automatic [1:0] at_bank(input [CHN_CMD_W-1:0] c, input integer b);
+    at_bank = at(c) & {bank[1] == b, bank[0] == b};
+  endfunction
+
+  wire [1:0] act_at = at(CHN_CMD_ACT);
+  wire [1:0] rd_at = at(CHN_CMD_RD);
+  wire [1:0] wr_at = at(CHN_CMD_WR);
+  wire [1:0] mrr_at = at(CHN_CMD_MRR);
+  wire [1:0] prea_at = at(CHN_CMD_PREA);
+  wire [1:0] refab_at = at(CHN_CMD_REFAB);
+  wire [1:0] refpb_at = at(CHN_CMD_REFPB);
+  wire [1:0] pde_at = at(CHN_CMD_PDE);
+  wire [1:0] pdx_at = at(CHN_CMD_PDX);
+  wire [1:0] sre_at = at(CHN_CMD_SRE);
+  wire [1:0] srx_at = at(CHN_CMD_SRX);
+  wire [1:0] dsx_at = at(CHN_CMD_DSX);
+  wire [1:0] zqs_at = at(CHN_CMD_ZQSTART);
+  wire [1:0] zql_at = at(CHN_CMD_ZQLATCH);
+  wire [1:0] cas_at = at(CHN_CMD_CASWS);
+  wire [1:0] mrw_at = at(CHN_CMD_MRW) | at(CHN_CMD_OSCSTART);
+  wire [1:0] pdent_at = at(CHN_CMD_PDE) | at(CHN_CMD_SRE) | at(CHN_CMD_DSE);
+
+  // Elapsed CK since each event, from the event to phase 0 of this cycle, saturating
   reg [EW-1:0] s_act[0:NB-1];
   reg [EW-1:0] s_rd[0:NB-1];
   reg [EW-1:0] s_wr[0:NB-1];
   reg [EW-1:0] s_pre[0:NB-1];
   reg [EW-1:0] s_refpb[0:NB-1];
   reg [EW-1:0] s_rfm[0:NB-1];
-  reg [EW-1:0] s_rdap[0:NB-1];
-  reg [EW-1:0] s_wrap[0:NB-1];
+  reg [EW-1:0] s_rd_bg[0:NBG-1];
+  reg [EW-1:0] s_wr_bg[0:NBG-1];
   reg [EW-1:0] s_faw[0:3];
-  reg [EW-1:0] s_rd_any;
-  reg [EW-1:0] s_wr_any;
+  reg [EW-1:0] s_act_any;
   reg [EW-1:0] s_prea;
   reg [EW-1:0] s_refab;
   reg [EW-1:0] s_refpb_any;
@@ -245,9 +298,15 @@ module chn_timing_fv #(
   reg [EW-1:0] s_cas;
   reg [EW-1:0] s_fc;
   reg [EW-1:0] s_any;
+  reg [XW-1:0] s_dsx;
   reg [NB-1:0] open_q;
   reg [NB-1:0] ap_closed_q;
   reg [2:0] pst_q;
+  reg wck_live_q;
+  reg [HM-1:0] occ_dev_q;
+  reg [HM-1:0] occ_dfi_q;
+  wire [1:0] fc_at = at(CHN_CMD_MRW) & {ma[1] == CHN_MR_FSP, ma[0] == CHN_MR_FSP} &
+      {2{pst_q == CHN_PST_SR}};
 
   function automatic [EW-1:0] adv(input [EW-1:0] s, input [1:0] st);
     reg [EW:0] sum;
@@ -257,133 +316,171 @@ module chn_timing_fv #(
     end
   endfunction
 
-  // Events of phase 0, seen from phase 1 one CK later
-  wire [1:0] act_at = {v[1] & (cmd[1] == CHN_CMD_ACT), v[0] & (cmd[0] == CHN_CMD_ACT)};
-  wire [1:0] rd_at = {v[1] & (cmd[1] == CHN_CMD_RD), v[0] & (cmd[0] == CHN_CMD_RD)};
-  wire [1:0] wr_at = {v[1] & (cmd[1] == CHN_CMD_WR), v[0] & (cmd[0] == CHN_CMD_WR)};
-  wire [1:0] pre_at = {v[1] & (cmd[1] == CHN_CMD_PRE), v[0] & (cmd[0] == CHN_CMD_PRE)};
-  wire [1:0] refpb_at = {v[1] & (cmd[1] == CHN_CMD_REFPB), v[0] & (cmd[0] == CHN_CMD_REFPB)};
-  wire [1:0] rfm_at = {v[1] & (cmd[1] == CHN_CMD_RFMPB), v[0] & (cmd[0] == CHN_CMD_RFMPB)};
-  wire [1:0] cas_at = {v[1] & (cmd[1] == CHN_CMD_CASWS), v[0] & (cmd[0] == CHN_CMD_CASWS)};
-
-  // Elapsed CK from an event to a command on phase q
-  function automatic [EW-1:0] el(input [EW-1:0] s, input same0, input integer ph);
-    el = (ph == 1) ? (same0 ? 1 : adv(s, 2'd1)) : s;
+  // Elapsed CK from an event to a command on phase ph; at0 marks the event on phase 0 now
+  function automatic [EW-1:0] el(input [EW-1:0] s, input at0, input integer ph);
+    el = (ph == 1) ? (at0 ? 1 : adv(s, 2'd1)) : s;
   endfunction
+
+  // Elapsed CK past the point where an auto-precharge became legal, negative before it
+  function automatic signed [EW+1:0] past(input [EW-1:0] e, input [EW-1:0] t);
+    past = $signed({2'b00, e}) - $signed({2'b00, t});
+  endfunction
+
+  // Data-bus footprints of a burst on phase ph at latency lat
+  function automatic [HM-1:0] foot(input short, input [EW-1:0] lat, input integer ph);
+    foot = (short ? {{(HM - 2) {1'b0}}, 2'b11} : {{(HM - 6) {1'b0}}, 6'b110011}) << (lat + ph);
+  endfunction
+
+  reg [HM-1:0] dev_new[0:1];
+  reg [HM-1:0] dfi_new[0:1];
+  always @(*) begin
+    for (q = 0; q < 2; q = q + 1) begin
+      dev_new[q] = {HM{1'b0}};
+      dfi_new[q] = {HM{1'b0}};
+      if (rd_at[q]) begin
+        dev_new[q] = foot(bl16[q], l_rl, q);
+        dfi_new[q] = foot(bl16[q], l_rden, q);
+      end
+      if (wr_at[q]) begin
+        dev_new[q] = foot(bl16[q], l_wl, q);
+        dfi_new[q] = foot(bl16[q], l_wrdata, q);
+      end
+      if (mrr_at[q]) begin
+        dev_new[q] = foot(1'b1, l_rl, q);
+        dfi_new[q] = foot(1'b1, l_rden, q);
+      end
+    end
+  end
 
   // Check every command of the cycle
   integer b;
   generate
     for (gq = 0; gq < 2; gq = gq + 1) begin : g_chk
-      localparam integer q = gq;
+      localparam integer P = gq;
       integer c;
       always @(posedge clk) begin
-        if (rst_n && run_q && v[q]) begin
-          // Phase and rate
-          a_phase : assert ((q == 0 && step != 2'd0) || (q == 1 && step == 2'd2));
+        if (rst_n && v[P]) begin
+          // Phase and rate, and the second CK of an ACT
+          a_phase : assert ((P == 0 && step != 2'd0) || (P == 1 && step == 2'd2));
+          a_act_second_ck : assert (el(s_act_any, act_at[0], P) >= 2);
 
           // Power-state legality
           case (pst_q)
             CHN_PST_ACTIVE:
             a_pst_active :
-            assert (cmd[q] != CHN_CMD_PDX && cmd[q] != CHN_CMD_SRX &&
-                                   cmd[q] != CHN_CMD_DSX && cmd[q] != CHN_CMD_DSE);
-            CHN_PST_PD, CHN_PST_SRPD: a_pst_pd : assert (cmd[q] == CHN_CMD_PDX);
+            assert (cmd[P] != CHN_CMD_PDX && cmd[P] != CHN_CMD_SRX &&
+                    cmd[P] != CHN_CMD_DSX && cmd[P] != CHN_CMD_DSE);
+            CHN_PST_PD, CHN_PST_SRPD: a_pst_pd : assert (cmd[P] == CHN_CMD_PDX);
             CHN_PST_SR:
             a_pst_sr :
-            assert (cmd[q] == CHN_CMD_SRX || cmd[q] == CHN_CMD_PDE ||
-                               cmd[q] == CHN_CMD_DSE || cmd[q] == CHN_CMD_MRW ||
-                               cmd[q] == CHN_CMD_MRR);
-            CHN_PST_DS: a_pst_ds : assert (cmd[q] == CHN_CMD_DSX);
+            assert (cmd[P] == CHN_CMD_SRX || cmd[P] == CHN_CMD_PDE ||
+                    cmd[P] == CHN_CMD_DSE || cmd[P] == CHN_CMD_MRW || cmd[P] == CHN_CMD_MRR);
+            CHN_PST_DS: a_pst_ds : assert (cmd[P] == CHN_CMD_DSX);
             default: a_pst_known : assert (1'b0);
           endcase
 
           // Bank state
-          if (cmd[q] == CHN_CMD_ACT) a_act_closed : assert (!open_q[bank[q]]);
-          if (cmd[q] == CHN_CMD_RD || cmd[q] == CHN_CMD_WR) a_col_open : assert (open_q[bank[q]]);
-          if (cmd[q] == CHN_CMD_REFPB || cmd[q] == CHN_CMD_RFMPB)
-            a_refpb_closed : assert (!open_q[bank[q]]);
-          if (cmd[q] == CHN_CMD_REFAB || cmd[q] == CHN_CMD_SRE)
+          if (cmd[P] == CHN_CMD_ACT) a_act_closed : assert (!open_q[bank[P]]);
+          if (cmd[P] == CHN_CMD_RD || cmd[P] == CHN_CMD_WR) a_col_open : assert (open_q[bank[P]]);
+          if (cmd[P] == CHN_CMD_REFPB || cmd[P] == CHN_CMD_RFMPB)
+            a_refpb_closed : assert (!open_q[bank[P]]);
+          if (cmd[P] == CHN_CMD_REFAB || cmd[P] == CHN_CMD_SRE)
             a_all_closed : assert (open_q == {NB{1'b0}});
 
-          // Channel-wide minimums after REFAB, PDX, SRX, MRR, ZQ latch and MRW
-          a_trfcab : assert (el(s_refab, 1'b0, q) >= t_rfcab);
-          a_txp : assert (el(s_pdx, 1'b0, q) >= t_xp);
-          a_txsr : assert (el(s_srx, 1'b0, q) >= t_xsr);
-          a_tmrr : assert (el(s_mrr, 1'b0, q) >= t_mrr);
-          a_tzqlat : assert (el(s_zql, 1'b0, q) >= t_zqlat);
-          if (cmd[q] == CHN_CMD_MRW)
-            a_tmrw :
-            assert (el(s_mrw, 1'b0, q) >= t_mrw);
-            else a_tmrd : assert (el(s_mrw, 1'b0, q) >= t_mrd);
+          // Channel-wide minimums after REFAB, PDX, SRX, DSX, MRR, ZQ latch and MRW
+          a_trfcab : assert (el(s_refab, refab_at[0], P) >= t_rfcab);
+          a_txp : assert (el(s_pdx, pdx_at[0], P) >= t_xp);
+          a_txsr : assert (el(s_srx, srx_at[0], P) >= t_xsr);
+          a_tmrr : assert (el(s_mrr, mrr_at[0], P) >= t_mrr);
+          a_tzqlat : assert (el(s_zql, zql_at[0], P) >= t_zqlat);
+          a_txdsm : assert (((P == 1) ? (dsx_at[0] ? 1 : s_dsx + 1) : s_dsx) >= t_xdsm);
+          if (cmd[P] == CHN_CMD_MRW) a_tmrw : assert (el(s_mrw, mrw_at[0], P) >= t_mrw);
+          else a_tmrd : assert (el(s_mrw, mrw_at[0], P) >= t_mrd);
 
           // Power-state entry and exit
-          if (cmd[q] == CHN_CMD_PDE || cmd[q] == CHN_CMD_SRE || cmd[q] == CHN_CMD_DSE)
-            a_tcmdpd : assert (el(s_any, 1'b0, q) >= t_cmdpd);
-          if (cmd[q] == CHN_CMD_PDX) a_tcke : assert (el(s_pde, 1'b0, q) >= t_cke);
-          if (cmd[q] == CHN_CMD_SRX || (cmd[q] == CHN_CMD_PDE && pst_q == CHN_PST_SR))
-            a_tsr : assert (el(s_sre, 1'b0, q) >= t_sr);
-          if (cmd[q] == CHN_CMD_SRX) a_tfc : assert (el(s_fc, 1'b0, q) >= t_fc);
-          if (cmd[q] == CHN_CMD_ZQLATCH) a_tzqcal : assert (el(s_zqs, 1'b0, q) >= t_zqcal);
+          if (cmd[P] == CHN_CMD_PDE || cmd[P] == CHN_CMD_SRE || cmd[P] == CHN_CMD_DSE)
+            a_tcmdpd : assert (el(s_any, v[0], P) >= t_cmdpd);
+          if (cmd[P] == CHN_CMD_PDX) a_tcke : assert (el(s_pde, pde_at[0], P) >= t_cke);
+          if (cmd[P] == CHN_CMD_SRX || (cmd[P] == CHN_CMD_PDE && pst_q == CHN_PST_SR))
+            a_tsr : assert (el(s_sre, sre_at[0], P) >= t_sr);
+          if (cmd[P] == CHN_CMD_SRX) a_tfc : assert (el(s_fc, fc_at[0], P) >= t_fc);
+          if (cmd[P] == CHN_CMD_ZQLATCH) a_tzqcal : assert (el(s_zqs, zqs_at[0], P) >= t_zqcal);
 
           // Row commands
-          if (cmd[q] == CHN_CMD_ACT) begin
-            a_trc : assert (el(s_act[bank[q]], 1'b0, q) >= t_rc);
-            a_trppb : assert (el(s_pre[bank[q]], 1'b0, q) >= t_rppb);
-            a_trpab : assert (el(s_prea, 1'b0, q) >= t_rpab);
-            a_trfcpb : assert (el(s_refpb[bank[q]], 1'b0, q) >= t_rfcpb);
-            a_tfaw : assert (el(s_faw[3], 1'b0, q) >= t_faw);
-            if (ap_closed_q[bank[q]]) begin
-              a_trtp_ap : assert (el(s_rdap[bank[q]], 1'b0, q) >= t_rtp + t_rppb);
-              a_twr_ap : assert (el(s_wrap[bank[q]], 1'b0, q) >= t_wrpre + t_rppb);
-              a_tras_ap : assert (el(s_act[bank[q]], 1'b0, q) >= t_ras + t_rppb);
+          if (cmd[P] == CHN_CMD_ACT) begin
+            a_trc : assert (el(s_act[bank[P]], 1'b0, P) >= t_rc);
+            a_trppb : assert (el(s_pre[bank[P]], 1'b0, P) >= t_rppb);
+            a_trpab : assert (el(s_prea, prea_at[0], P) >= t_rpab);
+            a_trfcpb : assert (el(s_refpb[bank[P]], 1'b0, P) >= t_rfcpb);
+            a_tfaw : assert (el(s_faw[3], 1'b0, P) >= t_faw);
+            if (ap_closed_q[bank[P]]) begin
+              a_trtp_ap : assert (past(el(s_rd[bank[P]], 1'b0, P), t_rtp) >= $signed({2'b00, t_rppb}));
+              a_twr_ap : assert (past(el(s_wr[bank[P]], 1'b0, P), t_wrpre) >= $signed({2'b00, t_rppb}));
+              a_tras_ap : assert (past(el(s_act[bank[P]], 1'b0, P), t_ras) >= $signed({2'b00, t_rppb}));
             end
             for (c = 0; c < NB; c = c + 1) begin
-              if (c != bank[q]) begin
-                assert (el(s_act[c], act_at[0] && bank[0] == c, q) >= t_rrd);
-                assert (el(s_refpb[c], refpb_at[0] && bank[0] == c, q) >= t_pbr2act);
+              if (c != bank[P]) begin
+                assert (el(s_act[c], 1'b0, P) >= t_rrd);
+                assert (el(s_refpb[c], P == 1 && refpb_at[0] && bank[0] == c, P) >= t_pbr2act);
               end
             end
           end
-          if (cmd[q] == CHN_CMD_PRE) begin
-            a_tras : assert (el(s_act[bank[q]], 1'b0, q) >= t_ras);
-            a_trtp : assert (el(s_rd[bank[q]], 1'b0, q) >= t_rtp);
-            a_twrpre : assert (el(s_wr[bank[q]], 1'b0, q) >= t_wrpre);
+          if (cmd[P] == CHN_CMD_PRE) begin
+            a_tras : assert (el(s_act[bank[P]], 1'b0, P) >= t_ras);
+            a_trtp : assert (el(s_rd[bank[P]], 1'b0, P) >= t_rtp);
+            a_twrpre : assert (el(s_wr[bank[P]], 1'b0, P) >= t_wrpre);
           end
-          if (cmd[q] == CHN_CMD_PREA) begin
+          if (cmd[P] == CHN_CMD_PREA) begin
             for (c = 0; c < NB; c = c + 1) begin
               if (open_q[c]) begin
-                assert (el(s_act[c], 1'b0, q) >= t_ras);
-                assert (el(s_rd[c], 1'b0, q) >= t_rtp);
-                assert (el(s_wr[c], 1'b0, q) >= t_wrpre);
+                assert (el(s_act[c], 1'b0, P) >= t_ras);
+                assert (el(s_rd[c], 1'b0, P) >= t_rtp);
+                assert (el(s_wr[c], 1'b0, P) >= t_wrpre);
               end
             end
           end
-          if (cmd[q] == CHN_CMD_REFPB) begin
-            a_trfcpb_ref : assert (el(s_refpb[bank[q]], 1'b0, q) >= t_rfcpb);
-            a_tpbr2pbr : assert (el(s_refpb_any, 1'b0, q) >= t_pbr2pbr);
+          if (cmd[P] == CHN_CMD_REFPB) begin
+            a_trfcpb_ref : assert (el(s_refpb[bank[P]], 1'b0, P) >= t_rfcpb);
+            a_tpbr2pbr : assert (el(s_refpb_any, refpb_at[0], P) >= t_pbr2pbr);
           end
-          if (is_bank_cmd(cmd[q])) a_trfmpb : assert (el(s_rfm[bank[q]], 1'b0, q) >= t_rfmpb);
+          if (is_bank_cmd(cmd[P])) a_trfmpb : assert (el(s_rfm[bank[P]], 1'b0, P) >= t_rfmpb);
 
-          // Column commands, all banks in one bank group
-          if (cmd[q] == CHN_CMD_RD || cmd[q] == CHN_CMD_WR) begin
-            a_trcd : assert (el(s_act[bank[q]], 1'b0, q) >= t_rcd);
-            a_twckenl : assert (el(s_cas, cas_at[0], q) >= t_wckenl);
+          // Column commands by bank group
+          if (cmd[P] == CHN_CMD_RD || cmd[P] == CHN_CMD_WR) begin
+            a_trcd : assert (el(s_act[bank[P]], 1'b0, P) >= t_rcd);
+            a_twckenl : assert (el(s_cas, 1'b0, P) >= t_wckenl);
+            a_wck_on : assert (wck_live_q && tm_wck_on);
+            for (c = 0; c < NBG; c = c + 1) begin
+              if (cmd[P] == CHN_CMD_RD) begin
+                if (NBG == 1 || c == bank[P] / 4) begin
+                  assert (el(s_rd_bg[c], 1'b0, P) >= t_ccdl);
+                  assert (el(s_wr_bg[c], 1'b0, P) >= t_wtrl);
+                end else begin
+                  assert (el(s_rd_bg[c], 1'b0, P) >= t_ccds);
+                  assert (el(s_wr_bg[c], 1'b0, P) >= t_wtrs);
+                end
+              end else begin
+                if (NBG == 1 || c == bank[P] / 4) begin
+                  assert (el(s_wr_bg[c], 1'b0, P) >= t_ccdl);
+                end else begin
+                  assert (el(s_wr_bg[c], 1'b0, P) >= t_ccds);
+                end
+                assert (el(s_rd_bg[c], 1'b0, P) >= t_rtw);
+              end
+            end
           end
-          if (cmd[q] == CHN_CMD_RD) begin
-            a_tccd_rd : assert (el(s_rd_any, 1'b0, q) >= t_ccdl);
-            a_twtr : assert (el(s_wr_any, 1'b0, q) >= t_wtrl);
-          end
-          if (cmd[q] == CHN_CMD_WR) begin
-            a_tccd_wr : assert (el(s_wr_any, 1'b0, q) >= t_ccdl);
-            a_trtw : assert (el(s_rd_any, 1'b0, q) >= t_rtw);
+
+          // Data-bus slots at the device and at the DFI
+          if (rd_at[P] || wr_at[P] || mrr_at[P]) begin
+            a_dev_slot : assert ((dev_new[P] & (occ_dev_q | ((P == 1) ? dev_new[0] : {HM{1'b0}}))) == 0);
+            a_dfi_slot : assert ((dfi_new[P] & (occ_dfi_q | ((P == 1) ? dfi_new[0] : {HM{1'b0}}))) == 0);
           end
         end
       end
     end
   endgenerate
 
-  // Advance the elapsed counters and the reference device state
+  // Reference device state after this cycle's commands, phase 0 first
   reg [2:0] pst_d;
   reg [NB-1:0] open_d;
   reg [NB-1:0] ap_closed_d;
@@ -422,30 +519,15 @@ module chn_timing_fv #(
     end
   end
 
-  // Counter for an event at phase p of this cycle, or advanced by the step
-  function automatic [EW-1:0] nxt(input [EW-1:0] s, input [1:0] at, input [1:0] st);
-    if (at[1]) nxt = 1;
-    else if (at[0]) nxt = st;
+  // Counter after an event on phase 1 or 0 of this cycle, or advanced by the step
+  function automatic [EW-1:0] nxt(input [EW-1:0] s, input [1:0] a, input [1:0] st);
+    if (a[1]) nxt = 1;
+    else if (a[0]) nxt = {{(EW - 2) {1'b0}}, st};
     else nxt = adv(s, st);
   endfunction
 
-  wire [1:0] refab_at = {v[1] & (cmd[1] == CHN_CMD_REFAB), v[0] & (cmd[0] == CHN_CMD_REFAB)};
-  wire [1:0] prea_at = {v[1] & (cmd[1] == CHN_CMD_PREA), v[0] & (cmd[0] == CHN_CMD_PREA)};
-  wire [1:0] pde_at = {v[1] & (cmd[1] == CHN_CMD_PDE), v[0] & (cmd[0] == CHN_CMD_PDE)};
-  wire [1:0] pdx_at = {v[1] & (cmd[1] == CHN_CMD_PDX), v[0] & (cmd[0] == CHN_CMD_PDX)};
-  wire [1:0] sre_at = {v[1] & (cmd[1] == CHN_CMD_SRE), v[0] & (cmd[0] == CHN_CMD_SRE)};
-  wire [1:0] srx_at = {v[1] & (cmd[1] == CHN_CMD_SRX), v[0] & (cmd[0] == CHN_CMD_SRX)};
-  wire [1:0] mrw_at = {
-    v[1] & (cmd[1] == CHN_CMD_MRW || cmd[1] == CHN_CMD_OSCSTART),
-    v[0] & (cmd[0] == CHN_CMD_MRW || cmd[0] == CHN_CMD_OSCSTART)
-  };
-  wire [1:0] fc_at = {
-    v[1] & (cmd[1] == CHN_CMD_MRW) & (ma[1] == CHN_MR_FSP) & (pst_q == CHN_PST_SR),
-    v[0] & (cmd[0] == CHN_CMD_MRW) & (ma[0] == CHN_MR_FSP) & (pst_q == CHN_PST_SR)
-  };
-  wire [1:0] mrr_at = {v[1] & (cmd[1] == CHN_CMD_MRR), v[0] & (cmd[0] == CHN_CMD_MRR)};
-  wire [1:0] zqs_at = {v[1] & (cmd[1] == CHN_CMD_ZQSTART), v[0] & (cmd[0] == CHN_CMD_ZQSTART)};
-  wire [1:0] zql_at = {v[1] & (cmd[1] == CHN_CMD_ZQLATCH), v[0] & (cmd[0] == CHN_CMD_ZQLATCH)};
+  reg [XW:0] dsx_sum;
+  always @(*) dsx_sum = {1'b0, s_dsx} + {{(XW - 1) {1'b0}}, step};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -456,12 +538,13 @@ module chn_timing_fv #(
         s_pre[b] <= SAT;
         s_refpb[b] <= SAT;
         s_rfm[b] <= SAT;
-        s_rdap[b] <= SAT;
-        s_wrap[b] <= SAT;
+      end
+      for (b = 0; b < NBG; b = b + 1) begin
+        s_rd_bg[b] <= SAT;
+        s_wr_bg[b] <= SAT;
       end
       for (b = 0; b < 4; b = b + 1) s_faw[b] <= SAT;
-      s_rd_any <= SAT;
-      s_wr_any <= SAT;
+      s_act_any <= SAT;
       s_prea <= SAT;
       s_refab <= SAT;
       s_refpb_any <= SAT;
@@ -476,19 +559,25 @@ module chn_timing_fv #(
       s_cas <= SAT;
       s_fc <= SAT;
       s_any <= SAT;
+      s_dsx <= XSAT;
       open_q <= {NB{1'b0}};
       ap_closed_q <= {NB{1'b0}};
       pst_q <= CHN_PST_ACTIVE;
+      wck_live_q <= 1'b0;
+      occ_dev_q <= {HM{1'b0}};
+      occ_dfi_q <= {HM{1'b0}};
     end else begin
       for (b = 0; b < NB; b = b + 1) begin
-        s_act[b] <= nxt(s_act[b], act_at & {bank[1] == b, bank[0] == b}, step);
-        s_rd[b] <= nxt(s_rd[b], rd_at & {bank[1] == b, bank[0] == b}, step);
-        s_wr[b] <= nxt(s_wr[b], wr_at & {bank[1] == b, bank[0] == b}, step);
-        s_pre[b] <= nxt(s_pre[b], pre_at & {bank[1] == b, bank[0] == b}, step);
-        s_refpb[b] <= nxt(s_refpb[b], refpb_at & {bank[1] == b, bank[0] == b}, step);
-        s_rfm[b] <= nxt(s_rfm[b], rfm_at & {bank[1] == b, bank[0] == b}, step);
-        s_rdap[b] <= nxt(s_rdap[b], rd_at & ap & {bank[1] == b, bank[0] == b}, step);
-        s_wrap[b] <= nxt(s_wrap[b], wr_at & ap & {bank[1] == b, bank[0] == b}, step);
+        s_act[b] <= nxt(s_act[b], at_bank(CHN_CMD_ACT, b), step);
+        s_rd[b] <= nxt(s_rd[b], at_bank(CHN_CMD_RD, b), step);
+        s_wr[b] <= nxt(s_wr[b], at_bank(CHN_CMD_WR, b), step);
+        s_pre[b] <= nxt(s_pre[b], at_bank(CHN_CMD_PRE, b), step);
+        s_refpb[b] <= nxt(s_refpb[b], at_bank(CHN_CMD_REFPB, b), step);
+        s_rfm[b] <= nxt(s_rfm[b], at_bank(CHN_CMD_RFMPB, b), step);
+      end
+      for (b = 0; b < NBG; b = b + 1) begin
+        s_rd_bg[b] <= nxt(s_rd_bg[b], rd_at & {bank[1] / 4 == b, bank[0] / 4 == b}, step);
+        s_wr_bg[b] <= nxt(s_wr_bg[b], wr_at & {bank[1] / 4 == b, bank[0] / 4 == b}, step);
       end
       // Keep the ages of the last four ACTs, youngest first
       if (|act_at) begin
@@ -499,8 +588,7 @@ module chn_timing_fv #(
       end else begin
         for (b = 0; b < 4; b = b + 1) s_faw[b] <= adv(s_faw[b], step);
       end
-      s_rd_any <= nxt(s_rd_any, rd_at, step);
-      s_wr_any <= nxt(s_wr_any, wr_at, step);
+      s_act_any <= nxt(s_act_any, act_at, step);
       s_prea <= nxt(s_prea, prea_at, step);
       s_refab <= nxt(s_refab, refab_at, step);
       s_refpb_any <= nxt(s_refpb_any, refpb_at, step);
@@ -515,11 +603,131 @@ module chn_timing_fv #(
       s_cas <= nxt(s_cas, cas_at, step);
       s_fc <= nxt(s_fc, fc_at, step);
       s_any <= nxt(s_any, v, step);
+      if (dsx_at[1]) s_dsx <= 1;
+      else if (dsx_at[0]) s_dsx <= {{(XW - 2) {1'b0}}, step};
+      else s_dsx <= dsx_sum[XW] ? XSAT : dsx_sum[XW-1:0];
       open_q <= open_d;
       ap_closed_q <= ap_closed_d;
       pst_q <= pst_d;
+      // WCK stays live from a CASWS while the engine keeps it on and no power-down starts
+      wck_live_q <= (|cas_at) | (wck_live_q & tm_wck_on & ~|pdent_at);
+      occ_dev_q <= (occ_dev_q | dev_new[0] | dev_new[1]) >> step;
+      occ_dfi_q <= (occ_dfi_q | dfi_new[0] | dfi_new[1]) >> step;
     end
   end
+
+  // Induction invariants: the engine's remaining time of every counter covers each rule that
+  // loads it, counted from the checker's own elapsed time, and the engine's state matches
+  // the checker's reference state
+  function automatic covers(input [WL_W-1:0] remain, input [XW-1:0] e, input [XW-1:0] t);
+    covers = ({1'b0, remain} + {{(WL_W - XW + 1) {1'b0}}, e}) >= {{(WL_W - XW + 1) {1'b0}}, t};
+  endfunction
+
+  function automatic [XW-1:0] x(input [EW-1:0] e);
+    x = {{(XW - EW) {1'b0}}, e};
+  endfunction
+
+  wire [1:0] faw_ptr = dut.u_glob.faw_ptr;
+  reg [WL_W-1:0] faw_remain[0:3];
+  always @(*) begin
+    faw_remain[0] = dut.u_glob.g_faw[0].u_faw.remain_q;
+    faw_remain[1] = dut.u_glob.g_faw[1].u_faw.remain_q;
+    faw_remain[2] = dut.u_glob.g_faw[2].u_faw.remain_q;
+    faw_remain[3] = dut.u_glob.g_faw[3].u_faw.remain_q;
+  end
+
+  integer j;
+  always @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      i_odd : assert (dut.odd_q == odd_q && (!odd_q || cur_rate == CHN_RATE_1600));
+      i_act_age : assert (s_act_any != 0);
+      i_rate : assert (dut.rate_q == cur_rate || !run_q);
+      i_set : assert (!dut.active_set);
+      i_pst : assert (dut.pst_q == pst_q);
+      i_spill : assert (dut.spill_q == (s_act_any == 1));
+      i_lost : assert (!dut.bus_lost_q);
+      i_ap_closed : assert ((ap_closed_q & open_q) == 0);
+      i_wck : assert (tm_wck_on == dut.wck_on_q && (!tm_wck_on || wck_live_q));
+      i_dev_map : assert ((occ_dev_q & ~dut.u_bus.busy_q[HM-1:0]) == 0);
+      i_dfi_map : assert ((occ_dfi_q & ~dut.u_dfi_bus.busy_q[HM-1:0]) == 0);
+
+      i_any_rfcab : assert (covers(dut.u_glob.u_any.remain_q, x(s_refab), x(t_rfcab)));
+      i_any_mrr : assert (covers(dut.u_glob.u_any.remain_q, x(s_mrr), x(t_mrr)));
+      i_any_zqlat : assert (covers(dut.u_glob.u_any.remain_q, x(s_zql), x(t_zqlat)));
+      i_any_xp : assert (covers(dut.u_glob.u_any.remain_q, x(s_pdx), x(t_xp)));
+      i_any_xsr : assert (covers(dut.u_glob.u_any.remain_q, x(s_srx), x(t_xsr)));
+      i_any_xdsm : assert (covers(dut.u_glob.u_any.remain_q, s_dsx, t_xdsm));
+      i_mrd : assert (covers(dut.u_glob.u_mrd.remain_q, x(s_mrw), x(t_mrd)));
+      i_mrw : assert (covers(dut.u_glob.u_mrw.remain_q, x(s_mrw), x(t_mrw)));
+      i_zq : assert (covers(dut.u_glob.u_zq.remain_q, x(s_zqs), x(t_zqcal)));
+      i_cke : assert (covers(dut.u_glob.u_cke.remain_q, x(s_pde), x(t_cke)));
+      i_sr : assert (covers(dut.u_glob.u_sr.remain_q, x(s_sre), x(t_sr)));
+      i_fc : assert (covers(dut.u_glob.u_fc.remain_q, x(s_fc), x(t_fc)));
+      i_cmdpd : assert (covers(dut.u_glob.u_cmdpd.remain_q, x(s_any), x(t_cmdpd)));
+      i_rrd : assert (covers(dut.u_glob.u_rrd.remain_q, x(s_act_any), x(t_rrd)));
+      i_pbr : assert (covers(dut.u_glob.u_pbr.remain_q, x(s_refpb_any), x(t_pbr2pbr)));
+      i_wckenl : assert (covers(dut.u_glob.u_wck.remain_q, x(s_cas), x(t_wckenl)));
+      for (j = 0; j < 4; j = j + 1) begin
+        assert (covers(faw_remain[(faw_ptr-1-j)&3], x(s_faw[j]), x(t_faw)));
+        if (j < 3) assert (s_faw[j] <= s_faw[j+1]);
+      end
+      i_faw_young : assert (s_faw[0] == s_act_any);
+      for (j = 0; j < NB; j = j + 1) begin
+        assert (s_act_any <= s_act[j]);
+        assert (s_refpb_any <= s_refpb[j]);
+      end
+    end
+  end
+
+  generate
+    genvar gb;
+    for (gb = 0; gb < NB; gb = gb + 1) begin : g_inv_bank
+      integer o;
+      always @(posedge clk) begin
+        if (rst_n && !init_q) begin
+          i_open : assert (dut.g_bank[gb].u_bank.bank_open == open_q[gb]);
+          i_open_rfm : assert (!open_q[gb] || s_rfm[gb] >= t_rfmpb);
+          i_closing : assert (!dut.g_bank[gb].u_bank.bank_closing || !open_q[gb]);
+          i_act_rc : assert (covers(dut.g_bank[gb].u_bank.u_act.remain_q, x(s_act[gb]), x(t_rc)));
+          for (o = 0; o < NB; o = o + 1) begin
+            if (o != gb) assert (covers(dut.g_bank[gb].u_bank.u_act.remain_q, x(s_refpb[o]), x(t_pbr2act)));
+          end
+          i_prech_pb : assert (covers(dut.g_bank[gb].u_bank.u_prech.remain_q, x(s_pre[gb]), x(t_rppb)));
+          i_prech_ab : assert (covers(dut.g_bank[gb].u_bank.u_prech.remain_q, x(s_prea), x(t_rpab)));
+          if (ap_closed_q[gb] && !dut.g_bank[gb].u_bank.bank_closing) begin
+            i_prech_rtp : assert (covers(dut.g_bank[gb].u_bank.u_prech.remain_q, x(s_rd[gb]), x(t_rtp) + x(t_rppb)));
+            i_prech_wr : assert (covers(dut.g_bank[gb].u_bank.u_prech.remain_q, x(s_wr[gb]), x(t_wrpre) + x(t_rppb)));
+            i_prech_ras : assert (covers(dut.g_bank[gb].u_bank.u_prech.remain_q, x(s_act[gb]), x(t_ras) + x(t_rppb)));
+          end
+          i_busy_rfm : assert (covers(dut.g_bank[gb].u_bank.u_busy.remain_q, x(s_rfm[gb]), x(t_rfmpb)));
+          i_busy_rfc : assert (covers(dut.g_bank[gb].u_bank.u_busy.remain_q, x(s_refpb[gb]), x(t_rfcpb)));
+          i_rcd : assert (covers(dut.g_bank[gb].u_bank.u_rcd.remain_q, x(s_act[gb]), x(t_rcd)));
+          i_pre_ras : assert (covers(dut.g_bank[gb].u_bank.u_pre.remain_q, x(s_act[gb]), x(t_ras)));
+          i_pre_rtp : assert (covers(dut.g_bank[gb].u_bank.u_pre.remain_q, x(s_rd[gb]), x(t_rtp)));
+          i_pre_wr : assert (covers(dut.g_bank[gb].u_bank.u_pre.remain_q, x(s_wr[gb]), x(t_wrpre)));
+        end
+      end
+    end
+    for (gb = 0; gb < NBG; gb = gb + 1) begin : g_inv_bg
+      integer o;
+      always @(posedge clk) begin
+        if (rst_n && !init_q) begin
+          for (o = 0; o < NBG; o = o + 1) begin
+            if (o == gb) begin
+              assert (covers(dut.g_bg[gb].u_rdbg.remain_q, x(s_rd_bg[o]), x(t_ccdl)));
+              assert (covers(dut.g_bg[gb].u_rdbg.remain_q, x(s_wr_bg[o]), x(t_wtrl)));
+              assert (covers(dut.g_bg[gb].u_wrbg.remain_q, x(s_wr_bg[o]), x(t_ccdl)));
+            end else begin
+              assert (covers(dut.g_bg[gb].u_rdbg.remain_q, x(s_rd_bg[o]), x(t_ccds)));
+              assert (covers(dut.g_bg[gb].u_rdbg.remain_q, x(s_wr_bg[o]), x(t_wtrs)));
+              assert (covers(dut.g_bg[gb].u_wrbg.remain_q, x(s_wr_bg[o]), x(t_ccds)));
+            end
+            assert (covers(dut.g_bg[gb].u_wrbg.remain_q, x(s_rd_bg[o]), x(t_rtw)));
+          end
+        end
+      end
+    end
+  endgenerate
 
   // Reach commands at exactly their minimum distance, at each rate
   always @(posedge clk) begin
@@ -527,10 +735,13 @@ module chn_timing_fv #(
       c_rd_at_trcd : cover (v[0] && cmd[0] == CHN_CMD_RD && t_rcd > 2 && s_act[bank[0]] == t_rcd);
       c_act_at_trp :
       cover (v[0] && cmd[0] == CHN_CMD_ACT && t_rppb > 2 &&
-                            s_pre[bank[0]] == t_rppb && s_act[bank[0]] != SAT);
+             s_pre[bank[0]] == t_rppb && s_act[bank[0]] != SAT);
       c_srx_at_tsr : cover (v[0] && cmd[0] == CHN_CMD_SRX && t_sr > 2 && s_sre == t_sr);
       c_rd_1600 : cover (v[0] && cmd[0] == CHN_CMD_RD && cur_rate == CHN_RATE_1600 && t_rcd > 1);
       c_act_phase1 : cover (v[1] && cmd[1] == CHN_CMD_ACT && cur_rate == CHN_RATE_6400);
+      c_rd_after_wr_slot :
+      cover (v[0] && cmd[0] == CHN_CMD_RD && occ_dev_q != 0 && l_rl > l_wl + 2);
+      c_cmd_after_dsx : cover (v[0] && pst_q == CHN_PST_SR && s_dsx == t_xdsm && t_xdsm != 0);
     end
   end
 

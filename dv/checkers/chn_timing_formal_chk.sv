@@ -8,6 +8,7 @@ module chn_timing_formal_chk #(
     rst_n,
     cur_rate,
     iss_cd,
+    tm_wck_on,
     tp
 );
 
@@ -22,6 +23,7 @@ module chn_timing_formal_chk #(
   input logic rst_n;
   input logic [CHN_RATE_W-1:0] cur_rate;
   input logic [2*CHN_CD_W-1:0] iss_cd;
+  input logic tm_wck_on;
   input logic [CHN_TP_W-1:0] tp[0:NV-1];
 
   // CK of phase 0 in this cycle
@@ -39,11 +41,28 @@ module chn_timing_formal_chk #(
     end
   end
 
+  // A rate change or a timing-set swap starts a new history, as in the proof, which holds
+  // both fixed; rules that span a switch are left to the device model
+  logic [CHN_RATE_W-1:0] rate_prev;
+  logic [CHN_TP_W-1:0] tp_prev[NV];
+  logic restart;
+
+  always_ff @(posedge clk) begin
+    rate_prev <= cur_rate;
+    tp_prev <= tp;
+  end
+
+  always_comb begin
+    restart = (cur_rate != rate_prev);
+    for (int i = 0; i < NV; i++) if (tp[i] != tp_prev[i]) restart = 1'b1;
+  end
+
   // Decode both phases
   logic [1:0] v;
   logic [CHN_CMD_W-1:0] cmd[2];
   logic [BI_W-1:0] bank[2];
   logic [1:0] ap;
+  logic [1:0] bl16;
   logic [CHN_MA_W-1:0] ma[2];
   always_comb begin
     for (int q = 0; q < 2; q++) begin
@@ -52,6 +71,7 @@ module chn_timing_formal_chk #(
       cmd[q] = iss_cd[q*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W];
       bank[q] = iss_cd[q*CHN_CD_W+CHN_CD_BANK+:BI_W];
       ap[q] = iss_cd[q*CHN_CD_W+CHN_CD_AP];
+      bl16[q] = iss_cd[q*CHN_CD_W+CHN_CD_BL16];
       ma[q] = iss_cd[q*CHN_CD_W+CHN_CD_MA+:CHN_MA_W];
     end
   end
@@ -75,13 +95,17 @@ module chn_timing_formal_chk #(
 
   // Last CK of every event
   longint t_act[NB], t_rd[NB], t_wr[NB], t_pre[NB], t_refpb[NB], t_rfm[NB];
-  longint t_rdap[NB], t_wrap[NB];
   longint t_rd_bg[NBG], t_wr_bg[NBG];
   longint t_faw[4];
   longint t_prea, t_refab, t_refpb_any, t_pde, t_pdx, t_sre, t_srx, t_mrw, t_mrr;
-  longint t_zqs, t_zql, t_cas, t_fc, t_any;
+  longint t_zqs, t_zql, t_cas, t_fc, t_any, t_dsx, t_act_any;
   logic [NB-1:0] open, ap_closed;
   logic [2:0] pst;
+  logic wck_live;
+
+  // Data-bus slots in use at the device and at the DFI, by CK
+  longint dev_busy[$];
+  longint dfi_busy[$];
 
   // Rule breaches of this cycle
   typedef enum int {
@@ -117,6 +141,10 @@ module chn_timing_formal_chk #(
     R_RFMPB,
     R_FC,
     R_PAIR,
+    R_XDSM,
+    R_ACT2,
+    R_WCK,
+    R_SLOT,
     R_NUM
   } rule_e;
   logic [R_NUM-1:0] bad;
@@ -133,6 +161,21 @@ module chn_timing_formal_chk #(
       if (v[q]) begin
         now = ck + q;
         if (!((q == 0 && step != 0) || (q == 1 && step == 2))) bad[R_PHASE] = 1'b1;
+        if (now - t_act_any < 2) bad[R_ACT2] = 1'b1;
+        if (now - t_dsx < 16 * p(CHN_TP_TXDSM)) bad[R_XDSM] = 1'b1;
+        if (cmd[q] inside {CHN_CMD_RD, CHN_CMD_WR, CHN_CMD_MRR}) begin
+          longint first_dev, first_dfi;
+          int n;
+          first_dev = now + ((cmd[q] == CHN_CMD_WR) ? p(CHN_TP_WL) : p(CHN_TP_RL));
+          first_dfi = now + ((cmd[q] == CHN_CMD_WR) ? p(CHN_TP_PHYWRDATA) : p(CHN_TP_PHYRDEN));
+          n = (cmd[q] == CHN_CMD_MRR || bl16[q]) ? 2 : 4;
+          for (int k = 0; k < n; k++) begin
+            longint off;
+            off = (k < 2) ? k : k + 2;
+            foreach (dev_busy[i]) if (dev_busy[i] == first_dev + off) bad[R_SLOT] = 1'b1;
+            foreach (dfi_busy[i]) if (dfi_busy[i] == first_dfi + off) bad[R_SLOT] = 1'b1;
+          end
+        end
         case (pst)
           CHN_PST_ACTIVE:
           if (cmd[q] inside {CHN_CMD_PDX, CHN_CMD_SRX, CHN_CMD_DSX, CHN_CMD_DSE}) bad[R_PST] = 1'b1;
@@ -176,8 +219,8 @@ module chn_timing_formal_chk #(
           if (now - t_refpb[bank[q]] < p(CHN_TP_TRFCPB)) bad[R_RFCPB] = 1'b1;
           if (now - t_faw[3] < p(CHN_TP_TFAW)) bad[R_FAW] = 1'b1;
           if (ap_closed[bank[q]]) begin
-            if (now - t_rdap[bank[q]] < p(CHN_TP_TRTP) + p(CHN_TP_TRPPB)) bad[R_RTP] = 1'b1;
-            if (now - t_wrap[bank[q]] < p(CHN_TP_TWRPRE) + p(CHN_TP_TRPPB)) bad[R_WRPRE] = 1'b1;
+            if (now - t_rd[bank[q]] < p(CHN_TP_TRTP) + p(CHN_TP_TRPPB)) bad[R_RTP] = 1'b1;
+            if (now - t_wr[bank[q]] < p(CHN_TP_TWRPRE) + p(CHN_TP_TRPPB)) bad[R_WRPRE] = 1'b1;
             if (now - t_act[bank[q]] < p(CHN_TP_TRAS) + p(CHN_TP_TRPPB)) bad[R_RAS] = 1'b1;
           end
           for (int b = 0; b < NB; b++) begin
@@ -210,6 +253,7 @@ module chn_timing_formal_chk #(
         if (cmd[q] == CHN_CMD_RD || cmd[q] == CHN_CMD_WR) begin
           if (now - t_act[bank[q]] < p(CHN_TP_TRCD)) bad[R_RCD] = 1'b1;
           if (now - t_cas < p(CHN_TP_TWCKENL)) bad[R_WCKENL] = 1'b1;
+          if (!(wck_live && tm_wck_on)) bad[R_WCK] = 1'b1;
           for (int g = 0; g < NBG; g++) begin
             if (cmd[q] == CHN_CMD_RD) begin
               if (now - t_rd_bg[g] < p((g == bg_of(bank[q])) ? CHN_TP_TCCDL : CHN_TP_TCCDS))
@@ -224,6 +268,12 @@ module chn_timing_formal_chk #(
           end
         end
       end
+    end
+
+    // Judge no rule against a history from before a restart
+    if (restart) begin
+      bad = bad & ((R_NUM'(1) << R_PHASE) | (R_NUM'(1) << R_PST) | (R_NUM'(1) << R_BANK) |
+                   (R_NUM'(1) << R_WCK));
     end
 
     // Phase-1 checks do not see the phase-0 command, which the pair rule keeps unrelated
@@ -246,8 +296,6 @@ module chn_timing_formal_chk #(
         t_pre[b] <= NEVER;
         t_refpb[b] <= NEVER;
         t_rfm[b] <= NEVER;
-        t_rdap[b] <= NEVER;
-        t_wrap[b] <= NEVER;
       end
       for (int g = 0; g < NBG; g++) begin
         t_rd_bg[g] <= NEVER;
@@ -256,10 +304,64 @@ module chn_timing_formal_chk #(
       for (int i = 0; i < 4; i++) t_faw[i] <= NEVER;
       {t_prea, t_refab, t_refpb_any, t_pde, t_pdx, t_sre, t_srx} <= {7{NEVER}};
       {t_mrw, t_mrr, t_zqs, t_zql, t_cas, t_fc, t_any} <= {7{NEVER}};
+      t_dsx <= NEVER;
+      t_act_any <= NEVER;
+      wck_live <= 1'b0;
+      dev_busy.delete();
+      dfi_busy.delete();
       open <= '0;
       ap_closed <= '0;
       pst <= CHN_PST_ACTIVE;
     end else begin
+      // Forget the history at a restart
+      if (restart) begin
+        for (int b = 0; b < NB; b++) begin
+          t_act[b] <= NEVER;
+          t_rd[b] <= NEVER;
+          t_wr[b] <= NEVER;
+          t_pre[b] <= NEVER;
+          t_refpb[b] <= NEVER;
+          t_rfm[b] <= NEVER;
+        end
+        for (int g = 0; g < NBG; g++) begin
+          t_rd_bg[g] <= NEVER;
+          t_wr_bg[g] <= NEVER;
+        end
+        for (int i = 0; i < 4; i++) t_faw[i] <= NEVER;
+        {t_prea, t_refab, t_refpb_any, t_pde, t_pdx, t_sre, t_srx} <= {7{NEVER}};
+        {t_mrw, t_mrr, t_zqs, t_zql, t_cas, t_fc, t_any} <= {7{NEVER}};
+        t_dsx <= NEVER;
+        t_act_any <= NEVER;
+        dev_busy.delete();
+        dfi_busy.delete();
+      end
+
+      // Keep WCK live from a CASWS while the engine holds it on and no power-down starts
+      if (!tm_wck_on) wck_live <= 1'b0;
+      for (int q = 0; q < 2; q++) begin
+        if (v[q] && cmd[q] inside {CHN_CMD_PDE, CHN_CMD_SRE, CHN_CMD_DSE}) wck_live <= 1'b0;
+      end
+      for (int q = 0; q < 2; q++) begin
+        if (v[q] && cmd[q] == CHN_CMD_CASWS) wck_live <= 1'b1;
+      end
+
+      // Record the slots of new bursts and drop those in the past
+      for (int q = 0; q < 2; q++) begin
+        if (v[q] && cmd[q] inside {CHN_CMD_RD, CHN_CMD_WR, CHN_CMD_MRR}) begin
+          longint first_dev, first_dfi;
+          int n;
+          first_dev = ck + q + ((cmd[q] == CHN_CMD_WR) ? p(CHN_TP_WL) : p(CHN_TP_RL));
+          first_dfi = ck + q + ((cmd[q] == CHN_CMD_WR) ? p(CHN_TP_PHYWRDATA) : p(CHN_TP_PHYRDEN));
+          n = (cmd[q] == CHN_CMD_MRR || bl16[q]) ? 2 : 4;
+          for (int k = 0; k < n; k++) begin
+            dev_busy.push_back(first_dev + ((k < 2) ? k : k + 2));
+            dfi_busy.push_back(first_dfi + ((k < 2) ? k : k + 2));
+          end
+        end
+      end
+      while (dev_busy.size() > 0 && dev_busy[0] < ck) void'(dev_busy.pop_front());
+      while (dfi_busy.size() > 0 && dfi_busy[0] < ck) void'(dfi_busy.pop_front());
+
       for (int q = 0; q < 2; q++) begin
         if (v[q]) begin
           longint now;
@@ -268,6 +370,7 @@ module chn_timing_formal_chk #(
           case (cmd[q])
             CHN_CMD_ACT: begin
               t_act[bank[q]] <= now;
+              t_act_any <= now;
               t_faw[0] <= now;
               t_faw[1] <= t_faw[0];
               t_faw[2] <= t_faw[1];
@@ -279,11 +382,9 @@ module chn_timing_formal_chk #(
               if (cmd[q] == CHN_CMD_RD) begin
                 t_rd[bank[q]] <= now;
                 t_rd_bg[bg_of(bank[q])] <= now;
-                if (ap[q]) t_rdap[bank[q]] <= now;
               end else begin
                 t_wr[bank[q]] <= now;
                 t_wr_bg[bg_of(bank[q])] <= now;
-                if (ap[q]) t_wrap[bank[q]] <= now;
               end
               if (ap[q]) begin
                 open[bank[q]] <= 1'b0;
@@ -331,7 +432,10 @@ module chn_timing_formal_chk #(
               pst   <= CHN_PST_ACTIVE;
             end
             CHN_CMD_DSE: pst <= CHN_PST_DS;
-            CHN_CMD_DSX: pst <= CHN_PST_SR;
+            CHN_CMD_DSX: begin
+              t_dsx <= now;
+              pst   <= CHN_PST_SR;
+            end
             default: ;
           endcase
         end
@@ -435,6 +539,18 @@ module chn_timing_formal_chk #(
   a_tfc :
   assert property (@(posedge clk) disable iff (!rst_n) !bad[R_FC])
   else $error("timing: tFC");
+  a_txdsm :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_XDSM])
+  else $error("timing: tXDSM");
+  a_act_second_ck :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_ACT2])
+  else $error("timing: command in the second CK of an ACT");
+  a_wck_on :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_WCK])
+  else $error("timing: RD or WR without WCK running since its CASWS");
+  a_data_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad[R_SLOT])
+  else $error("timing: two transfers in one data-bus slot");
 
 endmodule
 
@@ -446,5 +562,6 @@ bind chn_timing chn_timing_formal_chk #(
     .rst_n(rst_n),
     .cur_rate(cur_rate),
     .iss_cd(iss_cd),
+    .tm_wck_on(tm_wck_on),
     .tp(tp)
 );
