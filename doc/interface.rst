@@ -2176,3 +2176,123 @@ only.
 Starvation under an endless stream of requests is not checked, because the
 models check only that the system can finish. Those points are left to the
 testbench and the formal proofs.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs through ``formal/run.sh``. Each
+proof is a harness in ``formal/`` that drives one unit with every input its
+environment can give, at four-entry queues and two banks. The same properties
+are written again as concurrent assertions in a bound checker in
+``dv/checkers/``, which the simulator runs in the tests listed below. A proof
+that ends undecided, in an error or past its time limit counts as failed.
+
+Timing and power-state rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The timing proof shows that every command the timing engine declares ready
+keeps every rule of this specification: each timing parameter of the table
+under `Timing parameters`_ (tXDSM and both bank-group parameters included),
+the power-state and bank-state rules, the phase of each rate, the second CK
+of an ACT, WCK running from its CASWS, and the rule that two transfers never
+use one data slot, at the device (RL, WL) and at the DFI (PHYRDEN,
+PHYWRDATA). An auto-precharge is checked as a PRE at the point where the
+precharge becomes legal. The harness issues any command on either phase, as
+long as the engine declares it ready and the pair follows the same-cycle rules
+under `Phases and rates`_.
+
+The proofs are unbounded, by k-induction. The induction is strengthened with
+invariants that relate every counter of the engine to the harness's own
+elapsed-time counters: a counter's remaining time plus the time since each
+event that loads it is at least that event's parameter. Further invariants
+equate the engine's bank, power and WCK state with the harness's reference
+state and require the engine's data-bus maps to hold every slot the harness
+has seen booked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Banks
+     - Rate
+     - Method
+   * - ``timing_6400``
+     - 2
+     - 6400 MT/s
+     - k-induction, 3 steps
+   * - ``timing_3200``
+     - 2
+     - 3200 MT/s
+     - k-induction, 3 steps
+   * - ``timing_1600``
+     - 2
+     - 1600 MT/s
+     - k-induction, 4 steps
+   * - ``timing_groups``
+     - 8 (two bank groups)
+     - 6400 MT/s
+     - k-induction, 3 steps
+
+With two banks all banks lie in one bank group, so tCCD_S and tWTR_S are
+proved by ``timing_groups``. Every proof holds these settings:
+
+- Each timing parameter lies in 0 to 15 CK, RL, WL, PHYRDEN and PHYWRDATA in
+  0 to 15 CK, tXDSM in 0 to 3 units of 16 CK and PWR_WCK_IDLE in 0 to 7
+  cycles. Both timing sets are arbitrary constants within these ranges.
+- The rate is fixed after reset and the timing sets are neither written nor
+  swapped. Rules that span a switch are checked by the device model in the
+  simulator, and the bound checker starts a new history at each rate change
+  or set swap.
+- The timing engine runs on the free clock, so clock gating has no part in
+  this proof.
+
+Queue swap
+~~~~~~~~~~
+
+The queue proof shows that a watched read and a watched write are each issued
+exactly once, from the active copy and after their admission, that the copies
+together hold each of them exactly as long as it is outstanding, and that
+every column command names a valid entry of the active copy. The switch is
+armed and swapped at any time the sequencer could, with the active copy
+empty at the swap. The proof runs with two ports (``cmdq_bmc16``) and with one
+(``cmdq_one_port_bmc16``).
+
+This proof is bounded: it covers every trace of 16 cycles from reset. From
+reset, a request can be admitted, the switch armed, the copies swapped and
+the request issued from the new active copy in 6 cycles (the proof's cover
+run), so the bound holds more than two such rounds. The scheduler settings
+are fixed at small values: a starvation bound of 8 cycles, an age bound of 8
+cycles, batches of 1 to 4 and write watermarks of 2 and 1. The depth exceeds
+each of these bounds plus the three cycles from admission through stage 1 to
+the issue. Traces longer than 16 cycles, and states that only they reach, are
+not covered, and the clock gates are held open.
+
+Checkers in the simulator
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Bound checker
+     - Tests that bind it
+   * - Timing, power-state and data-slot rules
+     - ``chn_timing_formal_chk``
+     - ``channel_formal_chk``, ``top_switch_deep_sleep_formal_chk``,
+       ``top_switch_refresh_debt_formal_chk``
+   * - Queue swap loses and duplicates nothing
+     - ``chn_cmdq_formal_chk``
+     - ``cmdq_formal_chk``, ``channel_formal_chk``,
+       ``top_switch_deep_sleep_formal_chk``,
+       ``top_switch_refresh_debt_formal_chk``
+   * - Refresh debt within its limit
+     - ``chn_refresh_formal_chk``
+     - ``channel_refresh_debt``, ``top_switch_deep_sleep_formal_chk``,
+       ``top_switch_refresh_debt_formal_chk``
+   * - Bucket counts within their burst size
+     - ``chn_regulator_formal_chk``
+     - ``regulator_formal_chk``, ``top_switch_deep_sleep_formal_chk``,
+       ``top_switch_refresh_debt_formal_chk``
+
+The timing unit test does not bind the timing checker, because it issues
+illegal commands on purpose.
