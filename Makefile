@@ -85,7 +85,8 @@ coverage: | $(RESULTS)
 .PHONY: mutants
 mutants: | $(RESULTS)
 	@python3 mutants/run.py --table mutants/table.tsv --waivers mutants/waivers.tsv \
-	  --added mutants/added_tests.tsv --tests dv/tests.list --template '$(SIM_TEMPLATE)' \
+	  --added mutants/added_tests.tsv --equivalent mutants/equivalent.tsv \
+	  --tests dv/tests.list --template '$(SIM_TEMPLATE)' \
 	  --random-start='$(SIM_RANDOM_START)' --random-module='$(SIM_RANDOM_MODULE)' \
 	  --outdir $(BUILD)/mutants --jobs $(JOBS) $(if $(MUTANT_SCRATCH),--scratch $(MUTANT_SCRATCH)) \
 	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(ONLY),--only $(ONLY)) \

@@ -181,6 +181,18 @@ def judge(row, opts, tests):
             if not test_passed(code, text):
                 return name, "killed", "by %s: %s%s" % (test, first_reason(text), moved), \
                     time.time() - start
+        # A survivor listed as equivalent must be proved so on this copy
+        if fields["id"] in opts.equivalent:
+            config = os.path.join(opts.source, opts.equivalent[fields["id"]])
+            log_path = os.path.join(opts.outdir, name + ".eqv.log")
+            code, text = run("bash %s %s %s %s %s" % (
+                os.path.join(opts.source, "formal", "eqv", "prove.sh"), config, opts.source, work,
+                os.path.join(work, "eqv")), opts.source, log_path, opts.eqv_timeout)
+            if code == 0:
+                return name, "equivalent", "proved by %s%s" % (opts.equivalent[fields["id"]], moved), \
+                    time.time() - start
+            return name, "survived", "equivalence not proved (%s)%s" % (first_reason(text), moved), \
+                time.time() - start
         return name, "survived", "%s passed with the fault in%s" % (
             ", ".join([fields["test"]] + opts.added.get(fields["id"], [])), moved), \
             time.time() - start
@@ -195,6 +207,9 @@ def main():
     parser.add_argument("--waivers", default="mutants/waivers.tsv")
     parser.add_argument("--added", default="mutants/added_tests.tsv",
                         help="tests written after a fault survived its table test")
+    parser.add_argument("--equivalent", default="mutants/equivalent.tsv",
+                        help="survivors with an equivalence proof, each with its eqy configuration")
+    parser.add_argument("--eqv-timeout", type=int, default=1200)
     parser.add_argument("--tests", default="dv/tests.list")
     parser.add_argument("--template", required=True)
     parser.add_argument("--random-start", default="")
@@ -231,6 +246,10 @@ def main():
         print("mutants: %d waivers, at most two are allowed" % len(waivers))
         print("0 passed, 1 failed")
         return 1
+    equivalent_path, opts.equivalent = opts.equivalent, {}
+    if os.path.exists(equivalent_path):
+        for fields in read_rows(equivalent_path, 3):
+            opts.equivalent[fields[0]] = fields[1]
     added_path, opts.added = opts.added, {}
     if os.path.exists(added_path):
         for fields in read_rows(added_path, 3):
@@ -257,7 +276,7 @@ def main():
         for row, (name, status, reason, seconds) in zip(
                 rows, pool.map(lambda r: judge(r, opts, tests), rows)):
             where = "%s:%s %s" % (row[2], row[3], row[7])
-            if status == "killed":
+            if status in ("killed", "equivalent"):
                 passed += 1
                 verdict = "PASS"
             elif status == "survived" and name in waivers:
