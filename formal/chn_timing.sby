@@ -25,7 +25,7 @@ cover: smtbmc bitwuzla
 prove_6400: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2 -G RATE=0
 prove_3200: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2 -G RATE=1
 prove_1600: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2 -G RATE=2
-prove_groups: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=8 -G RATE=0
+prove_groups: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=8 -G RATE=0 -G PAR_MAX=7 -G LAT_MAX=7 -G XDSM_MAX=1
 cover: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2
 prep -top chn_timing_fv
 flatten
