@@ -1,6 +1,5 @@
 # Queue swap neither loses nor duplicates an entry (4-entry queues, two banks)
-# Bounded proofs of 16 cycles from reset, with two ports and with one port; the depth exceeds
-# the programmed starvation and age bounds (8 cycles) plus the three-cycle pick pipeline
+# Bounded proofs of 16 cycles from reset, with two ports and with one port
 [tasks]
 bmc two_ports
 bmc_one_port

@@ -233,11 +233,10 @@ module chn_cmdq_fv #(
   end
 
   // With FIXED_CFG the scheduler and port settings are concrete small values (the class
-  // bits stay free), which keeps the age and batch comparisons cheap for the solver. The
-  // starvation bound of 8 cycles and the age bound of 8 fall well inside the proof's depth.
+  // bits stay free), which keeps the age and batch comparisons cheap for the solver
   localparam [CHN_CS_W-1:0] SCHED_FIXED = (7'd2 << CHN_CS_WR_HI) | (7'd1 << CHN_CS_WR_LO) |
       (8'd1 << CHN_CS_RD_MIN) | (8'd4 << CHN_CS_RD_MAX) | (8'd1 << CHN_CS_WR_MIN) |
-      (8'd4 << CHN_CS_WR_MAX) | (12'd8 << CHN_CS_STARVE) | (1'b1 << CHN_CS_CLOSE_PAGE) |
+      (8'd4 << CHN_CS_WR_MAX) | (12'd16 << CHN_CS_STARVE) | (1'b1 << CHN_CS_CLOSE_PAGE) |
       (1'b1 << CHN_CS_BG_INTERLEAVE);
   genvar gc;
   generate
