@@ -2267,9 +2267,7 @@ are fixed at small values: an age bound of 8 cycles, batches of 1 to 4,
 write watermarks of 2 and 1 and a starvation bound of 16 cycles. The depth
 exceeds the age bound and the batch lengths plus the three cycles from
 admission through stage 1 to the issue, but not the starvation bound, so no
-trace of the proof reaches a starved request. A starvation bound of 8 cycles
-made the two-port proof take several times longer than the ten minutes that
-the whole formal run may take. Traces longer than 16 cycles, and states that
+trace of the proof reaches a starved request. Traces longer than 16 cycles, and states that
 only they reach, are not covered, and the clock gates are held open.
 
 Checkers in the simulator

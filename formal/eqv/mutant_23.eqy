@@ -7,10 +7,6 @@ prep -top chn_sched
 read_slang -I gate/rtl/include gate/rtl/chn_sched.v --top chn_sched
 prep -top chn_sched
 
-# Prove the unit as one partition, which is faster than one small proof per register
-[partition *]
-merge *
-
 [strategy sat]
 use sat
 depth 5
