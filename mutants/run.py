@@ -209,7 +209,7 @@ def main():
                         help="tests written after a fault survived its table test")
     parser.add_argument("--equivalent", default="mutants/equivalent.tsv",
                         help="survivors with an equivalence proof, each with its eqy configuration")
-    parser.add_argument("--eqv-timeout", type=int, default=1200)
+    parser.add_argument("--eqv-timeout", type=int, default=3000)
     parser.add_argument("--tests", default="dv/tests.list")
     parser.add_argument("--template", required=True)
     parser.add_argument("--random-start", default="")

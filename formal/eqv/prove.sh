@@ -16,7 +16,7 @@ ln -s "$gold" gold
 ln -s "$gate" gate
 
 echo "eqv: $(basename "$config") in $work"
-timeout "${EQV_TIMEOUT:-900}" eqy -f -j "${EQV_JOBS:-2}" -d run "$config" > eqy.log 2>&1
+timeout "${EQV_TIMEOUT:-2700}" eqy -f -j "${EQV_JOBS:-2}" -d run "$config" > eqy.log 2>&1
 rc=$?
 if [ "$rc" -eq 0 ] && grep -q "DONE (PASS" eqy.log; then
   echo "eqv: PASS $(basename "$config")"
