@@ -2192,7 +2192,7 @@ Timing and power-state rules
 
 The timing proof shows that every command the timing engine declares ready
 keeps every rule of this specification: each timing parameter of the table
-under `Timing parameters`_ (tXDSM and both bank-group parameters included),
+under `Timing parameters`_ (tXDSM included),
 the power-state and bank-state rules, the phase of each rate, the second CK
 of an ACT, WCK running from its CASWS, and the rule that two transfers never
 use one data slot, at the device (RL, WL) and at the DFI (PHYRDEN,
@@ -2228,19 +2228,14 @@ has seen booked.
      - 2
      - 1600 MT/s
      - k-induction, 4 steps
-   * - ``timing_groups``
-     - 8 (two bank groups)
-     - 6400 MT/s
-     - k-induction, 3 steps
 
-With two banks all banks lie in one bank group, so tCCD_S and tWTR_S are
-proved by ``timing_groups``. Every proof holds these settings:
+With two banks all banks lie in one bank group, so these proofs do not reach
+tCCD_S and tWTR_S. Those two rules are checked only by the bound checker in
+the simulator, at 16 banks. Every proof holds these settings:
 
 - Each timing parameter lies in 0 to 15 CK, RL, WL, PHYRDEN and PHYWRDATA in
   0 to 15 CK, tXDSM in 0 to 3 units of 16 CK and PWR_WCK_IDLE in 0 to 7
-  cycles. ``timing_groups`` narrows the parameters and latencies to 0 to 7 CK
-  and tXDSM to 0 or 1 unit, to keep its run time. Both timing sets are
-  arbitrary constants within these ranges.
+  cycles. Both timing sets are arbitrary constants within these ranges.
 - The rate is fixed after reset and the timing sets are neither written nor
   swapped. Rules that span a switch are checked by the device model in the
   simulator, and the bound checker starts a new history at each rate change

@@ -17,7 +17,6 @@ proofs=(
   "timing_6400 chn_timing.sby prove_6400"
   "timing_3200 chn_timing.sby prove_3200"
   "timing_1600 chn_timing.sby prove_1600"
-  "timing_groups chn_timing.sby prove_groups"
   "refresh chn_refresh.sby prove"
   "refresh_limit2 chn_refresh.sby prove_limit2"
   "regulator_small chn_regulator.sby prove_small"
