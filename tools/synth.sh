@@ -1,9 +1,13 @@
 #!/usr/bin/env bash
 # Synthesize one build on the ASAP7 slow corner and report timing and area
-set -eu
+set -euo pipefail
 build=${1:-large}
 out=${2:-build/synth_$build}
-lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
+if [ -z "${FLOW_HOME:-}" ]; then
+  echo "synth: FLOW_HOME is not set; point it at the OpenROAD flow folder that holds platforms/asap7"
+  exit 1
+fi
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 mkdir -p "$out"
 
 libs=(
