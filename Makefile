@@ -12,7 +12,7 @@ MACROS = dv/models/macros.f
 
 all: lint test elab
 
-ci: lint test elab formal mutants
+ci: lint test elab coverage formal mutants
 
 $(RESULTS):
 	@mkdir -p $@
@@ -73,13 +73,14 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-# Line, branch and cover-point coverage under Verilator
+# Line, branch and cover-point coverage under Verilator, per shipped build
 .PHONY: coverage
 coverage: | $(RESULTS)
 	@python3 dv/coverage.py --list dv/tests.list --known dv/known_issues.list \
-	  --waivers dv/coverage_waivers.txt --outdir $(BUILD)/coverage --jobs $(JOBS) \
-	  $(foreach b,$(BUILDS),--census $(b)=rtl/$(b).f) --macros $(MACROS) \
-	  --result $(RESULTS)/coverage.txt $(if $(ONLY),--only $(ONLY))
+	  --waivers dv/coverage_waivers.txt --plan doc/interface.rst --outdir $(BUILD)/coverage \
+	  $(foreach b,$(BUILDS),--build $(b)=dv/tb/tb_$(b).f) --jobs $(JOBS) \
+	  --result $(RESULTS)/coverage.txt $(if $(ONLY),--only $(ONLY)) | tee $(BUILD)/coverage.log
+	@tail -1 $(BUILD)/coverage.log | grep -q " 0 failed"
 
 # Planted one-line faults, each run against the tests that must catch it
 .PHONY: mutants
