@@ -2176,3 +2176,36 @@ only.
 Starvation under an endless stream of requests is not checked, because the
 models check only that the system can finish. Those points are left to the
 testbench and the formal proofs.
+
+Test plan
+---------
+
+Each corner case below is reached by a top-level test and marked by a cover
+point that ``dv/checkers/chn_plan_cov.sv`` binds into the design. ``make
+coverage`` fails unless a test that passes under Verilator hits every cover
+point of this table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Situation
+     - Test
+   * - ``switch_at_debt_limit``
+     - A switch is armed while a channel's refresh debt is at its limit
+     - ``top_switch_refresh_debt``
+   * - ``switch_from_deep_sleep``
+     - A switch is requested while channel 0 is in deep sleep
+     - ``top_switch_deep_sleep``
+   * - ``shadow_read_behind_active_write``
+     - A read enters the shadow copy while a write of the same line is still
+       in the active copy
+     - ``top_switch_shadow_hazard``
+   * - ``rfm_mid_write_batch``
+     - A bank's activation count crosses the RFM threshold during a write
+       batch
+     - ``top_rfm_write_batch``
+   * - ``bucket_reprogram_under_traffic``
+     - A port's bucket rate or burst size is rewritten within 16 cycles of a
+       token being taken
+     - ``top_bucket_reprogram``

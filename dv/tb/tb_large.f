@@ -8,3 +8,4 @@ dv/tb/chn_mem_model.sv
 dv/tb/chn_axi_bfm.sv
 dv/tb/chn_apb_bfm.sv
 dv/tb/tb_top.sv
+dv/checkers/chn_plan_cov.sv
