@@ -2180,6 +2180,9 @@ testbench and the formal proofs.
 Test plan
 ---------
 
+Cover points
+~~~~~~~~~~~~
+
 Each corner case below is reached by a top-level test and marked by a cover
 point that ``dv/checkers/chn_plan_cov.sv`` binds into the design. ``make
 coverage`` fails unless a test that passes under Verilator hits every cover

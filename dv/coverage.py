@@ -74,11 +74,13 @@ def read_waivers(path):
 
 
 def plan_points(path):
-    """Cover point names: the first cell of each table row of the test plan section."""
+    """Cover point names: the first cell of each row of the test plan's cover point table."""
     with open(path) as handle:
         section = re.search(r"^Test plan\n-+\n(.*?)(?=^\S.*\n[-=]{3,}\n|\Z)", handle.read(),
                             re.M | re.S)
-    return section and re.findall(r"^\s*\* - ``(\w+)``", section.group(1), re.M)
+    table = section and re.search(r"\* - Cover point\n(.*?)(?=\.\. list-table|\Z)",
+                                  section.group(1), re.S)
+    return table and re.findall(r"^\s*\* - ``(\w+)``", table.group(1), re.M)
 
 
 def main():
