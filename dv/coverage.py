@@ -161,8 +161,8 @@ def main():
             log("coverage: verilator_%s failed (%s), log %s/%s.log" % (
                 name, known.get("verilator_" + name, "not a known issue"), outdir, name))
 
-    # Per build: its own top-level tests and every unit test, with instance paths dropped so
-    # that the points of one RTL line merge across testbenches
+    # Per build: its own top-level tests and every unit test, with instance paths and parameter
+    # suffixes dropped so that the points of one RTL line merge across testbenches
     builds = dict(entry.split("=", 1) for entry in opts.build)
     tops = {name: build for build, path in builds.items() for name, filelist, _, _ in ran
             if path in lists_of(filelist)}
@@ -173,6 +173,7 @@ def main():
         for data in inputs:
             with open(data, encoding="latin-1") as source:
                 text = re.sub("\x01h\x02[^\x01']*", "", source.read())
+                text = re.sub("(\x01page\x02[^\x01']*?)__[^\x01']*", r"\1", text)
             with open(data + ".merge", "w", encoding="latin-1") as target:
                 target.write(text)
         summary = ""
