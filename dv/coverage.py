@@ -21,9 +21,10 @@ BUILD = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--
          "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
          "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0", "rtl/lint/waivers.vlt"]
 
-# Testbench files count for their cover points only
+# Testbench files count for their cover points only, and the simulator's own package not at all
 CONFIG = """`verilator_config
 coverage_off -file "*dv/*"
+coverage_off -file "*verilated_std.sv"
 // Reference models widen bus fields into int and longint arithmetic and assign the results back
 lint_off -rule WIDTHEXPAND -file "*dv/*"
 lint_off -rule WIDTHTRUNC -file "*dv/*"
