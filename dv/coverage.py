@@ -2,7 +2,9 @@
 """Line, branch and cover-point coverage of the test list under Verilator."""
 
 import argparse
+import functools
 import os
+import pathlib
 import re
 import shlex
 import subprocess
@@ -14,6 +16,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from run_tests import read_known, read_list, test_passed  # noqa: E402
 
 TARGET = 90.0
+TIMEOUT = 3600
+log = functools.partial(print, flush=True)
 
 # Compile unoptimized, because the top-level testbench becomes C++ functions that the
 # compiler takes most of an hour to optimize
@@ -36,10 +40,6 @@ lint_off -rule UNOPTFLAT -file "*rtl/chn_timing.v"
 """
 
 
-def log(text):
-    print(text, flush=True)
-
-
 def run(command, log_path, timeout):
     with open(log_path, "w") as handle:
         handle.write("$ %s\n" % " ".join(map(shlex.quote, command)))
@@ -49,14 +49,6 @@ def run(command, log_path, timeout):
                                   timeout=timeout).returncode
         except subprocess.TimeoutExpired:
             return "timeout"
-
-
-def lists_of(path):
-    """A file list and every list it includes with -f."""
-    with open(path) as handle:
-        words = handle.read().split()
-    return [path] + [item for i, word in enumerate(words[:-1]) if word == "-f"
-                     for item in lists_of(words[i + 1])]
 
 
 def read_waivers(path):
@@ -96,7 +88,6 @@ def main():
     parser.add_argument("--result", required=True)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", default="")
-    parser.add_argument("--timeout", type=int, default=3600)
     opts = parser.parse_args()
     outdir = os.path.abspath(opts.outdir)
     os.makedirs(outdir, exist_ok=True)
@@ -104,23 +95,27 @@ def main():
 
     # Exclusions come from the waiver file alone
     waivers, problems = read_waivers(opts.waivers)
-    for problem in problems:
-        log("coverage: " + problem)
+    log("".join("coverage: %s\n" % problem for problem in problems), end="")
     results = [("FAIL" if problems else "PASS", "coverage_waivers")]
     config = os.path.join(outdir, "coverage.vlt")
     with open(config, "w") as handle:
         handle.write(CONFIG + waivers)
 
     # One model per file list, top and parameters; each of its tests runs it with plusargs
-    models = {}
+    models, refused = {}, []
     for name, filelist, top, seed, extra in read_list(opts.list):
-        words = shlex.split(extra) if opts.only in name else None
-        if words is not None:
-            key = (filelist, top) + tuple(w for w in words if w[:2] == "-G" or w[-2:] == ".c")
-            plusargs = [w for w in words if w[0] == "+"] + ["+verilator+seed+" + seed]
-            if any(w.startswith("random_start=") for w in words):
-                plusargs.append("+verilator+rand+reset+2")
-            models.setdefault(key, []).append((name, filelist, plusargs))
+        if opts.only not in name:
+            continue
+        words = shlex.split(extra)
+        build = tuple(w for w in words if w[:2] == "-G" or w[-2:] == ".c")
+        plusargs = [w for w in words if w[0] == "+"] + ["+verilator+seed+" + seed]
+        # Verilator randomizes the start state of the whole model, not only the named modules
+        plusargs += ["+verilator+rand+reset+2" for w in words if w.startswith("random_start=")]
+        if len(build) + len(plusargs) - 1 < len(words):
+            log("coverage: %s has arguments that Verilator is not given" % name)
+            refused.append((name, filelist, False, None))
+            continue
+        models.setdefault((filelist, top) + build, []).append((name, filelist, plusargs))
     log("coverage: %d tests on %d models, %d jobs" % (sum(map(len, models.values())),
                                                       len(models), opts.jobs))
 
@@ -130,7 +125,7 @@ def main():
             os.remove(data)
         start = time.time()
         code = run([folder + "/Vtb"] + plusargs + ["+verilator+coverage+file+" + data],
-                   test_log, opts.timeout)
+                   test_log, TIMEOUT)
         with open(test_log, errors="replace") as handle:
             ok = test_passed(code, handle.read()) and os.path.exists(data)
         log("%s verilator_%s %.0f s" % ("PASS" if ok else "FAIL", name, time.time() - start))
@@ -141,7 +136,7 @@ def main():
         start = time.time()
         code = run(BUILD + ["-j", str(opts.jobs), config, "-f", key[0], "--top-module", key[1],
                             "-Mdir", folder, "-o", "Vtb"] + list(key[2:]), folder + ".log",
-                   opts.timeout)
+                   TIMEOUT)
         log("coverage: built %s in %.0f s%s" % (folder, time.time() - start,
                                                  ", exit %s" % code if code else ""))
         if code != 0:
@@ -153,8 +148,8 @@ def main():
             ThreadPoolExecutor(opts.jobs) as runs:
         pending = [compiles.submit(compile_model, key)
                    for key in sorted(models, key=lambda key: -len(models[key]))]
-        ran = [test if isinstance(test, tuple) else test.result()
-               for future in pending for test in future.result()]
+        ran = refused + [test if isinstance(test, tuple) else test.result()
+                         for future in pending for test in future.result()]
     known = read_known(opts.known)
     for name, _, ok, _ in ran:
         results.append(("PASS" if ok else "FAIL", "verilator_" + name))
@@ -166,7 +161,7 @@ def main():
     # suffixes dropped so that the points of one RTL line merge across testbenches
     builds = dict(entry.split("=", 1) for entry in opts.build)
     tops = {name: build for build, path in builds.items() for name, filelist, _, _ in ran
-            if path in lists_of(filelist)}
+            if filelist == path or "-f " + path in pathlib.Path(filelist).read_text()}
     counts = {}
     for build in builds:
         merged = os.path.join(outdir, "merged_%s.dat" % build)
@@ -178,9 +173,11 @@ def main():
             with open(data + ".merge", "w", encoding="latin-1") as target:
                 target.write(text)
         summary = ""
+        if os.path.exists(merged):
+            os.remove(merged)
         if build in [tops.get(name) for name, _, ok, _ in ran if ok]:
             run(["verilator_coverage", "--write", merged] + [data + ".merge" for data in inputs],
-                merged + ".log", opts.timeout)
+                merged + ".log", TIMEOUT)
             summary = subprocess.run(["verilator_coverage", "--report", "summary", merged],
                                      capture_output=True, text=True).stdout
             subprocess.run(["verilator_coverage", "--annotate", merged[:-4] + "_annotated",
@@ -191,8 +188,7 @@ def main():
                     counts[name] = max(counts.get(name, 0), int(count))
         log("coverage: %s build, %d data files\n%s" % (build, len(inputs), summary))
         for kind in ("line", "branch"):
-            figure = re.search(r"^\s*%s\s*:\s*([\d.]+)%%\s*\(\s*\d+/\s*[1-9]" % kind, summary,
-                               re.M)
+            figure = re.search(r"^\s*%s\s*:\s*([\d.]+)%%\s*\(\s*\d+/\s*[1-9]" % kind, summary, re.M)
             ok = figure and float(figure.group(1)) >= TARGET
             results.append(("PASS" if ok else "FAIL", "coverage_%s_%s" % (build, kind)))
 
