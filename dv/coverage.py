@@ -56,7 +56,7 @@ def read_waivers(path):
     config, problems = "", []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
-            match = re.match(r"(\S+):(\d+(?:-\d+)?)\s+(\S.{10,})$", line.strip())
+            match = re.match(r"(\S+):(\d+(?:-\d+)?)\s+(\S+(?:\s+\S+){2,})$", line.strip())
             if match and os.path.isfile(match.group(1)):
                 config += '// %s\ncoverage_off -file "*%s" -lines %s\n' % match.group(3, 1, 2)
             elif line.strip() and not line.startswith("#"):
