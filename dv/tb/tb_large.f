@@ -10,3 +10,4 @@ dv/tb/chn_axi_bfm.sv
 dv/tb/chn_apb_bfm.sv
 dv/tb/tb_top.sv
 -f dv/tb/checkers.f
+dv/checkers/chn_plan_cov.sv
