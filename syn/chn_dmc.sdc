@@ -1,31 +1,105 @@
 # Chinon-DMC timing constraints (ASAP7, times in ps)
 
+# The same file constrains the top level and each unit that is laid out alone. Ports are
+# sorted by name: the APB ports belong to pclk, resets are asynchronous, everything else
+# belongs to clk.
+
+# Clock periods and external delays
+set core_period 2500
+set apb_period 5000
+set core_io_max 1000
+set apb_io_max 2000
+set io_min 50
+
+# Jitter and margin on setup. A hold check compares one edge with itself, so it sees no
+# cycle jitter and keeps only a skew margin.
+set setup_uncertainty 100
+set hold_uncertainty 30
+
+# Port names by domain
+set clock_names {clk pclk}
+set reset_names {rst_n presetn apb_rst_n core_rst_n}
+set apb_input_names {psel penable pwrite paddr pwdata pstrb pprot}
+set apb_output_names {pready prdata pslverr}
+
 # Clocks
-create_clock -name clk -period 2500 [get_ports clk]
-create_clock -name pclk -period 5000 [get_ports pclk]
+set clocks {}
+if {[llength [get_ports -quiet clk]] > 0} {
+  create_clock -name clk -period $core_period [get_ports clk]
+  set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+  set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
+  lappend clocks clk
+}
+if {[llength [get_ports -quiet pclk]] > 0} {
+  create_clock -name pclk -period $apb_period [get_ports pclk]
+  set_clock_uncertainty -setup $setup_uncertainty [get_clocks pclk]
+  set_clock_uncertainty -hold $hold_uncertainty [get_clocks pclk]
+  lappend clocks pclk
+}
 
 # The APB clock is asynchronous to the core clock; crossings go through synchronizer wrappers
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+if {[llength $clocks] == 2} {
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+}
 
-set_clock_uncertainty 100 [get_clocks clk]
-set_clock_uncertainty 100 [get_clocks pclk]
+# Sort the data ports by clock
+set core_inputs {}
+set apb_inputs {}
+set reset_inputs {}
+foreach port [get_ports -quiet *] {
+  set name [get_property $port name]
+  regsub {\[[0-9]+\]$} $name {} base
+  if {[lsearch -exact $clock_names $base] >= 0} {
+    continue
+  }
+  if {[get_property $port direction] ne "input"} {
+    continue
+  }
+  if {[lsearch -exact $reset_names $base] >= 0} {
+    lappend reset_inputs $name
+  } elseif {[lsearch -exact $apb_input_names $base] >= 0} {
+    lappend apb_inputs $name
+  } else {
+    lappend core_inputs $name
+  }
+}
+set core_outputs {}
+set apb_outputs {}
+foreach port [all_outputs] {
+  set name [get_property $port name]
+  regsub {\[[0-9]+\]$} $name {} base
+  if {[lsearch -exact $apb_output_names $base] >= 0} {
+    lappend apb_outputs $name
+  } else {
+    lappend core_outputs $name
+  }
+}
 
-# Core-clock inputs and outputs: half a cycle of the external logic at the slow corner
-set core_inputs [get_ports {s_axi_awid* s_axi_awaddr* s_axi_awlen* s_axi_awsize* s_axi_awburst* s_axi_awlock* s_axi_awcache* s_axi_awprot* s_axi_awqos* s_axi_awvalid* s_axi_wdata* s_axi_wstrb* s_axi_wlast* s_axi_wvalid* s_axi_bready* s_axi_arid* s_axi_araddr* s_axi_arlen* s_axi_arsize* s_axi_arburst* s_axi_arlock* s_axi_arcache* s_axi_arprot* s_axi_arqos* s_axi_arvalid* s_axi_rready* dfi_rddata\[* dfi_rddata_valid* dfi_init_complete* dfi_lp_ack* dfi_phyupd_req* dfi_ctrlupd_ack* dfi_retrain_ack*}]
-set_input_delay -clock clk -max 1000 $core_inputs
-set_input_delay -clock clk -min 50 $core_inputs
-set core_outputs [get_ports {s_axi_awready* s_axi_wready* s_axi_bid* s_axi_bresp* s_axi_bvalid* s_axi_arready* s_axi_rid* s_axi_rdata* s_axi_rresp* s_axi_rlast* s_axi_rvalid* irq dfi_reset_n* dfi_cmd* dfi_bg* dfi_ba* dfi_row* dfi_col* dfi_bl16* dfi_half* dfi_ap* dfi_ma* dfi_op* dfi_wrdata* dfi_rddata_en* dfi_init_start* dfi_frequency* dfi_lp_req* dfi_lp_wakeup* dfi_phyupd_ack* dfi_ctrlupd_req* dfi_retrain_req* dfi_wck_en*}]
-set_output_delay -clock clk -max 1000 $core_outputs
-set_output_delay -clock clk -min 50 $core_outputs
+# Core-clock inputs and outputs: the external logic takes 40% of a cycle at the slow corner
+if {[llength $core_inputs] > 0} {
+  set_input_delay -clock clk -max $core_io_max [get_ports $core_inputs]
+  set_input_delay -clock clk -min $io_min [get_ports $core_inputs]
+}
+if {[llength $core_outputs] > 0} {
+  set_output_delay -clock clk -max $core_io_max [get_ports $core_outputs]
+  set_output_delay -clock clk -min $io_min [get_ports $core_outputs]
+}
 
 # APB inputs and outputs
-set apb_inputs [get_ports {psel penable pwrite paddr* pwdata* pstrb* pprot*}]
-set_input_delay -clock pclk -max 2000 $apb_inputs
-set_input_delay -clock pclk -min 50 $apb_inputs
-set_output_delay -clock pclk -max 2000 [get_ports {pready prdata* pslverr}]
-set_output_delay -clock pclk -min 50 [get_ports {pready prdata* pslverr}]
+if {[llength $apb_inputs] > 0} {
+  set_input_delay -clock pclk -max $apb_io_max [get_ports $apb_inputs]
+  set_input_delay -clock pclk -min $io_min [get_ports $apb_inputs]
+}
+if {[llength $apb_outputs] > 0} {
+  set_output_delay -clock pclk -max $apb_io_max [get_ports $apb_outputs]
+  set_output_delay -clock pclk -min $io_min [get_ports $apb_outputs]
+}
 
 # Resets are asynchronous and released through reset synchronizers
-set_false_path -from [get_ports {rst_n presetn}]
+if {[llength $reset_inputs] > 0} {
+  set_input_delay -clock clk -max $core_io_max [get_ports $reset_inputs]
+  set_input_delay -clock clk -min $io_min [get_ports $reset_inputs]
+  set_false_path -from [get_ports $reset_inputs]
+}
 
 set_load 2 [all_outputs]

@@ -1,0 +1,38 @@
+# Layout of one unit of Chinon-DMC on ASAP7
+
+# The unit, its netlist and its name come from the calling script
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(abspath $(PNR_DIR)/../chn_dmc.sdc)
+
+# Register-file macros of the RAM wrapper, timed at both corners
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_32x46.lib \
+                         $(LIB_DIR)/fakeregfile_64x64.lib \
+                         $(LIB_DIR)/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Repair hold with a small margin over the fast corner
+export HOLD_SLACK_MARGIN = 20
+
+# Per-corner timing, unrouted nets and router violations for the sign-off check
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
