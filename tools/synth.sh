@@ -19,5 +19,5 @@ libs=(
 
 echo "synth: $build build into $out"
 gatesyn --top chn_dmc "${libs[@]}" --sdc syn/chn_dmc.sdc --same-polarity \
-  --dont-use 'SDF*' --threads "$(nproc)" -D CHN_ASAP7_CELLS \
+  --dont-use 'SDF*' --threads "${NUM_CORES:-$(nproc)}" -D CHN_ASAP7_CELLS \
   -f "rtl/$build.f" -o "$out/chn_dmc.v" 2>&1 | tee "$out/synth.log"
