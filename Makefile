@@ -60,6 +60,20 @@ elab: | $(RESULTS)
 synth:
 	@bash tools/synth.sh large $(BUILD)/synth_large
 
+# Layout, sign-off check and equivalence of the units in syn/pnr/units.list, outside CI
+.PHONY: pnr gates
+pnr:
+	@bash tools/pnr.sh $(BUILD)/pnr $(UNIT)
+
+# Smoke test and reset check on the synthesized netlists, outside CI
+gates:
+	@test -f $(BUILD)/synth_large/chn_dmc.v || bash tools/synth.sh large $(BUILD)/synth_large
+	@test -f $(BUILD)/synth_small/chn_dmc.v || bash tools/synth.sh small $(BUILD)/synth_small
+	@status=0; \
+	bash tools/gates.sh large $(BUILD)/synth_large/chn_dmc.v $(BUILD)/gates_large || status=1; \
+	bash tools/gates.sh small $(BUILD)/synth_small/chn_dmc.v $(BUILD)/gates_small || status=1; \
+	exit $$status
+
 # Formal proofs at small sizes
 formal: | $(RESULTS)
 	@bash formal/run.sh $(BUILD)/formal | tee $(BUILD)/formal.log
