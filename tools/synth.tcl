@@ -1,0 +1,19 @@
+# Synthesis of one build with the layout estimate report
+# Inputs come from the environment: SYN_TOP, SYN_LIBS, SYN_FILES, SYN_PARAMS, SYN_OUT, SYN_THREADS
+
+set_thread_count $::env(SYN_THREADS)
+foreach lib $::env(SYN_LIBS) {
+  read_liberty $lib
+}
+set_dont_use SDF*
+
+set read_args [list -top $::env(SYN_TOP) -include rtl/include -define CHN_ASAP7_CELLS]
+foreach param $::env(SYN_PARAMS) {
+  lappend read_args -parameter $param
+}
+read_rtl {*}$read_args {*}$::env(SYN_FILES)
+set_design_rules -same_polarity
+read_sdc syn/chn_dmc.sdc
+synthesize
+write_verilog $::env(SYN_OUT)/$::env(SYN_TOP).v
+report_estimate -path_count 4
