@@ -46,9 +46,11 @@ def main():
                 faults.append(f"{corner} {kind}: no constrained path found")
             elif float(worst) < 0 or count > 0:
                 faults.append(f"{corner} {kind}: worst slack {worst} ps")
-        elif words[0] == "timing" and words[1] == "unconstrained_paths_found":
-            seen.add("unconstrained")
-            figures.append(f"unconstrained paths {words[2]}")
+        elif words[0] == "constraints":
+            seen.add("constraints")
+            figures.append(f"constraint gaps {words[2]}")
+            if int(words[2]) != 0:
+                faults.append(f"{words[2]} constraint gaps (see check_setup.rpt)")
         elif words[0] == "route":
             seen.add("route")
             nets, unrouted = int(words[2]), int(words[4])
@@ -64,7 +66,7 @@ def main():
         for delay in ("max", "min"):
             if (corner, delay) not in seen:
                 faults.append(f"signoff.rpt has no {delay} timing at {corner}")
-    for section in ("route", "design", "unconstrained"):
+    for section in ("route", "design", "constraints"):
         if section not in seen:
             faults.append(f"signoff.rpt has no {section} line")
 

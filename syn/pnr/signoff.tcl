@@ -33,10 +33,19 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Endpoints that no constraint reaches
-set unconstrained [llength [find_timing_paths -unconstrained -group_path_count 100000 \
-  -endpoint_path_count 1 -path_delay max]]
-puts $out "timing unconstrained_paths_found $unconstrained"
+# Ports without both delays, unclocked registers, untimed endpoints and loops
+set setup_file $::env(REPORTS_DIR)/check_setup.rpt
+check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock \
+  -loops > $setup_file
+set setup_in [open $setup_file r]
+set gaps 0
+foreach line [split [read $setup_in] "\n"] {
+  if {[string match "Warning*" $line]} {
+    incr gaps
+  }
+}
+close $setup_in
+puts $out "constraints gaps $gaps"
 
 # Signal nets with two or more pins and no routed wire
 set block [ord::get_db_block]
