@@ -31,8 +31,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Repair hold with a small margin over the fast corner
+# Repair hold with a small margin over the fast corner, without the flow's buffer cap
 export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(PNR_DIR)/hold.tcl
 
 # Per-corner timing, unrouted nets and router violations for the sign-off check
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
