@@ -33,7 +33,6 @@ module tb_gates_reset #(
   wire [NP-1:0] s_axi_bvalid;
   wire [NP-1:0] s_axi_arready;
   wire [NP-1:0] s_axi_rvalid;
-  wire [NP-1:0] s_axi_rlast;
   wire pready;
   wire pslverr;
   wire irq;
@@ -49,7 +48,8 @@ module tb_gates_reset #(
   wire [NC-1:0] dfi_retrain_req;
   wire [NC-1:0] dfi_wck_en;
 
-  // Data outputs, not checked
+  // Data outputs and rlast, which counts only with rvalid, not checked
+  wire [NP-1:0] s_axi_rlast;
   wire [NP*8-1:0] s_axi_bid;
   wire [NP*2-1:0] s_axi_bresp;
   wire [NP*8-1:0] s_axi_rid;
@@ -155,13 +155,12 @@ module tb_gates_reset #(
   );
 
   // Every control output in one word
-  wire [NP*6+3+NC*20-1:0] controls = {
+  wire [NP*5+3+NC*20-1:0] controls = {
     s_axi_awready,
     s_axi_wready,
     s_axi_bvalid,
     s_axi_arready,
     s_axi_rvalid,
-    s_axi_rlast,
     pready,
     pslverr,
     irq,
@@ -183,8 +182,13 @@ module tb_gates_reset #(
   // Report which outputs are unknown
   task automatic report_unknown(int cycle);
     $display("[%0t] cycle %0d after reset: unknown control outputs", $time, cycle);
-    if ($isunknown({s_axi_awready, s_axi_wready, s_axi_arready})) $display("  AXI readies");
-    if ($isunknown({s_axi_bvalid, s_axi_rvalid, s_axi_rlast})) $display("  AXI valids or rlast");
+    for (int p = 0; p < NP; p++) begin
+      if ($isunknown(s_axi_awready[p])) $display("  s_axi_awready[%0d]", p);
+      if ($isunknown(s_axi_wready[p])) $display("  s_axi_wready[%0d]", p);
+      if ($isunknown(s_axi_arready[p])) $display("  s_axi_arready[%0d]", p);
+      if ($isunknown(s_axi_bvalid[p])) $display("  s_axi_bvalid[%0d]", p);
+      if ($isunknown(s_axi_rvalid[p])) $display("  s_axi_rvalid[%0d]", p);
+    end
     if ($isunknown({pready, pslverr})) $display("  APB pready or pslverr");
     if ($isunknown(irq)) $display("  irq");
     if ($isunknown({dfi_reset_n, dfi_init_start, dfi_frequency})) $display("  DFI init");
