@@ -41,6 +41,10 @@ SYN_TOP=chn_dmc SYN_OUT="$out" SYN_THREADS="${NUM_CORES:-$(nproc)}" SYN_LIBS="${
 grep -v "SV-276" "$out/synth.log" | grep -E "^(Note|Warning|ERROR)" || true
 
 # Layout estimate: the latest paths of each module
-sed -n '/^Module /,$p' "$out/synth.log" > "$out/synth_estimate.txt"
+sed -n '/^Module /,/^Endpoints by slack/p' "$out/synth.log" > "$out/synth_estimate.txt"
 echo "synth: estimate report in $out/synth_estimate.txt"
+
+# Every endpoint's slack, summed up by unit
+sed -n '/^Endpoints by slack/,$p' "$out/synth.log" > "$out/synth_endpoints.txt"
+python3 syn/paths_by_unit.py "$out/synth_endpoints.txt" | tee "$out/synth_units.txt" | head -40
 exit "${status:-0}"

@@ -17,3 +17,5 @@ read_sdc syn/chn_dmc.sdc
 synthesize
 write_verilog $::env(SYN_OUT)/$::env(SYN_TOP).v
 report_estimate -path_count 4
+puts "Endpoints by slack"
+report_checks -path_count 1000000 -format end
