@@ -19,6 +19,9 @@ export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_32x46.lib \
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Keep cells off the macros' pin edges so that their pins can escape
+export MACRO_BLOCKAGE_HALO = 5
+
 # Slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
@@ -26,7 +29,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
