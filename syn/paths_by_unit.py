@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Worst synthesis slack and near-critical endpoints of each unit."""
+"""Worst synthesis slack and near-critical endpoints of each unit.
+
+The endpoint report times the netlist as synthesized, with wires taken from the area and
+without the buffers that layout adds on long and high-fanout nets, so its slacks are lower
+than the layout estimate of the same run. Use it to rank units, not to sign off."""
 
 import argparse
 import re
@@ -42,7 +46,8 @@ def main():
     if endpoints == 0:
         print("paths: no endpoint lines in the report")
         return 1
-    print(f"paths: {endpoints} endpoints; worst slack by unit (ps), endpoints under {args.near:.0f} ps")
+    print(f"paths: {endpoints} endpoints, timed without layout buffering")
+    print(f"paths: worst slack by unit (ps), endpoints under {args.near:.0f} ps")
     for unit, (slack, start, end) in sorted(worst.items(), key=lambda item: item[1][0]):
         print(f"{slack:10.1f} {near.get(unit, 0):7d}  {unit}  from {start} to {end}")
     return 0
