@@ -69,7 +69,10 @@ module tb_gates_reset #(
   wire [NC*2*16-1:0] dfi_wrdata_be;
   wire [NC*4-1:0] dfi_lp_wakeup;
 
-  chn_dmc u_dut (
+  chn_dmc #(
+      .NUM_CH(NC),
+      .NUM_PORTS(NP)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .pclk(pclk),
@@ -202,7 +205,7 @@ module tb_gates_reset #(
     $display("[%0t] reset check: %0d channels, %0d ports, registers start unknown", $time, NC, NP);
     repeat (RESET_CYCLES) @(posedge clk);
     #100;
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     presetn = 1'b1;
     $display("[%0t] resets released", $time);
     repeat (SETTLE_CYCLES) @(posedge clk);
@@ -219,8 +222,8 @@ module tb_gates_reset #(
       $error("reset check: control outputs unknown on %0d of %0d cycles", unknown_cycles,
              CHECK_CYCLES);
     end else begin
-      $display("[%0t] reset check: %0d control bits known on all %0d cycles", $time, $bits(controls),
-               CHECK_CYCLES);
+      $display("[%0t] reset check: %0d control bits known on all %0d cycles", $time,
+               $bits(controls), CHECK_CYCLES);
       $display("PASS gates_reset");
     end
     $finish;

@@ -119,10 +119,6 @@ module tb_top #(
   wire [NC-1:0] dfi_retrain_ack;
   wire [NC-1:0] dfi_wck_en;
 
-  // A synthesized netlist has its sizes built in
-`ifdef CHN_GATE_LEVEL
-  chn_dmc u_dut (
-`else
   chn_dmc #(
       .NUM_CH(NUM_CH),
       .NUM_PORTS(NUM_PORTS),
@@ -130,7 +126,6 @@ module tb_top #(
       .WQ_DEPTH(WQ_DEPTH),
       .CAP_RESET(CAP_RESET)
   ) u_dut (
-`endif
       .clk(clk),
       .rst_n(rst_n),
       .pclk(pclk),
@@ -543,7 +538,7 @@ module tb_top #(
   logic [NC-1:0] sched_clk_en;
 
   // The enable of the scheduler's clock gate is internal to the command queue, so it is read
-  // by name
+  // by name. A synthesized netlist has no such name, and its tests measure no clock gating.
   for (genvar c = 0; c < NC; c++) begin : g_clk_en
 `ifdef CHN_GATE_LEVEL
     assign sched_clk_en[c] = 1'b1;
