@@ -17,9 +17,16 @@ case "$build" in
   *) echo "FAIL gates: unknown build $build"; exit 1 ;;
 esac
 
+# Rename the netlist's top so that the sized wrapper can take the testbench's parameters
+sed 's/^module chn_dmc(/module chn_dmc_netlist(/' "$netlist" > "$out/chn_dmc_netlist.v"
+if ! grep -q "^module chn_dmc_netlist(" "$out/chn_dmc_netlist.v"; then
+  echo "FAIL gates_$build: no module chn_dmc in $netlist"
+  exit 1
+fi
+
 cells=("$cell_dir"/*RVT*.v "$cell_dir"/empty.v)
-common=(--timescale 1ps/1ps -nospecify +incdir+rtl/include "$netlist" "${cells[@]}"
-  -f dv/models/macros.f)
+common=(--timescale 1ps/1ps -nospecify +incdir+rtl/include "$out/chn_dmc_netlist.v" "${cells[@]}"
+  -f dv/models/macros.f dv/gates/chn_dmc_sized.sv)
 failed=0
 
 # Top-level smoke test on the netlist
