@@ -20,8 +20,9 @@ module chn_ram_1r1w #(
   // Arrays shallower than the smallest macro stay in flops, as at the proof sizes
   localparam integer USE_MACRO = (WIDTH * DEPTH > FLOP_LIMIT && DEPTH >= MIN_MACRO_DEPTH) ? 1 : 0;
 
-  // Macro shape by depth
-  localparam integer MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+  // Macro shape by depth. Deeper arrays take rows of 64x64 macros, because the supply rails of
+  // the 128x64 macro end one track from its pins and the router cannot reach them all.
+  localparam integer MACRO_DEPTH = (DEPTH <= 32) ? 32 : 64;
   localparam integer MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
   localparam integer MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam integer COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -80,20 +81,8 @@ module chn_ram_1r1w #(
                 .wmask_in({MACRO_WIDTH{1'b1}}),
                 .rdata_out(rd_rows[r*PAD_W+k*MACRO_WIDTH+:MACRO_WIDTH])
             );
-          end else if (MACRO_DEPTH == 64) begin : g_64x64
+          end else begin : g_64x64
             fakeregfile_64x64 u_macro (
-                .rclk(clk),
-                .wclk(clk),
-                .ren_in(row_rd),
-                .wen_in(row_wr),
-                .raddr_in(rd_addr[MACRO_ADDR_W-1:0]),
-                .waddr_in(wr_addr[MACRO_ADDR_W-1:0]),
-                .wdata_in(wr_data_pad[k*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in({MACRO_WIDTH{1'b1}}),
-                .rdata_out(rd_rows[r*PAD_W+k*MACRO_WIDTH+:MACRO_WIDTH])
-            );
-          end else begin : g_128x64
-            fakeregfile_128x64 u_macro (
                 .rclk(clk),
                 .wclk(clk),
                 .ren_in(row_rd),
