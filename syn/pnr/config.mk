@@ -34,6 +34,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Repair setup with a margin that the routed wires may take back
+export SETUP_SLACK_MARGIN = 50
+
 # Repair hold with a small margin over the fast corner, without the flow's buffer cap
 export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL = $(PNR_DIR)/hold.tcl
