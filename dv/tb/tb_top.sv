@@ -541,9 +541,13 @@ module tb_top #(
   logic [NC-1:0] sched_clk_en;
 
   // The enable of the scheduler's clock gate is internal to the command queue, so it is read
-  // by name
+  // by name. A synthesized netlist has no such name, and its tests measure no clock gating.
   for (genvar c = 0; c < NC; c++) begin : g_clk_en
+`ifdef CHN_GATE_LEVEL
+    assign sched_clk_en[c] = 1'b1;
+`else
     assign sched_clk_en[c] = u_dut.g_ch[c].u_channel.u_cmdq.sched_en;
+`endif
   end
 
   initial begin
