@@ -51,6 +51,8 @@ module tb_channel
   logic seq_cmd_ready;
   logic active_empty;
   logic banks_closed;
+  logic banks_open;
+  logic phy_idle;
   logic ref_clear;
   logic [CHN_CR_DEBT_W-1:0] ref_debt;
   logic [CHN_PST_W-1:0] pstate;
@@ -143,6 +145,8 @@ module tb_channel
       .seq_cmd_ready(seq_cmd_ready),
       .active_empty(active_empty),
       .banks_closed(banks_closed),
+      .banks_open(banks_open),
+      .phy_idle(phy_idle),
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
       .pstate(pstate),

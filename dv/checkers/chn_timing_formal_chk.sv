@@ -155,7 +155,15 @@ module chn_timing_formal_chk #(
 
   always_comb begin
     longint now;
+    longint first_dev;
+    longint first_dfi;
+    longint off;
+    int n;
     now = 0;
+    first_dev = 0;
+    first_dfi = 0;
+    off = 0;
+    n = 0;
     bad = '0;
     for (int q = 0; q < 2; q++) begin
       if (v[q]) begin
@@ -164,13 +172,10 @@ module chn_timing_formal_chk #(
         if (now - t_act_any < 2) bad[R_ACT2] = 1'b1;
         if (now - t_dsx < 16 * p(CHN_TP_TXDSM)) bad[R_XDSM] = 1'b1;
         if (cmd[q] inside {CHN_CMD_RD, CHN_CMD_WR, CHN_CMD_MRR}) begin
-          longint first_dev, first_dfi;
-          int n;
           first_dev = now + ((cmd[q] == CHN_CMD_WR) ? p(CHN_TP_WL) : p(CHN_TP_RL));
           first_dfi = now + ((cmd[q] == CHN_CMD_WR) ? p(CHN_TP_PHYWRDATA) : p(CHN_TP_PHYRDEN));
           n = (cmd[q] == CHN_CMD_MRR || bl16[q]) ? 2 : 4;
           for (int k = 0; k < n; k++) begin
-            longint off;
             off = (k < 2) ? k : k + 2;
             foreach (dev_busy[i]) if (dev_busy[i] == first_dev + off) bad[R_SLOT] = 1'b1;
             foreach (dfi_busy[i]) if (dfi_busy[i] == first_dfi + off) bad[R_SLOT] = 1'b1;

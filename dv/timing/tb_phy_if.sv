@@ -66,6 +66,7 @@ module tb_phy_if;
   wire dfi_retrain_req;
   logic dfi_retrain_ack;
   wire dfi_wck_en;
+  wire phy_idle;
 
   chn_phy_if #(
       .NUM_BANKS(16),
@@ -126,7 +127,8 @@ module tb_phy_if;
       .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
       .dfi_retrain_req(dfi_retrain_req),
       .dfi_retrain_ack(dfi_retrain_ack),
-      .dfi_wck_en(dfi_wck_en)
+      .dfi_wck_en(dfi_wck_en),
+      .phy_idle(phy_idle)
   );
 
   always #1.25 clk = ~clk;
