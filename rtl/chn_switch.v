@@ -238,6 +238,11 @@ module chn_switch #(
   reg [MARGIN_W-1:0] margin_q;
   reg [CHN_CR_DEBT_W-1:0] debt_thr_q;
 
+  // Refresh of the preparation still running, per channel
+  reg [NC*CHN_CR_DEBT_W-1:0] pay_debt_q;
+  reg [NC*CYC_W-1:0] pay_rfc_q;
+  wire [NC-1:0] pay_rfc_run;
+
   // Switch requests
   reg req_pend_q;
   reg [CHN_RATE_W-1:0] req_target_q;
@@ -698,9 +703,10 @@ module chn_switch #(
           end
         end
 
-        // Pay the refresh debt off before admission moves
+        // Pay the refresh debt off before admission moves, and arm only once the last refresh
+        // has ended, so that its tRFC does not fall inside the blackout
         ST_PAY: begin
-          if ((&ch_debt_zero) && !(|settle_q)) begin
+          if ((&ch_debt_zero) && !(|settle_q) && !(|pay_rfc_run)) begin
             state_q <= ST_ARM;
           end
         end
@@ -785,10 +791,55 @@ module chn_switch #(
     end
   end
 
+  // Refresh time of the active set
+  wire [CYC_W-1:0] rfc_cycles = ck_to_cycles(cfg_per_bank ? act_rfcpb_q : act_rfcab_q, rate_q);
+
+  // Time the refreshes of the preparation. A drop of the debt shows a refresh of the refresh
+  // manager, which can also issue while the channel is idle. It comes a cycle or two after the
+  // sequencer's own REFAB, whose longer tRFCab it must not cut short.
+  wire [CYC_W-1:0] pay_rfcab_cycles = ck_to_cycles(act_rfcab_q, rate_q);
+  reg [NC-1:0] pay_ref_fire;
+  reg [NC-1:0] pay_debt_drop;
+  integer u;
+  always @(*) begin
+    for (u = 0; u < NC; u = u + 1) begin
+      pay_ref_fire[u] = cmd_fire[u] & (state_q == ST_PAY) &
+          (step_cmd[u*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_REFAB);
+      pay_debt_drop[u] = (ch_ref_debt[u*CHN_CR_DEBT_W+:CHN_CR_DEBT_W] <
+                          pay_debt_q[u*CHN_CR_DEBT_W+:CHN_CR_DEBT_W]);
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NC; g = g + 1) begin : g_pay
+      assign pay_rfc_run[g] = (pay_rfc_q[g*CYC_W+:CYC_W] != {CYC_W{1'b0}});
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pay_debt_q <= {NC * CHN_CR_DEBT_W{1'b0}};
+      pay_rfc_q  <= {NC * CYC_W{1'b0}};
+    end else begin
+      pay_debt_q <= ch_ref_debt;
+      for (u = 0; u < NC; u = u + 1) begin
+        if (state_q != ST_PAY) begin
+          pay_rfc_q[u*CYC_W+:CYC_W] <= {CYC_W{1'b0}};
+        end else if (pay_ref_fire[u]) begin
+          pay_rfc_q[u*CYC_W+:CYC_W] <= pay_rfcab_cycles;
+        end else if (pay_debt_drop[u] && (pay_rfc_q[u*CYC_W+:CYC_W] < rfc_cycles)) begin
+          pay_rfc_q[u*CYC_W+:CYC_W] <= rfc_cycles;
+        end else if (pay_rfc_run[u]) begin
+          pay_rfc_q[u*CYC_W+:CYC_W] <= pay_rfc_q[u*CYC_W+:CYC_W] - 1'b1;
+        end
+      end
+    end
+  end
+
   // Measure the blackout from the last old-rate transfer, or from the end of a refresh that was
   // mandatory at arming, to the swap. The refresh ends tRFC of the active set after its command,
   // which is the cycle the channel stops reporting it mandatory.
-  wire [CYC_W-1:0] rfc_cycles = ck_to_cycles(cfg_per_bank ? act_rfcpb_q : act_rfcab_q, rate_q);
   reg [NC-1:0] bo_rfc_run;
   integer r;
   integer t;
