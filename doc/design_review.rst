@@ -380,3 +380,20 @@ run plants the failing case and must be caught.
        its own cycle. It then starts new windows. A tie goes to software.
      - Governor unit test (switch requests around the governor's own step
        down). ``top_governor_race_small``
+   * - DR32
+     - With a refresh debt at the start of a switch, the sequencer armed in
+       the cycle after the REFAB that brought the debt to zero. When the
+       active copies were empty then, the blackout started at arming, and
+       the tRFCab of that preparation refresh (112 cycles) fell inside it
+       before self-refresh entry could go. CNT_BLACKOUT_MAX read 419 to 437
+       cycles against budgets of 355 to 376.
+     - medium
+     - The preparation ends, and the switch arms, only once the tRFC of the
+       last refresh paid on each channel has passed, whether the sequencer or
+       the refresh manager issued it. While the switch prepares, the refresh
+       manager pulls refresh in only down to a debt of zero and drops a
+       refresh job that the sequencer has already paid, so that no refresh
+       starts during that wait. CNT_BLACKOUT_MAX now reads 312 to 356 cycles
+       in the same runs.
+     - Top-level tests ``top_refresh_guarantee_ab_s1`` and
+       ``top_refresh_guarantee_pb_s1`` (CNT_BLACKOUT_MAX)

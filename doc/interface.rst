@@ -1791,7 +1791,7 @@ interval is scaled by the MR4 code when MR4_EN is set.
 Each interval adds one to the refresh debt of the channel and each refresh
 command removes one. While traffic is pending the refresh manager postpones
 refresh, up to DEBT_LIMIT. When the channel is idle it pulls refresh in, down
-to a debt of minus CREDIT. While the device is in self-refresh (SR, SRPD or
+to a debt of minus CREDIT, or down to zero while a frequency switch prepares. While the device is in self-refresh (SR, SRPD or
 DS) the debt does not grow, because the device refreshes itself, and each
 interval there pays back one command of a positive debt. The debt never
 exceeds DEBT_LIMIT, also across a switch, as long as you keep to the
@@ -2029,7 +2029,9 @@ both channels from the start of the preparation to the swap.
    time. The target timing set is loaded into the free slot of each timing
    engine. MR16 selects the set point that is not in operation as FSP-WR, and
    the target profile's mode registers are written to it between traffic.
-   Refresh is pulled in until the debt of each channel is zero.
+   Refresh is pulled in until the debt of each channel is zero. The
+   preparation ends once the last of these refreshes is over, tRFCab after a
+   REFAB and tRFCpb after a REFPB.
 2. Arm. Admission moves to the shadow copies.
 3. Drain. The active copies issue until they are empty. Each bank is closed
    by auto-precharge on its last queued access, or precharged as soon as no

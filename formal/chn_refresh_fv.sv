@@ -15,6 +15,7 @@ module chn_refresh_fv #(
     cfg_ref,
     init_done,
     sw_armed,
+    sw_own_power,
     pstate,
     q_empty,
     active_empty,
@@ -33,6 +34,7 @@ module chn_refresh_fv #(
   input wire [CHN_CR_W-1:0] cfg_ref;
   input wire init_done;
   input wire sw_armed;
+  input wire sw_own_power;
   input wire [CHN_PST_W-1:0] pstate;
   input wire q_empty;
   input wire active_empty;
@@ -64,6 +66,7 @@ module chn_refresh_fv #(
       .cfg_ref      (cfg_ref),
       .init_done    (init_done),
       .sw_armed     (sw_armed),
+      .sw_own_power (sw_own_power),
       .pstate       (pstate),
       .q_empty      (q_empty),
       .active_empty (active_empty),

@@ -438,6 +438,7 @@ module chn_channel #(
       .cfg_ref(cfg_ref),
       .init_done(init_done),
       .sw_armed(sw_armed),
+      .sw_own_power(sw_own_power),
       .pstate(pstate),
       .q_empty(q_empty),
       .active_empty(active_empty),

@@ -8,6 +8,7 @@ module chn_refresh #(
     cfg_ref,
     init_done,
     sw_armed,
+    sw_own_power,
     pstate,
     q_empty,
     active_empty,
@@ -35,6 +36,7 @@ module chn_refresh #(
   input wire [CHN_CR_W-1:0] cfg_ref;
   input wire init_done;
   input wire sw_armed;
+  input wire sw_own_power;
   input wire [CHN_PST_W-1:0] pstate;
   input wire q_empty;
   input wire active_empty;
@@ -257,10 +259,13 @@ module chn_refresh #(
   wire can_start = init_done & st_active & ~armed_self_q;
   wire want_rfm = cfg_rfm_en & (|rfm_need_q);
   wire want_mr4 = cfg_mr4_en & mr4_due_q;
-  // During a drain, refresh is pulled in only while the active copy still holds requests
+  // During a drain, refresh is pulled in only while the active copy still holds requests. While
+  // a switch prepares, the sequencer pays the debt down to zero and no refresh goes below it, so
+  // that none is still running when the switch arms.
   wire drain_busy = sw_armed & ~active_empty;
   wire want_armed = cfg_enable & drain_busy & debt_pos;
-  wire want_pull = cfg_enable & init_done & ~sw_armed & q_empty & (debt_q > credit_s);
+  wire want_pull = cfg_enable & init_done & ~sw_armed & q_empty & (debt_q > credit_s) &
+      (~sw_own_power | debt_pos);
   wire job_cancel;
 
   reg [1:0] job_d;
@@ -324,15 +329,18 @@ module chn_refresh #(
 
   assign job_done = job_issue & (req_cmd != CHN_CMD_PRE) & (req_cmd != CHN_CMD_PREA);
 
-  // Drop a refresh job once no more can be paid or, while armed, once it is optional and the
-  // active copy has emptied, an RFM job once its bank was relieved, and any other job when
-  // refresh turns mandatory so that the debt cannot pass its limit
+  // Drop a refresh job once no more can be paid, once the debt is paid while a switch prepares
+  // or, while armed, once it is optional and the active copy has emptied, an RFM job once its
+  // bank was relieved, and any other job when refresh turns mandatory so that the debt cannot
+  // pass its limit
   wire drain_stop = (job_q == JOB_REF) & sw_armed & active_empty & ~mandatory;
-  assign job_cancel = ((job_q == JOB_REF) & (debt_q <= credit_s)) | drain_stop |
+  // A job taken before the sequencer paid the debt off would go below zero
+  wire prep_stop = (job_q == JOB_REF) & sw_own_power & ~sw_armed & ~debt_pos;
+  assign job_cancel = ((job_q == JOB_REF) & (debt_q <= credit_s)) | drain_stop | prep_stop |
       ((job_q == JOB_RFM) & ~rfm_need_q[job_bank_q]) |
       ((job_q != JOB_REF) & (job_q != JOB_NONE) & mandatory);
 
-  assign ref_req_valid = (job_q != JOB_NONE) & can_start & ~drain_stop;
+  assign ref_req_valid = (job_q != JOB_NONE) & can_start & ~drain_stop & ~prep_stop;
   assign ref_req_cd = req_cd;
 
   always @(posedge clk or negedge rst_n) begin

@@ -795,8 +795,8 @@ module chn_switch #(
   wire [CYC_W-1:0] rfc_cycles = ck_to_cycles(cfg_per_bank ? act_rfcpb_q : act_rfcab_q, rate_q);
 
   // Time the refreshes of the preparation. A drop of the debt shows a refresh of the refresh
-  // manager, which can also issue while the channel is idle. It comes a cycle or two after the
-  // sequencer's own REFAB, whose longer tRFCab it must not cut short.
+  // manager, which pays a positive debt only while the switch prepares. It comes a cycle or two
+  // after the sequencer's own REFAB, whose longer tRFCab it must not cut short.
   wire [CYC_W-1:0] pay_rfcab_cycles = ck_to_cycles(act_rfcab_q, rate_q);
   reg [NC-1:0] pay_ref_fire;
   reg [NC-1:0] pay_debt_drop;

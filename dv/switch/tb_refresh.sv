@@ -50,6 +50,7 @@ module tb_refresh;
       .cfg_ref(cfg_ref),
       .init_done(init_done),
       .sw_armed(sw_armed),
+      .sw_own_power(sw_armed),
       .pstate(pstate),
       .q_empty(q_empty),
       .active_empty(active_empty),

@@ -38,6 +38,7 @@ module tb_refresh_limit;
       .cfg_ref(cfg_ref),
       .init_done(init_done),
       .sw_armed(1'b0),
+      .sw_own_power(1'b0),
       .pstate(pstate),
       .q_empty(1'b1),
       .active_empty(1'b1),
