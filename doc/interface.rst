@@ -1791,9 +1791,10 @@ interval is scaled by the MR4 code when MR4_EN is set.
 Each interval adds one to the refresh debt of the channel and each refresh
 command removes one. While traffic is pending the refresh manager postpones
 refresh, up to DEBT_LIMIT. When the channel is idle it pulls refresh in, down
-to a debt of minus CREDIT, or down to zero while a frequency switch prepares. While the device is in self-refresh (SR, SRPD or
-DS) the debt does not grow, because the device refreshes itself, and each
-interval there pays back one command of a positive debt. The debt never
+to a debt of minus CREDIT, or down to zero while a frequency switch prepares.
+While the device is in self-refresh (SR, SRPD or DS) the debt does not grow,
+because the device refreshes itself, and each interval there pays back one
+command of a positive debt. The debt never
 exceeds DEBT_LIMIT, also across a switch, as long as you keep to the
 programming rules below.
 
