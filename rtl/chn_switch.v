@@ -307,9 +307,11 @@ module chn_switch #(
           step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_ZQLATCH;
           step_need[i] = 1'b1;
         end
+        // Stand aside for an urgent refresh, which page hits to other banks could keep behind a
+        // PREA of the sequencer
         ST_PAY: begin
           step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = ch_banks_closed[i] ? CHN_CMD_REFAB : CHN_CMD_PREA;
-          step_need[i] = ~ch_debt_zero[i];
+          step_need[i] = ~ch_debt_zero[i] & ch_ref_clear[i];
         end
         // Banks still closing by auto-precharge need no PREA, whose tCMDPD would delay SRE
         ST_DRAIN: begin
