@@ -393,7 +393,9 @@ run plants the failing case and must be caught.
        the refresh manager issued it. While the switch prepares, the refresh
        manager pulls refresh in only down to a debt of zero and drops a
        refresh job that the sequencer has already paid, so that no refresh
-       starts during that wait. CNT_BLACKOUT_MAX now reads 312 to 356 cycles
-       in the same runs.
+       starts during that wait. While a refresh is urgent, the sequencer
+       withdraws its own PREA or REFAB, which page hits to other banks can
+       hold off, so that the urgent refresh is not queued behind it.
+       CNT_BLACKOUT_MAX now reads 312 to 356 cycles in the same runs.
      - Top-level tests ``top_refresh_guarantee_ab_s1`` and
        ``top_refresh_guarantee_pb_s1`` (CNT_BLACKOUT_MAX)

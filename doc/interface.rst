@@ -2030,9 +2030,9 @@ both channels from the start of the preparation to the swap.
    time. The target timing set is loaded into the free slot of each timing
    engine. MR16 selects the set point that is not in operation as FSP-WR, and
    the target profile's mode registers are written to it between traffic.
-   Refresh is pulled in until the debt of each channel is zero. The
-   preparation ends once the last of these refreshes is over, tRFCab after a
-   REFAB and tRFCpb after a REFPB.
+   Refresh is pulled in until the debt of each channel is zero, and an
+   urgent refresh goes first. The preparation ends once the last of these
+   refreshes is over, tRFCab after a REFAB and tRFCpb after a REFPB.
 2. Arm. Admission moves to the shadow copies.
 3. Drain. The active copies issue until they are empty. Each bank is closed
    by auto-precharge on its last queued access, or precharged as soon as no
