@@ -69,7 +69,7 @@ def read_waivers(path):
 def plan_points(path):
     """Cover point names: the first cell of each row of the test plan's cover point table."""
     with open(path) as handle:
-        section = re.search(r"^Test plan\n-+\n(.*?)(?=^\S.*\n[-=]{3,}\n|\Z)", handle.read(),
+        section = re.search(r"^Test plan\n-+\n(.*?)(?=^\S[^\n]*\n[-=]{3,}\n|\Z)", handle.read(),
                             re.M | re.S)
     table = section and re.search(r"\* - Cover point\n(.*?)(?=\.\. list-table|\Z)",
                                   section.group(1), re.S)
