@@ -6,6 +6,9 @@ who had only the requirements and the plan. They worked concrete cases through
 it and kept only the faults they could show. The plan was fixed for each of
 them (DR1 to DR12). A later reading of the fixed plan added five cases (DR13
 to DR17), which were also fixed in the plan before the units were frozen.
+The rows from DR18 on are faults found in the RTL by its own tests, by the
+top-level tests and by reading the units after they ran together. Each was
+fixed in the RTL, or its remaining part is a known issue of the README.
 
 The last column names the tests and model runs that exercise each case. Unit
 tests are named by unit and section, top-level tests by their test name, and
