@@ -2689,19 +2689,28 @@ exactly once, from the active copy and after their admission, that the copies
 together hold each of them exactly as long as it is outstanding, and that
 every column command names a valid entry of the active copy. The switch is
 armed and swapped at any time the sequencer could, with the active copy
-empty at the swap. The proof runs with two ports (``cmdq_bmc16``) and with one
-(``cmdq_one_port_bmc16``).
+empty at the swap. The proof runs with two ports (``cmdq``) and with one
+(``cmdq_one_port``).
 
-This proof is bounded: it covers every trace of 16 cycles from reset. From
-reset, a request can be admitted, the switch armed, the copies swapped and
-the request issued from the new active copy in 6 cycles (the proof's cover
-run), so the bound holds more than two such rounds. The scheduler settings
-are fixed at small values: an age bound of 8 cycles, batches of 1 to 4,
-write watermarks of 2 and 1 and a starvation bound of 16 cycles. The depth
-exceeds the age bound and the batch lengths plus the three cycles from
-admission through stage 1 to the issue, but not the starvation bound, so no
-trace of the proof reaches a starved request. Traces longer than 16 cycles, and states that
-only they reach, are not covered, and the clock gates are held open.
+The proofs are unbounded, by k-induction in 5 steps. The induction is
+strengthened with invariants that are proved along with the properties:
+
+- Each copy's read and write counts equal its valid entries.
+- Each per-port count equals the port's valid entries in that copy, plus one
+  for an entry of the port that issued in the previous cycle.
+- The shadow copy holds no entry unless a switch is armed.
+- The admission round robin points at an existing port.
+- A watched request is outstanding at most once.
+
+Every scheduler and port setting is an arbitrary value, fixed after reset.
+The harness offers a reorder slot again only once its read has issued, and
+the watched write's line likewise. The clock gates are held open, so gating
+has no part in this proof. The cover run reaches an issue of each watched
+request from the new active copy after a swap, 6 cycles from reset.
+
+The bound checker states the same properties for every reorder slot and every
+line at once. Several writes to one line may be outstanding in the simulator,
+and the writes held for each line must then equal its outstanding writes.
 
 Checkers in the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,26 +1,28 @@
 # Queue swap neither loses nor duplicates an entry (4-entry queues, two banks)
-# Bounded proofs of 16 cycles from reset, with two ports and with one port
+# Unbounded proofs by k-induction, with two ports and with one port, for every scheduler and
+# port setting held after reset
 [tasks]
-bmc two_ports
-bmc_one_port
-cover two_ports
+prove two_ports
+prove_one_port
+cover
 
 [options]
-bmc: mode bmc
-bmc: depth 16
-bmc_one_port: mode bmc
-bmc_one_port: depth 16
+prove: mode prove
+prove: depth 5
+prove_one_port: mode prove
+prove_one_port: depth 5
 cover: mode cover
 cover: depth 30
 
 [engines]
-bmc: smtbmc yices
-bmc_one_port: smtbmc yices
+prove: smtbmc yices
+prove_one_port: smtbmc yices
 cover: smtbmc yices
 
 [script]
-two_ports: read_slang -I rtl/include -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv
-bmc_one_port: read_slang -I rtl/include -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv -G NUM_PORTS=1
+two_ports: read_slang -I rtl/include -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv -G FIXED_CFG=0
+prove_one_port: read_slang -I rtl/include -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv -G NUM_PORTS=1 -G FIXED_CFG=0
+cover: read_slang -I rtl/include -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv
 prep -top chn_cmdq_fv
 setundef -undriven -anyseq
 setundef -anyseq

@@ -425,12 +425,12 @@ module chn_cmdq_fv #(
     if (rst_n) begin
       // The watched read issues once, from the active copy, after its admission
       a_rd_once : assert (!rd_watch_iss || rd_pend_q == 2'd1);
-      a_rd_held : assert ({1'b0, rd_pend_q} == rd_held[0] + rd_held[1]);
+      a_rd_held : assert ({2'b0, rd_pend_q} == {1'b0, rd_held[0]} + {1'b0, rd_held[1]});
       a_rd_active : assert (!rd_watch_iss || rd_held[a] == 3'd1);
 
       // The watched write likewise
       a_wr_once : assert (!wr_watch_iss || wr_pend_q == 2'd1);
-      a_wr_held : assert ({1'b0, wr_pend_q} == wr_held[0] + wr_held[1]);
+      a_wr_held : assert ({2'b0, wr_pend_q} == {1'b0, wr_held[0]} + {1'b0, wr_held[1]});
       a_wr_active : assert (!wr_watch_iss || wr_held[a] == 3'd1);
 
       // Every column command matches one valid entry of the active copy
@@ -446,6 +446,110 @@ module chn_cmdq_fv #(
           wr_col_cd[CHN_CD_BANK+:CHN_BANK_W] == wr_slot_bank &&
           wr_col_cd[CHN_CD_ROW+:CHN_ROW_W] == wr_slot_row &&
           wr_col_cd[CHN_CD_COL+:CHN_COL_W] == wr_slot_col));
+    end
+  end
+
+  // Strengthen the induction: each copy's counts match its valid bits, the per-port
+  // counts lag an issue by one cycle, and the shadow copy holds nothing unless armed
+  integer ci;
+  integer ei;
+  integer pi;
+  reg [3:0] rd_valid_count[0:1];
+  reg [3:0] wr_valid_count[0:1];
+  reg [3:0] rd_port_valid[0:1][0:NP-1];
+  reg [3:0] wr_port_valid[0:1][0:NP-1];
+  always @(*) begin
+    for (ci = 0; ci < 2; ci = ci + 1) begin
+      rd_valid_count[ci] = 4'd0;
+      wr_valid_count[ci] = 4'd0;
+      for (pi = 0; pi < NP; pi = pi + 1) begin
+        rd_port_valid[ci][pi] = 4'd0;
+        wr_port_valid[ci][pi] = 4'd0;
+      end
+      for (ei = 0; ei < RQ; ei = ei + 1) begin
+        if (dut.copy_rd_valid[ci*RQ+ei]) begin
+          rd_valid_count[ci] = rd_valid_count[ci] + 4'd1;
+          for (pi = 0; pi < NP; pi = pi + 1) begin
+            if (dut.copy_rd_port[(ci*RQ+ei)*CHN_PORT_W+:CHN_PORT_W] == pi) begin
+              rd_port_valid[ci][pi] = rd_port_valid[ci][pi] + 4'd1;
+            end
+          end
+        end
+      end
+      for (ei = 0; ei < WQ; ei = ei + 1) begin
+        if (dut.copy_wr_valid[ci*WQ+ei]) begin
+          wr_valid_count[ci] = wr_valid_count[ci] + 4'd1;
+          for (pi = 0; pi < NP; pi = pi + 1) begin
+            if (dut.copy_wr_port[(ci*WQ+ei)*CHN_PORT_W+:CHN_PORT_W] == pi) begin
+              wr_port_valid[ci][pi] = wr_port_valid[ci][pi] + 4'd1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  localparam integer CNT_W = $clog2(RQ + 1);
+  localparam integer WCNT_W = $clog2(WQ + 1);
+
+  // Issues of the last cycle by copy and port, which the per-port counts still hold
+  wire [CHN_PORT_W-1:0] wr_slot_port = dut.copy_wr_port[(a*WQ+wr_slot)*CHN_PORT_W+:CHN_PORT_W];
+  reg [2*NP-1:0] rd_take_d;
+  reg [2*NP-1:0] wr_take_d;
+  reg [2*NP-1:0] rd_take_q;
+  reg [2*NP-1:0] wr_take_q;
+  always @(*) begin
+    for (ci = 0; ci < 2; ci = ci + 1) begin
+      for (pi = 0; pi < NP; pi = pi + 1) begin
+        rd_take_d[ci*NP+pi] = dut.sch_iss_rd_en && a == ci && rd_slot_port == pi;
+        wr_take_d[ci*NP+pi] = dut.sch_iss_wr_en && a == ci && wr_slot_port == pi;
+      end
+    end
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_take_q <= {2 * NP{1'b0}};
+      wr_take_q <= {2 * NP{1'b0}};
+    end else begin
+      rd_take_q <= rd_take_d;
+      wr_take_q <= wr_take_d;
+    end
+  end
+
+  genvar gi;
+  genvar gj;
+  generate
+    for (gi = 0; gi < 2; gi = gi + 1) begin : g_inv_copy
+      always @(posedge clk) begin
+        if (rst_n) begin
+          i_rd_count : assert (dut.copy_rd_count[gi*CNT_W+:CNT_W] == rd_valid_count[gi]);
+          i_wr_count : assert (dut.copy_wr_count[gi*WCNT_W+:WCNT_W] == wr_valid_count[gi]);
+        end
+      end
+      for (gj = 0; gj < NP; gj = gj + 1) begin : g_inv_port
+        always @(posedge clk) begin
+          if (rst_n) begin
+            i_rd_port_count :
+            assert (dut.copy_rd_port_count[(gi*NP+gj)*CNT_W+:CNT_W] ==
+                    rd_port_valid[gi][gj] + rd_take_q[gi*NP+gj]);
+            i_wr_port_count :
+            assert (dut.copy_wr_port_count[(gi*NP+gj)*CNT_W+:CNT_W] ==
+                    wr_port_valid[gi][gj] + wr_take_q[gi*NP+gj]);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      i_shadow_empty :
+      assert (armed_q || (dut.copy_rd_valid[(1-a)*RQ+:RQ] == 0 &&
+                          dut.copy_wr_valid[(1-a)*WQ+:WQ] == 0));
+      i_rd_last : assert (dut.u_admit.rd_last_q < NP);
+      i_wr_last : assert (dut.u_admit.wr_last_q < NP);
+      i_rd_pend : assert (rd_pend_q <= 2'd1);
+      i_wr_pend : assert (wr_pend_q <= 2'd1);
     end
   end
 

@@ -12,8 +12,8 @@ limit="${FORMAL_TIMEOUT:-1800}"
 
 # Proof name, sby file and task
 proofs=(
-  "cmdq_bmc16 chn_cmdq.sby bmc"
-  "cmdq_one_port_bmc16 chn_cmdq.sby bmc_one_port"
+  "cmdq chn_cmdq.sby prove"
+  "cmdq_one_port chn_cmdq.sby prove_one_port"
   "timing_6400 chn_timing.sby prove_6400"
   "timing_3200 chn_timing.sby prove_3200"
   "timing_1600 chn_timing.sby prove_1600"

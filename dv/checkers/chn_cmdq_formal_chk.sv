@@ -12,13 +12,22 @@ module chn_cmdq_formal_chk #(
     rd_req_slot,
     wr_req_valid,
     wr_req_ready,
+    wr_req_lr,
+    sw_armed,
     sw_swap,
     active_sel_q,
     active_empty,
+    rd_last,
+    wr_last,
+    copy_rd_count,
+    copy_wr_count,
+    copy_rd_port_count,
+    copy_wr_port_count,
     copy_rd_valid,
     copy_rd_port,
     copy_rd_tag,
     copy_wr_valid,
+    copy_wr_port,
     copy_wr_bank,
     copy_wr_row,
     copy_wr_col,
@@ -35,7 +44,10 @@ module chn_cmdq_formal_chk #(
   localparam int WQ = WQ_DEPTH;
   localparam int RQ_IDX_W = $clog2(RQ);
   localparam int WQ_IDX_W = $clog2(WQ);
+  localparam int CNT_W = $clog2(RQ + 1);
+  localparam int WCNT_W = $clog2(WQ + 1);
   localparam int SLOTS = 1 << CHN_ROB_SLOT_W;
+  localparam int LINE_W = CHN_BANK_W + CHN_ROW_W + CHN_COL_W;
 
   input logic clk;
   input logic rst_n;
@@ -44,13 +56,22 @@ module chn_cmdq_formal_chk #(
   input logic [NUM_PORTS*CHN_ROB_SLOT_W-1:0] rd_req_slot;
   input logic [NUM_PORTS-1:0] wr_req_valid;
   input logic [NUM_PORTS-1:0] wr_req_ready;
+  input logic [NUM_PORTS*CHN_LR_W-1:0] wr_req_lr;
+  input logic sw_armed;
   input logic sw_swap;
   input logic active_sel_q;
   input logic active_empty;
+  input logic [CHN_PORT_W-1:0] rd_last;
+  input logic [CHN_PORT_W-1:0] wr_last;
+  input logic [2*CNT_W-1:0] copy_rd_count;
+  input logic [2*WCNT_W-1:0] copy_wr_count;
+  input logic [2*NUM_PORTS*CNT_W-1:0] copy_rd_port_count;
+  input logic [2*NUM_PORTS*CNT_W-1:0] copy_wr_port_count;
   input logic [2*RQ-1:0] copy_rd_valid;
   input logic [2*RQ*CHN_PORT_W-1:0] copy_rd_port;
   input logic [2*RQ*CHN_ROB_SLOT_W-1:0] copy_rd_tag;
   input logic [2*WQ-1:0] copy_wr_valid;
+  input logic [2*WQ*CHN_PORT_W-1:0] copy_wr_port;
   input logic [2*WQ*CHN_BANK_W-1:0] copy_wr_bank;
   input logic [2*WQ*CHN_ROW_W-1:0] copy_wr_row;
   input logic [2*WQ*CHN_COL_W-1:0] copy_wr_col;
@@ -84,47 +105,177 @@ module chn_cmdq_formal_chk #(
     end
   end
 
-  // Count admissions against issues per port and reorder slot
+  wire [CHN_PORT_W-1:0] rd_cd_port = rd_cd[CHN_CD_PORT+:CHN_PORT_W];
+  wire [CHN_ROB_SLOT_W-1:0] rd_cd_slot = rd_cd[CHN_CD_TAG+:CHN_ROB_SLOT_W];
+  wire [LINE_W-1:0] wr_cd_line = {
+    wr_cd[CHN_CD_BANK+:CHN_BANK_W], wr_cd[CHN_CD_ROW+:CHN_ROW_W], wr_cd[CHN_CD_COL+:CHN_COL_W]
+  };
+
+  // Find the admitted requests of the cycle
   int unsigned rd_admitted;
   int unsigned wr_admitted;
+  logic [LINE_W-1:0] wr_adm_line;
   always_comb begin
     rd_admitted = 0;
     wr_admitted = 0;
+    wr_adm_line = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       rd_admitted += (rd_req_valid[p] && rd_req_ready[p]) ? 1 : 0;
-      wr_admitted += (wr_req_valid[p] && wr_req_ready[p]) ? 1 : 0;
+      if (wr_req_valid[p] && wr_req_ready[p]) begin
+        wr_admitted++;
+        wr_adm_line = wr_req_lr[p*CHN_LR_W+CHN_LR_COL+:LINE_W];
+      end
     end
   end
 
-  int unsigned slot_pending[NUM_PORTS][SLOTS];
+  // Count outstanding reads per port and reorder slot, and writes per line
+  int unsigned rd_pending[NUM_PORTS][SLOTS];
+  int unsigned wr_pending[logic [LINE_W-1:0]];
   int unsigned rd_total;
   int unsigned wr_total;
-  wire [CHN_PORT_W-1:0] rd_cd_port = rd_cd[CHN_CD_PORT+:CHN_PORT_W];
-  wire [CHN_ROB_SLOT_W-1:0] rd_cd_slot = rd_cd[CHN_CD_TAG+:CHN_ROB_SLOT_W];
-  wire rd_pending = (rd_cd_port < NUM_PORTS) && (slot_pending[rd_cd_port][rd_cd_slot] != 0);
+  wire rd_cd_pending = (rd_cd_port < NUM_PORTS) && (rd_pending[rd_cd_port][rd_cd_slot] != 0);
+  wire wr_cd_pending = wr_pending.exists(wr_cd_line) && (wr_pending[wr_cd_line] != 0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_total <= 0;
       wr_total <= 0;
+      wr_pending.delete();
       for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int s = 0; s < SLOTS; s++) slot_pending[p][s] <= 0;
+        for (int s = 0; s < SLOTS; s++) rd_pending[p][s] <= 0;
       end
     end else begin
       rd_total <= rd_total + rd_admitted - (sch_iss_rd_en ? 1 : 0);
       wr_total <= wr_total + wr_admitted - (sch_iss_wr_en ? 1 : 0);
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (rd_req_valid[p] && rd_req_ready[p]) begin
-          slot_pending[p][rd_req_slot[p*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W]] <=
-              slot_pending[p][rd_req_slot[p*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W]] + 1 -
+          rd_pending[p][rd_req_slot[p*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W]] <=
+              rd_pending[p][rd_req_slot[p*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W]] + 1 -
               ((rd_cols != 0 && rd_cd_port == p &&
                 rd_cd_slot == rd_req_slot[p*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W]) ? 1 : 0);
         end
       end
-      if (rd_cols != 0 && rd_pending &&
+      if (rd_cols != 0 && rd_cd_pending &&
           !(rd_req_valid[rd_cd_port] && rd_req_ready[rd_cd_port] &&
             rd_req_slot[rd_cd_port*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W] == rd_cd_slot)) begin
-        slot_pending[rd_cd_port][rd_cd_slot] <= slot_pending[rd_cd_port][rd_cd_slot] - 1;
+        rd_pending[rd_cd_port][rd_cd_slot] <= rd_pending[rd_cd_port][rd_cd_slot] - 1;
+      end
+      if (wr_admitted != 0 && !(wr_cols != 0 && wr_cd_line == wr_adm_line)) begin
+        wr_pending[wr_adm_line] <= (wr_pending.exists(wr_adm_line) ? wr_pending[wr_adm_line] : 0) + 1;
+      end
+      if (wr_cols != 0 && wr_cd_pending && !(wr_admitted != 0 && wr_cd_line == wr_adm_line)) begin
+        wr_pending[wr_cd_line] <= wr_pending[wr_cd_line] - 1;
+      end
+    end
+  end
+
+  // A read's reorder slot is admitted again only once its read has issued
+  logic rd_readmitted;
+  always_comb begin
+    rd_readmitted = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rd_req_valid[p] && rd_req_ready[p] &&
+          rd_pending[p][rd_req_slot[p*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W]] != 0 &&
+          !(rd_cols != 0 && rd_cd_port == p &&
+            rd_cd_slot == rd_req_slot[p*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W])) begin
+        rd_readmitted = 1'b1;
+      end
+    end
+  end
+
+  // Compare the held reads with the outstanding ones. With at most one read outstanding per
+  // reorder slot, every held read must be outstanding and no slot held twice.
+  logic [NUM_PORTS*SLOTS-1:0] rd_seen;
+  logic rd_stray;
+  logic rd_twice;
+  logic rd_in_active;
+  always_comb begin
+    rd_seen = '0;
+    rd_stray = 1'b0;
+    rd_twice = 1'b0;
+    rd_in_active = 1'b0;
+    for (int e = 0; e < 2 * RQ; e++) begin
+      logic [CHN_PORT_W-1:0] port;
+      logic [CHN_ROB_SLOT_W-1:0] slot;
+      port = copy_rd_port[e*CHN_PORT_W+:CHN_PORT_W];
+      slot = copy_rd_tag[e*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W];
+      if (copy_rd_valid[e]) begin
+        if (port >= NUM_PORTS || rd_pending[port][slot] == 0) begin
+          rd_stray = 1'b1;
+        end else begin
+          rd_twice = rd_twice | rd_seen[port*SLOTS+slot];
+          rd_seen[port*SLOTS+slot] = 1'b1;
+        end
+        if ((e / RQ) == active_sel_q && port == rd_cd_port && slot == rd_cd_slot) begin
+          rd_in_active = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Compare the held writes with the outstanding ones, line by line
+  logic wr_mismatch;
+  logic wr_in_active;
+  always_comb begin
+    wr_mismatch  = 1'b0;
+    wr_in_active = 1'b0;
+    for (int e = 0; e < 2 * WQ; e++) begin
+      logic [LINE_W-1:0] line;
+      int unsigned same;
+      line = {
+        copy_wr_bank[e*CHN_BANK_W+:CHN_BANK_W],
+        copy_wr_row[e*CHN_ROW_W+:CHN_ROW_W],
+        copy_wr_col[e*CHN_COL_W+:CHN_COL_W]
+      };
+      if (copy_wr_valid[e]) begin
+        same = 0;
+        for (int f = 0; f < 2 * WQ; f++) begin
+          if (copy_wr_valid[f] && {
+                copy_wr_bank[f*CHN_BANK_W+:CHN_BANK_W],
+                copy_wr_row[f*CHN_ROW_W+:CHN_ROW_W],
+                copy_wr_col[f*CHN_COL_W+:CHN_COL_W]
+              } == line) begin
+            same++;
+          end
+        end
+        if (!wr_pending.exists(line) || wr_pending[line] != same) begin
+          wr_mismatch = 1'b1;
+        end
+        if ((e / WQ) == active_sel_q && line == wr_cd_line) begin
+          wr_in_active = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count valid entries per copy and port
+  int unsigned rd_valid_count[2];
+  int unsigned wr_valid_count[2];
+  int unsigned rd_port_valid[2][NUM_PORTS];
+  int unsigned wr_port_valid[2][NUM_PORTS];
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      rd_valid_count[c] = 0;
+      wr_valid_count[c] = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        rd_port_valid[c][p] = 0;
+        wr_port_valid[c][p] = 0;
+      end
+    end
+    for (int e = 0; e < 2 * RQ; e++) begin
+      if (copy_rd_valid[e]) begin
+        rd_valid_count[e/RQ]++;
+        if (copy_rd_port[e*CHN_PORT_W+:CHN_PORT_W] < NUM_PORTS) begin
+          rd_port_valid[e/RQ][copy_rd_port[e*CHN_PORT_W+:CHN_PORT_W]]++;
+        end
+      end
+    end
+    for (int e = 0; e < 2 * WQ; e++) begin
+      if (copy_wr_valid[e]) begin
+        wr_valid_count[e/WQ]++;
+        if (copy_wr_port[e*CHN_PORT_W+:CHN_PORT_W] < NUM_PORTS) begin
+          wr_port_valid[e/WQ][copy_wr_port[e*CHN_PORT_W+:CHN_PORT_W]]++;
+        end
       end
     end
   end
@@ -134,8 +285,55 @@ module chn_cmdq_formal_chk #(
   wire [WQ_IDX_W:0] wr_at = {active_sel_q, sch_iss_wr_slot};
   wire [CHN_TAG_W-1:0] wr_tag = {{(CHN_TAG_W - WQ_IDX_W - 1) {1'b0}}, wr_at};
 
+  // Track the issues of the last cycle, which the per-port counts still hold, and the arming
+  logic [NUM_PORTS-1:0] rd_take_q[2];
+  logic [NUM_PORTS-1:0] wr_take_q[2];
+  logic armed_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_take_q <= '{default: '0};
+      wr_take_q <= '{default: '0};
+      armed_q   <= 1'b0;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          rd_take_q[c][p] <= sch_iss_rd_en && active_sel_q == c &&
+              copy_rd_port[rd_at*CHN_PORT_W+:CHN_PORT_W] == p;
+          wr_take_q[c][p] <= sch_iss_wr_en && active_sel_q == c &&
+              copy_wr_port[wr_at*CHN_PORT_W+:CHN_PORT_W] == p;
+        end
+      end
+      armed_q <= sw_armed & ~sw_swap;
+    end
+  end
+
+  logic counts_ok;
+  logic port_counts_ok;
+  always_comb begin
+    counts_ok = 1'b1;
+    port_counts_ok = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      if (copy_rd_count[c*CNT_W+:CNT_W] != rd_valid_count[c] ||
+          copy_wr_count[c*WCNT_W+:WCNT_W] != wr_valid_count[c]) begin
+        counts_ok = 1'b0;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (copy_rd_port_count[(c*NUM_PORTS+p)*CNT_W+:CNT_W] !=
+                rd_port_valid[c][p] + rd_take_q[c][p] ||
+            copy_wr_port_count[(c*NUM_PORTS+p)*CNT_W+:CNT_W] !=
+                wr_port_valid[c][p] + wr_take_q[c][p]) begin
+          port_counts_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  wire shadow_empty = active_sel_q ? ((copy_rd_valid[0+:RQ] == '0) && (copy_wr_valid[0+:WQ] == '0)) :
+      ((copy_rd_valid[RQ+:RQ] == '0) && (copy_wr_valid[WQ+:WQ] == '0));
+
+  // Each issue names an outstanding request held in the active copy
   a_rd_once :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_cols == 0 || rd_pending)
+  assert property (@(posedge clk) disable iff (!rst_n) rd_cols == 0 || rd_cd_pending)
   else
     $error(
         "queue: read of port %0d slot %0d issued without a pending admission",
@@ -143,20 +341,43 @@ module chn_cmdq_formal_chk #(
         rd_cd_slot
     );
 
+  a_rd_active :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_cols == 0 || rd_in_active)
+  else $error("queue: read of port %0d slot %0d not held in the active copy", rd_cd_port, rd_cd_slot);
+
+  a_wr_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_cols == 0 || wr_cd_pending)
+  else $error("queue: write of line %h issued without a pending admission", wr_cd_line);
+
+  a_wr_active :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_cols == 0 || wr_in_active)
+  else $error("queue: write of line %h not held in the active copy", wr_cd_line);
+
+  // The copies hold each outstanding request exactly once
   a_rd_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_total == $countones(copy_rd_valid))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rd_stray && !rd_twice && rd_total == $countones(copy_rd_valid))
   else
     $error(
-        "queue: %0d reads admitted and not issued, %0d held", rd_total, $countones(copy_rd_valid)
+        "queue: %0d reads outstanding, %0d held, stray %0d, twice %0d",
+        rd_total,
+        $countones(copy_rd_valid),
+        rd_stray,
+        rd_twice
     );
 
   a_wr_held :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_total == $countones(copy_wr_valid))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !wr_mismatch && wr_total == $countones(copy_wr_valid))
   else
     $error(
-        "queue: %0d writes admitted and not issued, %0d held", wr_total, $countones(copy_wr_valid)
+        "queue: %0d writes outstanding, %0d held, line mismatch %0d",
+        wr_total,
+        $countones(copy_wr_valid),
+        wr_mismatch
     );
 
+  // Every column command matches one valid entry of the active copy
   a_rd_count :
   assert property (@(posedge clk) disable iff (!rst_n) rd_cols == {1'b0, sch_iss_rd_en})
   else $error("queue: read command and queue issue disagree");
@@ -180,6 +401,28 @@ module chn_cmdq_formal_chk #(
       wr_cd[CHN_CD_COL+:CHN_COL_W] == copy_wr_col[wr_at*CHN_COL_W+:CHN_COL_W]))
   else $error("queue: write issued from an empty or shadow slot");
 
+  // The proof's strengthening invariants
+  i_rd_readmit :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_readmitted)
+  else $error("queue: a reorder slot admitted again before its read issued");
+
+  i_count :
+  assert property (@(posedge clk) disable iff (!rst_n) counts_ok)
+  else $error("queue: a copy's entry count disagrees with its valid entries");
+
+  i_port_count :
+  assert property (@(posedge clk) disable iff (!rst_n) port_counts_ok)
+  else $error("queue: a per-port count disagrees with its valid entries and last issue");
+
+  i_shadow_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q || shadow_empty)
+  else $error("queue: the shadow copy holds entries with no switch armed");
+
+  i_last :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_last < NUM_PORTS && wr_last < NUM_PORTS)
+  else $error("queue: admission round robin points past the last port");
+
+  // The swap waits for an empty active copy
   a_swap_empty :
   assert property (@(posedge clk) disable iff (!rst_n) !sw_swap || active_empty)
   else $error("queue: swap with entries left in the active copy");
@@ -198,13 +441,22 @@ bind chn_cmdq chn_cmdq_formal_chk #(
     .rd_req_slot(rd_req_slot),
     .wr_req_valid(wr_req_valid),
     .wr_req_ready(wr_req_ready),
+    .wr_req_lr(wr_req_lr),
+    .sw_armed(sw_armed),
     .sw_swap(sw_swap),
     .active_sel_q(active_sel_q),
     .active_empty(active_empty),
+    .rd_last(u_admit.rd_last_q),
+    .wr_last(u_admit.wr_last_q),
+    .copy_rd_count(copy_rd_count),
+    .copy_wr_count(copy_wr_count),
+    .copy_rd_port_count(copy_rd_port_count),
+    .copy_wr_port_count(copy_wr_port_count),
     .copy_rd_valid(copy_rd_valid),
     .copy_rd_port(copy_rd_port),
     .copy_rd_tag(copy_rd_tag),
     .copy_wr_valid(copy_wr_valid),
+    .copy_wr_port(copy_wr_port),
     .copy_wr_bank(copy_wr_bank),
     .copy_wr_row(copy_wr_row),
     .copy_wr_col(copy_wr_col),
