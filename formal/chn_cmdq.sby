@@ -31,9 +31,11 @@ setundef -anyseq
 rtl/include/chn_defs.vh ../rtl/include/chn_defs.vh
 rtl/include/chn_regs.vh ../rtl/include/chn_regs.vh
 rtl/chn_cmdq.v ../rtl/chn_cmdq.v
+rtl/chn_admit_side.v ../rtl/chn_admit_side.v
 rtl/chn_admit.v ../rtl/chn_admit.v
 rtl/chn_queue.v ../rtl/chn_queue.v
 rtl/chn_queue_tag.v ../rtl/chn_queue_tag.v
+rtl/chn_queue_entries.v ../rtl/chn_queue_entries.v
 rtl/chn_sched.v ../rtl/chn_sched.v
 rtl/chn_sched_pick.v ../rtl/chn_sched_pick.v
 rtl/chn_sched_stage1.v ../rtl/chn_sched_stage1.v
@@ -43,9 +45,11 @@ formal/chn_cmdq_fv.sv chn_cmdq_fv.sv
 
 [file files.f]
 rtl/chn_cmdq.v
+rtl/chn_admit_side.v
 rtl/chn_admit.v
 rtl/chn_queue.v
 rtl/chn_queue_tag.v
+rtl/chn_queue_entries.v
 rtl/chn_sched.v
 rtl/chn_sched_pick.v
 rtl/chn_sched_stage1.v

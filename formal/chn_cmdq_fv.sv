@@ -546,8 +546,8 @@ module chn_cmdq_fv #(
       i_shadow_empty :
       assert (armed_q || (dut.copy_rd_valid[(1-a)*RQ+:RQ] == 0 &&
                           dut.copy_wr_valid[(1-a)*WQ+:WQ] == 0));
-      i_rd_last : assert (dut.u_admit.rd_last_q < NP);
-      i_wr_last : assert (dut.u_admit.wr_last_q < NP);
+      i_rd_last : assert (dut.u_admit.u_rd.last_q < NP);
+      i_wr_last : assert (dut.u_admit.u_wr.last_q < NP);
       i_rd_pend : assert (rd_pend_q <= 2'd1);
       i_wr_pend : assert (wr_pend_q <= 2'd1);
     end

@@ -19,8 +19,10 @@ rtl/chn_port_wr.v
 rtl/chn_port.v
 rtl/chn_return_xbar.v
 rtl/chn_queue_tag.v
+rtl/chn_queue_entries.v
 rtl/chn_sched_pick.v
 rtl/chn_queue.v
+rtl/chn_admit_side.v
 rtl/chn_admit.v
 rtl/chn_sched_stage1.v
 rtl/chn_sched.v

@@ -662,8 +662,8 @@ module tb_chn_cmdq;
              ));
         $fatal(1, "FAIL watchdog in %s", test_name);
       end
-      if ((dut.g_copy[0].u_queue.wr_full && !(&dut.g_copy[0].u_queue.wr_v_q)) ||
-          (dut.g_copy[1].u_queue.wr_full && !(&dut.g_copy[1].u_queue.wr_v_q)))
+      if ((dut.g_copy[0].u_queue.wr_full && !(&dut.g_copy[0].u_queue.u_wr.v_q)) ||
+          (dut.g_copy[1].u_queue.wr_full && !(&dut.g_copy[1].u_queue.u_wr.v_q)))
         cov_held_block++;
 
       drive_next();
@@ -1274,8 +1274,8 @@ module tb_chn_cmdq;
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rd_req_valid[p] && rd_req_ready[p]) begin
-        adm_slot = dut.active_sel_q ? dut.g_copy[1].u_queue.rd_free_slot :
-            dut.g_copy[0].u_queue.rd_free_slot;
+        adm_slot = dut.active_sel_q ? dut.g_copy[1].u_queue.u_rd.free_slot :
+            dut.g_copy[0].u_queue.u_rd.free_slot;
         adm_slot_of[rd_cur_seen(p)] = adm_slot;
       end
     end
