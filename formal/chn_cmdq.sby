@@ -20,9 +20,9 @@ prove_one_port: smtbmc yices
 cover: smtbmc yices
 
 [script]
-two_ports: read_slang -I rtl/include -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv -G FIXED_CFG=0
-prove_one_port: read_slang -I rtl/include -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv -G NUM_PORTS=1 -G FIXED_CFG=0
-cover: read_slang -I rtl/include -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv
+two_ports: read_slang -I rtl/include -I dv/cmdq -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv -G FIXED_CFG=0
+prove_one_port: read_slang -I rtl/include -I dv/cmdq -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv -G NUM_PORTS=1 -G FIXED_CFG=0
+cover: read_slang -I rtl/include -I dv/cmdq -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv
 prep -top chn_cmdq_fv
 setundef -undriven -anyseq
 setundef -anyseq
@@ -42,6 +42,7 @@ rtl/chn_sched_stage1.v ../rtl/chn_sched_stage1.v
 formal/chn_clock_gate_stub.v chn_clock_gate_stub.v
 formal/chn_ram_1r1w_stub.v chn_ram_1r1w_stub.v
 formal/chn_cmdq_fv.sv chn_cmdq_fv.sv
+dv/cmdq/cmdq_dut.svh ../dv/cmdq/cmdq_dut.svh
 
 [file files.f]
 rtl/chn_cmdq.v

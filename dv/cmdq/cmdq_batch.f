@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/cmdq
 rtl/chn_clock_gate.v
 rtl/chn_ram_1r1w.v
 rtl/chn_queue_tag.v

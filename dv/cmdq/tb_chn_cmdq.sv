@@ -36,140 +36,12 @@ module tb_chn_cmdq;
   reg rst_n = 1'b0;
   always #1.25 clk = ~clk;
 
-  // Inputs of the unit
-  reg sched_clk_en = 1'b0;
-  reg shadow_clk_en = 1'b0;
-  reg [NUM_PORTS-1:0] rd_req_valid = '0;
-  reg [NUM_PORTS*CHN_LR_W-1:0] rd_req_lr = '0;
-  reg [NUM_PORTS*CHN_ROB_SLOT_W-1:0] rd_req_slot = '0;
-  reg [NUM_PORTS-1:0] wr_req_valid = '0;
-  reg [NUM_PORTS*CHN_LR_W-1:0] wr_req_lr = '0;
-  reg [NUM_PORTS*CHN_LINE_W-1:0] wr_req_data = '0;
-  reg [NUM_PORTS*CHN_LINE_BE_W-1:0] wr_req_be = '0;
-  reg [NUM_PORTS-1:0] port_rd_hi = '0;
-  reg [NUM_PORTS-1:0] port_wr_hi = '0;
-  reg [NUM_PORTS-1:0] port_rd_limited = '0;
-  reg [NUM_PORTS-1:0] port_wr_limited = '0;
-  reg [NUM_PORTS*CHN_CP_W-1:0] cfg_port = '0;
-  reg [CHN_CS_W-1:0] cfg_sched = '0;
-  reg sw_armed = 1'b0;
-  reg sw_swap = 1'b0;
-  reg seq_req_valid = 1'b0;
-  reg [CHN_CD_W-1:0] seq_req_cd = '0;
-  reg ref_req_valid = 1'b0;
-  reg [CHN_CD_W-1:0] ref_req_cd = '0;
-  reg osc_req_valid = 1'b0;
-  reg [CHN_CD_W-1:0] osc_req_cd = '0;
-  reg [NB-1:0] ref_block_act = '0;
-  reg [NB-1:0] ref_block_col = '0;
-  reg pwr_hold = 1'b0;
-  reg upd_hold = 1'b0;
-  reg [2*NB-1:0] tm_act_ok = '0;
-  reg [2*NB-1:0] tm_rd_ok = '0;
-  reg [2*NB-1:0] tm_wr_ok = '0;
-  reg [2*NB-1:0] tm_pre_ok = '0;
-  reg [2*NB-1:0] tm_refpb_ok = '0;
-  reg [2*NB-1:0] tm_rfm_ok = '0;
-  reg [2*CHN_NUM_CMDS-1:0] tm_cmd_ok = '0;
-  reg [NB-1:0] tm_bank_open = '0;
-  reg [NB*CHN_ROW_W-1:0] tm_bank_row = '0;
-  reg [1:0] tm_phase_mask = 2'b11;
-  reg tm_wck_synced = 1'b1;
-  reg rrb_avail = 1'b1;
-  reg wd_rd_en = 1'b0;
-  reg [WD_ROW_W-1:0] wd_rd_row = '0;
-  reg wd_release = 1'b0;
-  reg [WD_ROW_W-1:0] wd_release_row = '0;
+  `include "cmdq_stim.svh"
+  `include "cmdq_dut.svh"
+
+  // Power-manager command beside the scheduler's phase 0
   reg [CHN_CD_W-1:0] pwr_cd = '0;
-
-  // Outputs of the unit
-  wire [NUM_PORTS-1:0] rd_req_ready;
-  wire [NUM_PORTS-1:0] wr_req_ready;
-  wire [NUM_PORTS-1:0] rd_issue;
-  wire [NUM_PORTS-1:0] wr_issue;
-  wire seq_req_ready;
-  wire ref_req_ready;
-  wire osc_req_ready;
-  wire [CHN_LINE_W-1:0] wd_rd_data;
-  wire [CHN_LINE_BE_W-1:0] wd_rd_be;
-  wire [2*CHN_CD_W-1:0] sch_cd;
-  wire [2*CHN_CD_W-1:0] iss_cd = {sch_cd[CHN_CD_W+:CHN_CD_W], sch_cd[0+:CHN_CD_W] | pwr_cd};
-  wire active_empty;
-  wire q_empty;
-  wire [7:0] q_count;
-  wire [11:0] q_oldest_age;
-  wire q_latcrit_pending;
-  wire q_busy;
-
-  chn_cmdq #(
-      .NUM_PORTS(NUM_PORTS),
-      .RQ_DEPTH (RQ_DEPTH),
-      .WQ_DEPTH (WQ_DEPTH),
-      .NUM_BANKS(NB)
-  ) dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .sched_clk_en(sched_clk_en),
-      .shadow_clk_en(shadow_clk_en),
-      .rd_req_valid(rd_req_valid),
-      .rd_req_ready(rd_req_ready),
-      .rd_req_lr(rd_req_lr),
-      .rd_req_slot(rd_req_slot),
-      .wr_req_valid(wr_req_valid),
-      .wr_req_ready(wr_req_ready),
-      .wr_req_lr(wr_req_lr),
-      .wr_req_data(wr_req_data),
-      .wr_req_be(wr_req_be),
-      .port_rd_hi(port_rd_hi),
-      .port_wr_hi(port_wr_hi),
-      .port_rd_limited(port_rd_limited),
-      .port_wr_limited(port_wr_limited),
-      .rd_issue(rd_issue),
-      .wr_issue(wr_issue),
-      .cfg_port(cfg_port),
-      .cfg_sched(cfg_sched),
-      .sw_armed(sw_armed),
-      .sw_swap(sw_swap),
-      .seq_req_valid(seq_req_valid),
-      .seq_req_cd(seq_req_cd),
-      .seq_req_ready(seq_req_ready),
-      .ref_req_valid(ref_req_valid),
-      .ref_req_cd(ref_req_cd),
-      .ref_req_ready(ref_req_ready),
-      .osc_req_valid(osc_req_valid),
-      .osc_req_cd(osc_req_cd),
-      .osc_req_ready(osc_req_ready),
-      .ref_block_act(ref_block_act),
-      .ref_block_col(ref_block_col),
-      .pwr_hold(pwr_hold),
-      .upd_hold(upd_hold),
-      .tm_act_ok(tm_act_ok),
-      .tm_rd_ok(tm_rd_ok),
-      .tm_wr_ok(tm_wr_ok),
-      .tm_pre_ok(tm_pre_ok),
-      .tm_refpb_ok(tm_refpb_ok),
-      .tm_rfm_ok(tm_rfm_ok),
-      .tm_cmd_ok(tm_cmd_ok),
-      .tm_bank_open(tm_bank_open),
-      .tm_bank_row(tm_bank_row),
-      .tm_phase_mask(tm_phase_mask),
-      .tm_wck_synced(tm_wck_synced),
-      .rrb_avail(rrb_avail),
-      .wd_rd_en(wd_rd_en),
-      .wd_rd_row(wd_rd_row),
-      .wd_rd_data(wd_rd_data),
-      .wd_rd_be(wd_rd_be),
-      .wd_release(wd_release),
-      .wd_release_row(wd_release_row),
-      .iss_cd(iss_cd),
-      .sch_cd(sch_cd),
-      .active_empty(active_empty),
-      .q_empty(q_empty),
-      .q_count(q_count),
-      .q_oldest_age(q_oldest_age),
-      .q_latcrit_pending(q_latcrit_pending),
-      .q_busy(q_busy)
-  );
+  assign iss_cd = {sch_cd[CHN_CD_W+:CHN_CD_W], sch_cd[0+:CHN_CD_W] | pwr_cd};
 
   // Bookkeeping
   integer errors = 0;
@@ -824,41 +696,10 @@ module tb_chn_cmdq;
   endtask
 
   function automatic [CHN_LR_W-1:0] lr_of(input int id);
-    lr_of = '0;
-    lr_of[CHN_LR_HALF] = req_half[id];
-    lr_of[CHN_LR_BL16] = req_bl16[id];
-    lr_of[CHN_LR_COL+:CHN_COL_W] = req_col[id];
-    lr_of[CHN_LR_ROW+:CHN_ROW_W] = req_row[id];
-    lr_of[CHN_LR_BANK+:CHN_BANK_W] = req_bank[id];
+    lr_of = line_request(req_bank[id], req_row[id], req_col[id], req_bl16[id], req_half[id]);
   endfunction
 
-  // Configuration helpers
-  task automatic set_sched(input int wr_hi, input int wr_lo, input int rd_min, input int rd_max,
-                           input int wr_min, input int wr_max, input int starve,
-                           input bit close_page, input bit bg_il);
-    reg [CHN_CS_W-1:0] v;
-    v = '0;
-    v[CHN_CS_WR_HI+:CHN_CS_WM_W] = wr_hi;
-    v[CHN_CS_WR_LO+:CHN_CS_WM_W] = wr_lo;
-    v[CHN_CS_RD_MIN+:CHN_CS_BATCH_W] = rd_min;
-    v[CHN_CS_RD_MAX+:CHN_CS_BATCH_W] = rd_max;
-    v[CHN_CS_WR_MIN+:CHN_CS_BATCH_W] = wr_min;
-    v[CHN_CS_WR_MAX+:CHN_CS_BATCH_W] = wr_max;
-    v[CHN_CS_STARVE+:CHN_CS_STARVE_W] = starve;
-    v[CHN_CS_CLOSE_PAGE] = close_page;
-    v[CHN_CS_BG_INTERLEAVE] = bg_il;
-    cfg_sched = v;
-  endtask
-
-  task automatic set_port(input int p, input int rd_cap, input int wr_cap, input bit lat_crit,
-                          input int age_bound);
-    cfg_port[p*CHN_CP_W+CHN_CP_GUARANTEED] = 1'b1;
-    cfg_port[p*CHN_CP_W+CHN_CP_LAT_CRIT] = lat_crit;
-    cfg_port[p*CHN_CP_W+CHN_CP_AGE_BOUND+:CHN_CP_AGE_W] = age_bound;
-    cfg_port[p*CHN_CP_W+CHN_CP_RD_CAP+:CHN_CP_CAP_W] = rd_cap;
-    cfg_port[p*CHN_CP_W+CHN_CP_WR_CAP+:CHN_CP_CAP_W] = wr_cap;
-  endtask
-
+  // Configuration
   task automatic default_cfg();
     set_sched(WQ_DEPTH * 3 / 4, WQ_DEPTH / 4, 4, 32, 4, 16, 2000, 0, 1);
     for (int p = 0; p < NUM_PORTS; p++) set_port(p, RQ_DEPTH, WQ_DEPTH, p == 0, 300);

@@ -25,138 +25,20 @@ module tb_cmdq_batch;
   reg rst_n = 1'b0;
   always #1.25 clk = ~clk;
 
-  // Every bank open on one row and every column command ready, so that the scheduler alone
-  // decides the order
-  reg sched_clk_en = 1'b0;
-  reg shadow_clk_en = 1'b0;
-  reg [NUM_PORTS-1:0] rd_req_valid = '0;
-  reg [NUM_PORTS*CHN_LR_W-1:0] rd_req_lr = '0;
-  reg [NUM_PORTS*CHN_ROB_SLOT_W-1:0] rd_req_slot = '0;
-  reg [NUM_PORTS-1:0] wr_req_valid = '0;
-  reg [NUM_PORTS*CHN_LR_W-1:0] wr_req_lr = '0;
-  reg [NUM_PORTS*CHN_LINE_W-1:0] wr_req_data = '0;
-  reg [NUM_PORTS*CHN_LINE_BE_W-1:0] wr_req_be = '1;
-  reg [NUM_PORTS-1:0] port_rd_hi = '0;
-  reg [NUM_PORTS-1:0] port_wr_hi = '0;
-  reg [NUM_PORTS-1:0] port_rd_limited = '0;
-  reg [NUM_PORTS-1:0] port_wr_limited = '0;
-  reg [NUM_PORTS*CHN_CP_W-1:0] cfg_port = '0;
-  reg [CHN_CS_W-1:0] cfg_sched = '0;
-  reg sw_armed = 1'b0;
-  reg sw_swap = 1'b0;
-  reg seq_req_valid = 1'b0;
-  reg [CHN_CD_W-1:0] seq_req_cd = '0;
-  reg ref_req_valid = 1'b0;
-  reg [CHN_CD_W-1:0] ref_req_cd = '0;
-  reg osc_req_valid = 1'b0;
-  reg [CHN_CD_W-1:0] osc_req_cd = '0;
-  reg [NB-1:0] ref_block_act = '0;
-  reg pwr_hold = 1'b0;
-  reg upd_hold = 1'b0;
-  reg [2*NB-1:0] tm_act_ok = '0;
-  reg [2*NB-1:0] tm_rd_ok = '1;
-  reg [2*NB-1:0] tm_wr_ok = '1;
-  reg [2*NB-1:0] tm_pre_ok = '0;
-  reg [2*NB-1:0] tm_refpb_ok = '0;
-  reg [2*NB-1:0] tm_rfm_ok = '0;
-  reg [2*CHN_NUM_CMDS-1:0] tm_cmd_ok = '0;
-  reg [NB-1:0] tm_bank_open = '1;
-  reg [NB*CHN_ROW_W-1:0] tm_bank_row = {NB{CHN_ROW_W'(ROW)}};
-  reg [1:0] tm_phase_mask = 2'b11;
-  reg tm_wck_synced = 1'b1;
-  reg rrb_avail = 1'b1;
-  reg wd_rd_en = 1'b0;
-  reg [WD_ROW_W-1:0] wd_rd_row = '0;
-  reg wd_release = 1'b0;
-  reg [WD_ROW_W-1:0] wd_release_row = '0;
+  `include "cmdq_stim.svh"
+  `include "cmdq_dut.svh"
 
-  wire [NUM_PORTS-1:0] rd_req_ready;
-  wire [NUM_PORTS-1:0] wr_req_ready;
-  wire [NUM_PORTS-1:0] rd_issue;
-  wire [NUM_PORTS-1:0] wr_issue;
-  wire seq_req_ready;
-  wire ref_req_ready;
-  wire osc_req_ready;
-  wire [CHN_LINE_W-1:0] wd_rd_data;
-  wire [CHN_LINE_BE_W-1:0] wd_rd_be;
-  wire [2*CHN_CD_W-1:0] sch_cd;
-  wire [2*CHN_CD_W-1:0] iss_cd = sch_cd;
-  wire active_empty;
-  wire q_empty;
-  wire [7:0] q_count;
-  wire [11:0] q_oldest_age;
-  wire q_latcrit_pending;
-  wire q_busy;
+  assign iss_cd = sch_cd;
 
-  chn_cmdq #(
-      .NUM_PORTS(NUM_PORTS),
-      .RQ_DEPTH (RQ_DEPTH),
-      .WQ_DEPTH (WQ_DEPTH),
-      .NUM_BANKS(NB)
-  ) dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .sched_clk_en(sched_clk_en),
-      .shadow_clk_en(shadow_clk_en),
-      .rd_req_valid(rd_req_valid),
-      .rd_req_ready(rd_req_ready),
-      .rd_req_lr(rd_req_lr),
-      .rd_req_slot(rd_req_slot),
-      .wr_req_valid(wr_req_valid),
-      .wr_req_ready(wr_req_ready),
-      .wr_req_lr(wr_req_lr),
-      .wr_req_data(wr_req_data),
-      .wr_req_be(wr_req_be),
-      .port_rd_hi(port_rd_hi),
-      .port_wr_hi(port_wr_hi),
-      .port_rd_limited(port_rd_limited),
-      .port_wr_limited(port_wr_limited),
-      .rd_issue(rd_issue),
-      .wr_issue(wr_issue),
-      .cfg_port(cfg_port),
-      .cfg_sched(cfg_sched),
-      .sw_armed(sw_armed),
-      .sw_swap(sw_swap),
-      .seq_req_valid(seq_req_valid),
-      .seq_req_cd(seq_req_cd),
-      .seq_req_ready(seq_req_ready),
-      .ref_req_valid(ref_req_valid),
-      .ref_req_cd(ref_req_cd),
-      .ref_req_ready(ref_req_ready),
-      .osc_req_valid(osc_req_valid),
-      .osc_req_cd(osc_req_cd),
-      .osc_req_ready(osc_req_ready),
-      .ref_block_act(ref_block_act),
-      .ref_block_col({NB{1'b0}}),
-      .pwr_hold(pwr_hold),
-      .upd_hold(upd_hold),
-      .tm_act_ok(tm_act_ok),
-      .tm_rd_ok(tm_rd_ok),
-      .tm_wr_ok(tm_wr_ok),
-      .tm_pre_ok(tm_pre_ok),
-      .tm_refpb_ok(tm_refpb_ok),
-      .tm_rfm_ok(tm_rfm_ok),
-      .tm_cmd_ok(tm_cmd_ok),
-      .tm_bank_open(tm_bank_open),
-      .tm_bank_row(tm_bank_row),
-      .tm_phase_mask(tm_phase_mask),
-      .tm_wck_synced(tm_wck_synced),
-      .rrb_avail(rrb_avail),
-      .wd_rd_en(wd_rd_en),
-      .wd_rd_row(wd_rd_row),
-      .wd_rd_data(wd_rd_data),
-      .wd_rd_be(wd_rd_be),
-      .wd_release(wd_release),
-      .wd_release_row(wd_release_row),
-      .iss_cd(iss_cd),
-      .sch_cd(sch_cd),
-      .active_empty(active_empty),
-      .q_empty(q_empty),
-      .q_count(q_count),
-      .q_oldest_age(q_oldest_age),
-      .q_latcrit_pending(q_latcrit_pending),
-      .q_busy(q_busy)
-  );
+  // Open every bank on one row and make every column command ready, so that the scheduler
+  // alone decides the order
+  initial begin
+    wr_req_be = '1;
+    tm_rd_ok = '1;
+    tm_wr_ok = '1;
+    tm_bank_open = '1;
+    tm_bank_row = {NB{CHN_ROW_W'(ROW)}};
+  end
 
   integer errors = 0;
   integer cyc = 0;
@@ -196,10 +78,7 @@ module tb_cmdq_batch;
   always @(posedge clk) sched_clk_en <= rst_n && !q_empty;
 
   function automatic [CHN_LR_W-1:0] lr_of(input int bank, input int col);
-    lr_of = '0;
-    lr_of[CHN_LR_COL+:CHN_COL_W] = CHN_COL_W'(col);
-    lr_of[CHN_LR_ROW+:CHN_ROW_W] = CHN_ROW_W'(ROW);
-    lr_of[CHN_LR_BANK+:CHN_BANK_W] = CHN_BANK_W'(bank);
+    lr_of = line_request(bank, ROW, col, 1'b0, 1'b0);
   endfunction
 
   // Present reads on ports 0 and 2 and one write on port 1, the write with the first reads,
@@ -337,19 +216,8 @@ module tb_cmdq_batch;
   endtask
 
   initial begin
-    cfg_sched[CHN_CS_WR_HI+:CHN_CS_WM_W] = CHN_CS_WM_W'(WR_HIGH);
-    cfg_sched[CHN_CS_WR_LO+:CHN_CS_WM_W] = CHN_CS_WM_W'(WR_LOW);
-    cfg_sched[CHN_CS_RD_MIN+:CHN_CS_BATCH_W] = CHN_CS_BATCH_W'(RD_MIN);
-    cfg_sched[CHN_CS_RD_MAX+:CHN_CS_BATCH_W] = CHN_CS_BATCH_W'(RD_MAX);
-    cfg_sched[CHN_CS_WR_MIN+:CHN_CS_BATCH_W] = CHN_CS_BATCH_W'(WR_MIN);
-    cfg_sched[CHN_CS_WR_MAX+:CHN_CS_BATCH_W] = CHN_CS_BATCH_W'(WR_MAX);
-    cfg_sched[CHN_CS_STARVE+:CHN_CS_STARVE_W] = CHN_CS_STARVE_W'(2000);
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      cfg_port[p*CHN_CP_W+CHN_CP_GUARANTEED] = 1'b1;
-      cfg_port[p*CHN_CP_W+CHN_CP_AGE_BOUND+:CHN_CP_AGE_W] = CHN_CP_AGE_W'(300);
-      cfg_port[p*CHN_CP_W+CHN_CP_RD_CAP+:CHN_CP_CAP_W] = CHN_CP_CAP_W'(RQ_DEPTH);
-      cfg_port[p*CHN_CP_W+CHN_CP_WR_CAP+:CHN_CP_CAP_W] = CHN_CP_CAP_W'(WQ_DEPTH);
-    end
+    set_sched(WR_HIGH, WR_LOW, RD_MIN, RD_MAX, WR_MIN, WR_MAX, 2000, 0, 0);
+    for (int p = 0; p < NUM_PORTS; p++) set_port(p, RQ_DEPTH, WQ_DEPTH, 0, 300);
 
     // A write batch starts only at WR_HIGH eligible writes or when no read can issue, so reads
     // that arrive with one write, faster than they issue, all leave before the write
