@@ -2705,8 +2705,9 @@ strengthened with invariants that are proved along with the properties:
 Every scheduler and port setting is an arbitrary value, fixed after reset.
 The harness offers a reorder slot again only once its read has issued, and
 the watched write's line likewise. The clock gates are held open, so gating
-has no part in this proof. The cover run reaches an issue of each watched
-request from the new active copy after a swap, 6 cycles from reset.
+has no part in this proof. The cover run, at fixed small settings, reaches an
+issue of each watched request from the new active copy after a swap, 6 cycles
+from reset.
 
 The bound checker states the same properties for every reorder slot and every
 line at once. Several writes to one line may be outstanding in the simulator,
