@@ -2701,6 +2701,11 @@ strengthened with invariants that are proved along with the properties:
 - The shadow copy holds no entry unless a switch is armed.
 - The admission round robin points at an existing port.
 - A watched request is outstanding at most once.
+- In each copy, at most one entry of a line is its youngest.
+- A hazard link whose target slot is valid with the generation the link
+  recorded names an entry of the same line in the same copy, and never the
+  linking entry itself. An entry admitted in the previous cycle, whose link
+  is still being set, is exempt.
 
 Every scheduler and port setting is an arbitrary value, fixed after reset.
 The harness offers a reorder slot again only once its read has issued, and

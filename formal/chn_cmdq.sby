@@ -15,8 +15,8 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-prove: smtbmc yices
-prove_one_port: smtbmc yices
+prove: smtbmc bitwuzla
+prove_one_port: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -460,6 +460,105 @@ module chn_cmdq_fv #(
     end
   endgenerate
 
+  // Live hazard links name an entry of the same line in the same copy, never the entry itself
+  localparam integer SLOT_W = (RQ_IDX_W > WQ_IDX_W) ? RQ_IDX_W : WQ_IDX_W;
+  genvar ge;
+  generate
+    for (gi = 0; gi < 2; gi = gi + 1) begin : g_inv_link
+      wire [RQ-1:0] rd_v = dut.copy_rd_valid[gi*RQ+:RQ];
+      wire [WQ-1:0] wr_v = dut.copy_wr_valid[gi*WQ+:WQ];
+      wire [RQ-1:0] rd_gen = dut.g_copy[gi].u_queue.u_rd.gen_q;
+      wire [WQ-1:0] wr_gen = dut.g_copy[gi].u_queue.u_wr.gen_q;
+      wire [RQ-1:0] rd_link_v = dut.g_copy[gi].u_queue.u_rd.link_v_q;
+      wire [WQ-1:0] wr_link_v = dut.g_copy[gi].u_queue.u_wr.link_v_q;
+      wire [RQ-1:0] rd_link_wr = dut.g_copy[gi].u_queue.u_rd.link_wr_q;
+      wire [WQ-1:0] wr_link_wr = dut.g_copy[gi].u_queue.u_wr.link_wr_q;
+      wire [RQ*SLOT_W-1:0] rd_link_slot = dut.g_copy[gi].u_queue.u_rd.link_slot_q;
+      wire [WQ*SLOT_W-1:0] wr_link_slot = dut.g_copy[gi].u_queue.u_wr.link_slot_q;
+      wire [RQ-1:0] rd_link_gen = dut.g_copy[gi].u_queue.u_rd.link_gen_q;
+      wire [WQ-1:0] wr_link_gen = dut.g_copy[gi].u_queue.u_wr.link_gen_q;
+      wire [RQ-1:0] rd_tail = ~dut.copy_rd_follow[gi*RQ+:RQ];
+      wire [WQ-1:0] wr_tail = ~dut.copy_wr_follow[gi*WQ+:WQ];
+      wire [RQ-1:0] rd_pend_oh = {{(RQ - 1) {1'b0}}, dut.g_copy[gi].u_queue.u_rd.pend_q} <<
+          dut.g_copy[gi].u_queue.u_rd.pend_slot_q;
+      wire [WQ-1:0] wr_pend_oh = {{(WQ - 1) {1'b0}}, dut.g_copy[gi].u_queue.u_wr.pend_q} <<
+          dut.g_copy[gi].u_queue.u_wr.pend_slot_q;
+      wire [RQ*LINE_W-1:0] rd_line;
+      wire [WQ*LINE_W-1:0] wr_line;
+
+      for (ge = 0; ge < RQ; ge = ge + 1) begin : g_rd_line
+        assign rd_line[ge*LINE_W+:LINE_W] = {
+          dut.copy_rd_bank[(gi*RQ+ge)*CHN_BANK_W+:CHN_BANK_W],
+          dut.copy_rd_row[(gi*RQ+ge)*CHN_ROW_W+:CHN_ROW_W],
+          dut.copy_rd_col[(gi*RQ+ge)*CHN_COL_W+:CHN_COL_W]
+        };
+      end
+      for (ge = 0; ge < WQ; ge = ge + 1) begin : g_wr_line
+        assign wr_line[ge*LINE_W+:LINE_W] = {
+          dut.copy_wr_bank[(gi*WQ+ge)*CHN_BANK_W+:CHN_BANK_W],
+          dut.copy_wr_row[(gi*WQ+ge)*CHN_ROW_W+:CHN_ROW_W],
+          dut.copy_wr_col[(gi*WQ+ge)*CHN_COL_W+:CHN_COL_W]
+        };
+      end
+
+      // Find two youngest entries of one line, over both directions
+      wire [(RQ+WQ)-1:0] youngest = {wr_v & wr_tail, rd_v & rd_tail};
+      wire [(RQ+WQ)*LINE_W-1:0] all_line = {wr_line, rd_line};
+      reg tail_twice;
+      integer ea;
+      integer eb;
+      always @(*) begin
+        tail_twice = 1'b0;
+        for (ea = 0; ea < RQ + WQ; ea = ea + 1) begin
+          for (eb = ea + 1; eb < RQ + WQ; eb = eb + 1) begin
+            if (youngest[ea] && youngest[eb] &&
+                all_line[ea*LINE_W+:LINE_W] == all_line[eb*LINE_W+:LINE_W]) begin
+              tail_twice = 1'b1;
+            end
+          end
+        end
+      end
+      always @(posedge clk) begin
+        if (rst_n) begin
+          i_tail_once : assert (!tail_twice);
+        end
+      end
+
+      for (ge = 0; ge < RQ; ge = ge + 1) begin : g_rd
+        wire [SLOT_W-1:0] slot = rd_link_slot[ge*SLOT_W+:SLOT_W];
+        wire [RQ_IDX_W-1:0] rd_slot = slot[RQ_IDX_W-1:0];
+        wire [WQ_IDX_W-1:0] wr_slot = slot[WQ_IDX_W-1:0];
+        wire live = rd_link_wr[ge] ? (wr_v[wr_slot] && wr_gen[wr_slot] == rd_link_gen[ge]) :
+            (rd_v[rd_slot] && rd_gen[rd_slot] == rd_link_gen[ge]);
+        wire [LINE_W-1:0] target = rd_link_wr[ge] ? wr_line[wr_slot*LINE_W+:LINE_W] :
+            rd_line[rd_slot*LINE_W+:LINE_W];
+        wire linked = rd_v[ge] && rd_link_v[ge] && !rd_pend_oh[ge] && live;
+        always @(posedge clk) begin
+          if (rst_n) begin
+            i_rd_link_line : assert (!linked || target == rd_line[ge*LINE_W+:LINE_W]);
+            i_rd_link_self : assert (!linked || rd_link_wr[ge] || rd_slot != ge);
+          end
+        end
+      end
+      for (ge = 0; ge < WQ; ge = ge + 1) begin : g_wr
+        wire [SLOT_W-1:0] slot = wr_link_slot[ge*SLOT_W+:SLOT_W];
+        wire [RQ_IDX_W-1:0] rd_slot = slot[RQ_IDX_W-1:0];
+        wire [WQ_IDX_W-1:0] wr_slot = slot[WQ_IDX_W-1:0];
+        wire live = wr_link_wr[ge] ? (wr_v[wr_slot] && wr_gen[wr_slot] == wr_link_gen[ge]) :
+            (rd_v[rd_slot] && rd_gen[rd_slot] == wr_link_gen[ge]);
+        wire [LINE_W-1:0] target = wr_link_wr[ge] ? wr_line[wr_slot*LINE_W+:LINE_W] :
+            rd_line[rd_slot*LINE_W+:LINE_W];
+        wire linked = wr_v[ge] && wr_link_v[ge] && !wr_pend_oh[ge] && live;
+        always @(posedge clk) begin
+          if (rst_n) begin
+            i_wr_link_line : assert (!linked || target == wr_line[ge*LINE_W+:LINE_W]);
+            i_wr_link_self : assert (!linked || !wr_link_wr[ge] || wr_slot != ge);
+          end
+        end
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (rst_n) begin
       i_shadow_empty :

@@ -26,11 +26,30 @@ module chn_cmdq_formal_chk #(
     copy_rd_valid,
     copy_rd_port,
     copy_rd_tag,
+    copy_rd_bank,
+    copy_rd_row,
+    copy_rd_col,
+    copy_rd_follow,
     copy_wr_valid,
     copy_wr_port,
     copy_wr_bank,
     copy_wr_row,
     copy_wr_col,
+    copy_wr_follow,
+    rd_gen,
+    rd_link_v,
+    rd_link_wr,
+    rd_link_slot,
+    rd_link_gen,
+    rd_pend,
+    rd_pend_slot,
+    wr_gen,
+    wr_link_v,
+    wr_link_wr,
+    wr_link_slot,
+    wr_link_gen,
+    wr_pend,
+    wr_pend_slot,
     sch_iss_rd_en,
     sch_iss_rd_slot,
     sch_iss_wr_en,
@@ -48,6 +67,7 @@ module chn_cmdq_formal_chk #(
   localparam int WCNT_W = $clog2(WQ + 1);
   localparam int SLOTS = 1 << CHN_ROB_SLOT_W;
   localparam int LINE_W = CHN_BANK_W + CHN_ROW_W + CHN_COL_W;
+  localparam int SLOT_W = (RQ_IDX_W > WQ_IDX_W) ? RQ_IDX_W : WQ_IDX_W;
 
   input logic clk;
   input logic rst_n;
@@ -70,11 +90,30 @@ module chn_cmdq_formal_chk #(
   input logic [2*RQ-1:0] copy_rd_valid;
   input logic [2*RQ*CHN_PORT_W-1:0] copy_rd_port;
   input logic [2*RQ*CHN_ROB_SLOT_W-1:0] copy_rd_tag;
+  input logic [2*RQ*CHN_BANK_W-1:0] copy_rd_bank;
+  input logic [2*RQ*CHN_ROW_W-1:0] copy_rd_row;
+  input logic [2*RQ*CHN_COL_W-1:0] copy_rd_col;
+  input logic [2*RQ-1:0] copy_rd_follow;
   input logic [2*WQ-1:0] copy_wr_valid;
   input logic [2*WQ*CHN_PORT_W-1:0] copy_wr_port;
   input logic [2*WQ*CHN_BANK_W-1:0] copy_wr_bank;
   input logic [2*WQ*CHN_ROW_W-1:0] copy_wr_row;
   input logic [2*WQ*CHN_COL_W-1:0] copy_wr_col;
+  input logic [2*WQ-1:0] copy_wr_follow;
+  input logic [2*RQ-1:0] rd_gen;
+  input logic [2*RQ-1:0] rd_link_v;
+  input logic [2*RQ-1:0] rd_link_wr;
+  input logic [2*RQ*SLOT_W-1:0] rd_link_slot;
+  input logic [2*RQ-1:0] rd_link_gen;
+  input logic [1:0] rd_pend;
+  input logic [2*RQ_IDX_W-1:0] rd_pend_slot;
+  input logic [2*WQ-1:0] wr_gen;
+  input logic [2*WQ-1:0] wr_link_v;
+  input logic [2*WQ-1:0] wr_link_wr;
+  input logic [2*WQ*SLOT_W-1:0] wr_link_slot;
+  input logic [2*WQ-1:0] wr_link_gen;
+  input logic [1:0] wr_pend;
+  input logic [2*WQ_IDX_W-1:0] wr_pend_slot;
   input logic sch_iss_rd_en;
   input logic [RQ_IDX_W-1:0] sch_iss_rd_slot;
   input logic sch_iss_wr_en;
@@ -331,6 +370,80 @@ module chn_cmdq_formal_chk #(
   wire shadow_empty = active_sel_q ? ((copy_rd_valid[0+:RQ] == '0) && (copy_wr_valid[0+:WQ] == '0)) :
       ((copy_rd_valid[RQ+:RQ] == '0) && (copy_wr_valid[WQ+:WQ] == '0));
 
+  // Lines of every entry
+  function automatic logic [LINE_W-1:0] rd_line(input int e);
+    return {
+      copy_rd_bank[e*CHN_BANK_W+:CHN_BANK_W],
+      copy_rd_row[e*CHN_ROW_W+:CHN_ROW_W],
+      copy_rd_col[e*CHN_COL_W+:CHN_COL_W]
+    };
+  endfunction
+
+  function automatic logic [LINE_W-1:0] wr_line(input int e);
+    return {
+      copy_wr_bank[e*CHN_BANK_W+:CHN_BANK_W],
+      copy_wr_row[e*CHN_ROW_W+:CHN_ROW_W],
+      copy_wr_col[e*CHN_COL_W+:CHN_COL_W]
+    };
+  endfunction
+
+  // Check each live hazard link against the entry it names, in the linking entry's copy
+  function automatic logic link_ok(input int c, input bit self_wr, input int e, input bit to_wr,
+                                   input int slot, input bit gen, input logic [LINE_W-1:0] line);
+    int t;
+    bit live;
+    t = to_wr ? c * WQ + (slot % WQ) : c * RQ + (slot % RQ);
+    live = to_wr ? (copy_wr_valid[t] && wr_gen[t] == gen) : (copy_rd_valid[t] && rd_gen[t] == gen);
+    if (!live) return 1'b1;
+    if ((to_wr ? wr_line(t) : rd_line(t)) != line) return 1'b0;
+    return !(to_wr == self_wr && t == e);
+  endfunction
+
+  logic links_ok;
+  logic tails_ok;
+  always_comb begin
+    links_ok = 1'b1;
+    tails_ok = 1'b1;
+    for (int e = 0; e < 2 * RQ; e++) begin
+      if (copy_rd_valid[e] && rd_link_v[e] &&
+          !(rd_pend[e/RQ] && rd_pend_slot[(e/RQ)*RQ_IDX_W+:RQ_IDX_W] == e % RQ) &&
+          !link_ok(e / RQ, 1'b0, e, rd_link_wr[e], int'(rd_link_slot[e*SLOT_W+:SLOT_W]),
+                   rd_link_gen[e], rd_line(e))) begin
+        links_ok = 1'b0;
+      end
+    end
+    for (int e = 0; e < 2 * WQ; e++) begin
+      if (copy_wr_valid[e] && wr_link_v[e] &&
+          !(wr_pend[e/WQ] && wr_pend_slot[(e/WQ)*WQ_IDX_W+:WQ_IDX_W] == e % WQ) &&
+          !link_ok(e / WQ, 1'b1, e, wr_link_wr[e], int'(wr_link_slot[e*SLOT_W+:SLOT_W]),
+                   wr_link_gen[e], wr_line(e))) begin
+        links_ok = 1'b0;
+      end
+    end
+
+    // At most one youngest entry per line and copy, over both directions
+    for (int c = 0; c < 2; c++) begin
+      for (int a = 0; a < RQ + WQ; a++) begin
+        int ea;
+        logic [LINE_W-1:0] la;
+        ea = (a < RQ) ? c * RQ + a : c * WQ + a - RQ;
+        if ((a < RQ) ? (copy_rd_valid[ea] && !copy_rd_follow[ea]) :
+                       (copy_wr_valid[ea] && !copy_wr_follow[ea])) begin
+          la = (a < RQ) ? rd_line(ea) : wr_line(ea);
+          for (int b = a + 1; b < RQ + WQ; b++) begin
+            int eb;
+            eb = (b < RQ) ? c * RQ + b : c * WQ + b - RQ;
+            if (((b < RQ) ? (copy_rd_valid[eb] && !copy_rd_follow[eb]) :
+                            (copy_wr_valid[eb] && !copy_wr_follow[eb])) &&
+                la == ((b < RQ) ? rd_line(eb) : wr_line(eb))) begin
+              tails_ok = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Each issue names an outstanding request held in the active copy
   a_rd_once :
   assert property (@(posedge clk) disable iff (!rst_n) rd_cols == 0 || rd_cd_pending)
@@ -422,6 +535,14 @@ module chn_cmdq_formal_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_last < NUM_PORTS && wr_last < NUM_PORTS)
   else $error("queue: admission round robin points past the last port");
 
+  i_link :
+  assert property (@(posedge clk) disable iff (!rst_n) links_ok)
+  else $error("queue: a live hazard link names another line or the entry itself");
+
+  i_tail_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tails_ok)
+  else $error("queue: two youngest entries of one line in one copy");
+
   // The swap waits for an empty active copy
   a_swap_empty :
   assert property (@(posedge clk) disable iff (!rst_n) !sw_swap || active_empty)
@@ -455,11 +576,30 @@ bind chn_cmdq chn_cmdq_formal_chk #(
     .copy_rd_valid(copy_rd_valid),
     .copy_rd_port(copy_rd_port),
     .copy_rd_tag(copy_rd_tag),
+    .copy_rd_bank(copy_rd_bank),
+    .copy_rd_row(copy_rd_row),
+    .copy_rd_col(copy_rd_col),
+    .copy_rd_follow(copy_rd_follow),
     .copy_wr_valid(copy_wr_valid),
     .copy_wr_port(copy_wr_port),
     .copy_wr_bank(copy_wr_bank),
     .copy_wr_row(copy_wr_row),
     .copy_wr_col(copy_wr_col),
+    .copy_wr_follow(copy_wr_follow),
+    .rd_gen({g_copy[1].u_queue.u_rd.gen_q, g_copy[0].u_queue.u_rd.gen_q}),
+    .rd_link_v({g_copy[1].u_queue.u_rd.link_v_q, g_copy[0].u_queue.u_rd.link_v_q}),
+    .rd_link_wr({g_copy[1].u_queue.u_rd.link_wr_q, g_copy[0].u_queue.u_rd.link_wr_q}),
+    .rd_link_slot({g_copy[1].u_queue.u_rd.link_slot_q, g_copy[0].u_queue.u_rd.link_slot_q}),
+    .rd_link_gen({g_copy[1].u_queue.u_rd.link_gen_q, g_copy[0].u_queue.u_rd.link_gen_q}),
+    .rd_pend({g_copy[1].u_queue.u_rd.pend_q, g_copy[0].u_queue.u_rd.pend_q}),
+    .rd_pend_slot({g_copy[1].u_queue.u_rd.pend_slot_q, g_copy[0].u_queue.u_rd.pend_slot_q}),
+    .wr_gen({g_copy[1].u_queue.u_wr.gen_q, g_copy[0].u_queue.u_wr.gen_q}),
+    .wr_link_v({g_copy[1].u_queue.u_wr.link_v_q, g_copy[0].u_queue.u_wr.link_v_q}),
+    .wr_link_wr({g_copy[1].u_queue.u_wr.link_wr_q, g_copy[0].u_queue.u_wr.link_wr_q}),
+    .wr_link_slot({g_copy[1].u_queue.u_wr.link_slot_q, g_copy[0].u_queue.u_wr.link_slot_q}),
+    .wr_link_gen({g_copy[1].u_queue.u_wr.link_gen_q, g_copy[0].u_queue.u_wr.link_gen_q}),
+    .wr_pend({g_copy[1].u_queue.u_wr.pend_q, g_copy[0].u_queue.u_wr.pend_q}),
+    .wr_pend_slot({g_copy[1].u_queue.u_wr.pend_slot_q, g_copy[0].u_queue.u_wr.pend_slot_q}),
     .sch_iss_rd_en(sch_iss_rd_en),
     .sch_iss_rd_slot(sch_iss_rd_slot),
     .sch_iss_wr_en(sch_iss_wr_en),
