@@ -86,6 +86,54 @@ def locate(source, path, lines, number, old, commit):
     return None
 
 
+def git(source, *args):
+    return subprocess.run(["git"] + list(args), cwd=source, capture_output=True,
+                          text=True).stdout
+
+
+def unit_hits(source, commit, folder, unit, old):
+    """Return (file, index) of each line holding the old text in the unit's files, in the
+    working copy or, given a commit, in that commit."""
+    if commit:
+        names = git(source, "ls-tree", "--name-only", "%s:%s" % (commit, folder)).split()
+    else:
+        names = os.listdir(os.path.join(source, folder))
+    hits = []
+    for name in sorted(names):
+        stem, ext = os.path.splitext(name)
+        if ext != ".v" or not (stem == unit or stem.startswith(unit + "_")):
+            continue
+        path = os.path.join(folder, name)
+        if commit:
+            text = git(source, "show", "%s:%s" % (commit, path))
+        else:
+            with open(os.path.join(source, path)) as handle:
+                text = handle.read()
+        hits += [(path, i) for i, line in enumerate(text.split("\n")) if line.strip() == old]
+    return hits
+
+
+def resolve(row, source):
+    """Return the file and index of a row's line in the working copy, following it into
+    another file of its unit when a split moved it there, or None and the reason."""
+    fields = dict(zip(COLUMNS, row))
+    path = os.path.join(source, fields["file"])
+    lines = open(path).read().split("\n") if os.path.exists(path) else []
+    index = locate(source, fields["file"], lines, int(fields["line"]), fields["old"], row[-1])
+    if index is not None:
+        return fields["file"], index, ""
+
+    # Take the old text where it is unique among the unit's files, at the commit and now
+    folder = os.path.dirname(fields["file"])
+    now = unit_hits(source, None, folder, fields["unit"], fields["old"])
+    then = unit_hits(source, row[-1], folder, fields["unit"], fields["old"]) if row[-1] else now
+    if len(now) == 1 and len(then) == 1:
+        return now[0][0], now[0][1], ""
+    return None, None, "%s:%s not followed; %s*.v hold its old text %d times, %d at the " \
+        "row's commit" % (fields["file"], fields["line"], os.path.join(folder, fields["unit"]),
+                          len(now), len(then))
+
+
 def baseline(opts, tests, names):
     """Run each named test once on an unchanged copy; a fault only counts against a test that
     passes without it."""
@@ -115,7 +163,8 @@ def baseline(opts, tests, names):
 
 
 def plant(row, source, scratch):
-    """Copy the sources and change the one line; return the copy and the line planted."""
+    """Copy the sources and change the one line; return the copy and the file and line
+    planted, or None and the reason the line was not found."""
     fields = dict(zip(COLUMNS, row))
     work = os.path.join(scratch, "mutant_" + fields["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -123,19 +172,17 @@ def plant(row, source, scratch):
     for folder in COPIED:
         if os.path.isdir(os.path.join(source, folder)):
             shutil.copytree(os.path.join(source, folder), os.path.join(work, folder))
-    path = os.path.join(work, fields["file"])
-    if not os.path.exists(path):
-        return work, None
+    file, index, reason = resolve(row, source)
+    if file is None:
+        return work, None, reason
+    path = os.path.join(work, file)
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = locate(source, fields["file"], lines, int(fields["line"]), fields["old"], row[-1])
-    if index is None:
-        return work, None
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + fields["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    return work, index + 1
+    return work, (file, index + 1), ""
 
 
 def judge(row, opts, tests):
@@ -145,17 +192,16 @@ def judge(row, opts, tests):
     if fields["test"] not in tests:
         return name, "no-test", "test %s is not in the test list" % fields["test"], 0.0
     filelist, _, seed, _ = tests[fields["test"]]
-    work, planted = plant(row, opts.source, opts.scratch)
+    work, planted, gone = plant(row, opts.source, opts.scratch)
     moved = ""
-    if planted is not None and planted != int(fields["line"]):
-        moved = ", line moved to %d" % planted
+    if planted is not None and planted != (fields["file"], int(fields["line"])):
+        moved = ", line moved to %s:%d" % planted
     try:
         if planted is None:
-            return name, "line-gone", "%s:%s no longer holds the table's old text" % (
-                fields["file"], fields["line"]), time.time() - start
+            return name, "line-gone", gone, time.time() - start
 
         # Build the faulted unit alone, so that a compile error is never taken for a kill
-        module = os.path.splitext(os.path.basename(fields["file"]))[0]
+        module = os.path.splitext(os.path.basename(planted[0]))[0]
         build = opts.template.format(list=filelist, top=module, seed=seed, args="", dut=module)
         code, text = run(build, work, os.path.join(opts.outdir, name + ".build.log"),
                          opts.timeout)
@@ -201,6 +247,24 @@ def judge(row, opts, tests):
             shutil.rmtree(work, ignore_errors=True)
 
 
+def show_lines(opts):
+    """Print where each selected row's line is in the working copy; fail on any not found."""
+    rows = read_rows(opts.table, len(COLUMNS))
+    units = set(opts.units.split(",")) if opts.units else None
+    ids = set(opts.only.split(",")) if opts.only else None
+    rows = [r for r in rows if (not units or r[1] in units) and (not ids or r[0] in ids)]
+    failed = 0
+    for row in rows:
+        file, index, reason = resolve(row, os.path.abspath("."))
+        if file is None:
+            failed += 1
+            print("FAIL mutant_%-4s %s" % (row[0], reason))
+        else:
+            print("PASS mutant_%-4s %s:%s is at %s:%d" % (row[0], row[2], row[3], file, index + 1))
+    print("%d rows, %d not found" % (len(rows), failed))
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="mutants/table.tsv")
@@ -211,10 +275,10 @@ def main():
                         help="survivors with an equivalence proof, each with its eqy configuration")
     parser.add_argument("--eqv-timeout", type=int, default=3000)
     parser.add_argument("--tests", default="dv/tests.list")
-    parser.add_argument("--template", required=True)
+    parser.add_argument("--template", required="--lines" not in sys.argv)
     parser.add_argument("--random-start", default="")
     parser.add_argument("--random-module", default="")
-    parser.add_argument("--outdir", required=True)
+    parser.add_argument("--outdir", required="--lines" not in sys.argv)
     parser.add_argument("--scratch", default="",
                         help="folder for the faulted copies, outside the repository")
     parser.add_argument("--jobs", type=int, default=2)
@@ -222,7 +286,11 @@ def main():
     parser.add_argument("--units", default="", help="comma-separated units to run")
     parser.add_argument("--only", default="", help="comma-separated mutant ids to run")
     parser.add_argument("--keep", action="store_true", help="keep the faulted copies")
+    parser.add_argument("--lines", action="store_true",
+                        help="print each row's file and line in the working copy, run nothing")
     opts = parser.parse_args()
+    if opts.lines:
+        return show_lines(opts)
 
     opts.source = os.path.abspath(".")
     opts.outdir = os.path.abspath(opts.outdir)
