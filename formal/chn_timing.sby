@@ -39,6 +39,7 @@ rtl/include/chn_defs.vh ../rtl/include/chn_defs.vh
 rtl/include/chn_regs.vh ../rtl/include/chn_regs.vh
 rtl/chn_timing.v ../rtl/chn_timing.v
 rtl/chn_timing_glob.v ../rtl/chn_timing_glob.v
+rtl/chn_timing_ready.v ../rtl/chn_timing_ready.v
 rtl/chn_timing_bank.v ../rtl/chn_timing_bank.v
 rtl/chn_timing_bus.v ../rtl/chn_timing_bus.v
 rtl/chn_timing_cnt.v ../rtl/chn_timing_cnt.v
@@ -47,6 +48,7 @@ formal/chn_timing_fv.sv chn_timing_fv.sv
 [file files.f]
 rtl/chn_timing.v
 rtl/chn_timing_glob.v
+rtl/chn_timing_ready.v
 rtl/chn_timing_bank.v
 rtl/chn_timing_bus.v
 rtl/chn_timing_cnt.v

@@ -641,7 +641,7 @@ module chn_timing_fv #(
     if (rst_n && !init_q) begin
       i_odd : assert (dut.odd_q == odd_q && (!odd_q || cur_rate == CHN_RATE_1600));
       i_act_age : assert (s_act_any != 0);
-      i_rate : assert (dut.rate_q == cur_rate || !run_q);
+      i_rate : assert (dut.u_ready.rate_q == cur_rate || !run_q);
       i_set : assert (!dut.active_set);
       i_pst : assert (dut.pst_q == pst_q);
       i_spill : assert (dut.spill_q == (s_act_any == 1));

@@ -29,6 +29,7 @@ rtl/chn_timing_cnt.v
 rtl/chn_timing_bus.v
 rtl/chn_timing_bank.v
 rtl/chn_timing_glob.v
+rtl/chn_timing_ready.v
 rtl/chn_timing.v
 rtl/chn_rrb.v
 rtl/chn_phy_wr.v

@@ -1,0 +1,248 @@
+// Timing engine readiness tables
+
+module chn_timing_ready #(
+    parameter integer NUM_BANKS = 16,
+    parameter integer NUM_BANK_GROUPS = 4
+) (
+    clk,
+    rst_n,
+    cur_rate,
+    rate_6400,
+    odd_next,
+    mask_next,
+    pst_next,
+    any_rdy,
+    mrd_rdy,
+    mrw_rdy,
+    zq_rdy,
+    cke_rdy,
+    sr_rdy,
+    fc_rdy,
+    cmdpd_rdy,
+    rrd_rdy,
+    pbr_rdy,
+    faw_rdy,
+    span_rdy,
+    wck_rdy,
+    wck_on_next,
+    bus_lost_next,
+    bus_rd_rdy,
+    bus_wr_rdy,
+    bus_mrr_rdy,
+    bus_slots,
+    rdbg_rdy,
+    wrbg_rdy,
+    open_next,
+    idle_next,
+    closing_next,
+    act_rdy,
+    prech_rdy,
+    busy_rdy,
+    rcd_rdy,
+    pre_rdy,
+    tm_act_ok,
+    tm_rd_ok,
+    tm_wr_ok,
+    tm_pre_ok,
+    tm_refpb_ok,
+    tm_rfm_ok,
+    tm_cmd_ok,
+    tm_phase_mask,
+    tm_bus_idle,
+    tm_data_slots,
+    banks_closed
+);
+
+  `include "chn_defs.vh"
+
+  localparam integer NB = NUM_BANKS;
+  localparam integer NBG = NUM_BANK_GROUPS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CHN_RATE_W-1:0] cur_rate;
+  input wire rate_6400;
+  input wire odd_next;
+  input wire [1:0] mask_next;
+  input wire [CHN_PST_W-1:0] pst_next;
+  input wire [1:0] any_rdy;
+  input wire [1:0] mrd_rdy;
+  input wire [1:0] mrw_rdy;
+  input wire [1:0] zq_rdy;
+  input wire [1:0] cke_rdy;
+  input wire [1:0] sr_rdy;
+  input wire [1:0] fc_rdy;
+  input wire [1:0] cmdpd_rdy;
+  input wire [1:0] rrd_rdy;
+  input wire [1:0] pbr_rdy;
+  input wire [1:0] faw_rdy;
+  input wire [1:0] span_rdy;
+  input wire [1:0] wck_rdy;
+  input wire wck_on_next;
+  input wire bus_lost_next;
+  input wire [1:0] bus_rd_rdy;
+  input wire [1:0] bus_wr_rdy;
+  input wire [1:0] bus_mrr_rdy;
+  input wire [1:0] bus_slots;
+  input wire [2*NBG-1:0] rdbg_rdy;
+  input wire [2*NBG-1:0] wrbg_rdy;
+  input wire [NB-1:0] open_next;
+  input wire [NB-1:0] idle_next;
+  input wire [NB-1:0] closing_next;
+  input wire [2*NB-1:0] act_rdy;
+  input wire [2*NB-1:0] prech_rdy;
+  input wire [2*NB-1:0] busy_rdy;
+  input wire [2*NB-1:0] rcd_rdy;
+  input wire [2*NB-1:0] pre_rdy;
+  output wire [2*NB-1:0] tm_act_ok;
+  output wire [2*NB-1:0] tm_rd_ok;
+  output wire [2*NB-1:0] tm_wr_ok;
+  output wire [2*NB-1:0] tm_pre_ok;
+  output wire [2*NB-1:0] tm_refpb_ok;
+  output wire [2*NB-1:0] tm_rfm_ok;
+  output wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
+  output wire [1:0] tm_phase_mask;
+  output reg tm_bus_idle;
+  output reg [1:0] tm_data_slots;
+  output reg banks_closed;
+
+  integer i;
+
+  // Power state of the next cycle
+  wire st_active = (pst_next == CHN_PST_ACTIVE);
+  wire st_pd = (pst_next == CHN_PST_PD) | (pst_next == CHN_PST_SRPD);
+  wire st_sr = (pst_next == CHN_PST_SR);
+  wire st_ds = (pst_next == CHN_PST_DS);
+
+  // Readiness registers; the first cycle at a new rate was computed for the old one
+  reg [2*NB-1:0] tm_act_ok_q;
+  reg [2*NB-1:0] tm_rd_ok_q;
+  reg [2*NB-1:0] tm_wr_ok_q;
+  reg [2*NB-1:0] tm_pre_ok_q;
+  reg [2*NB-1:0] tm_refpb_ok_q;
+  reg [2*NB-1:0] tm_rfm_ok_q;
+  reg [2*CHN_NUM_CMDS-1:0] tm_cmd_ok_q;
+  reg [1:0] tm_phase_mask_q;
+  reg [CHN_RATE_W-1:0] rate_q;
+  wire rate_changed = (cur_rate != rate_q);
+
+  // Block every command in the first cycle after a rate change
+  assign tm_act_ok = tm_act_ok_q & {2 * NB{~rate_changed}};
+  assign tm_rd_ok = tm_rd_ok_q & {2 * NB{~rate_changed}};
+  assign tm_wr_ok = tm_wr_ok_q & {2 * NB{~rate_changed}};
+  assign tm_pre_ok = tm_pre_ok_q & {2 * NB{~rate_changed}};
+  assign tm_refpb_ok = tm_refpb_ok_q & {2 * NB{~rate_changed}};
+  assign tm_rfm_ok = tm_rfm_ok_q & {2 * NB{~rate_changed}};
+  assign tm_cmd_ok = tm_cmd_ok_q & {2 * CHN_NUM_CMDS{~rate_changed}};
+  assign tm_phase_mask = tm_phase_mask_q & {2{~rate_changed}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_q <= CHN_RATE_6400;
+    end else begin
+      rate_q <= cur_rate;
+    end
+  end
+
+  // Register next-cycle readiness
+  reg [2*NB-1:0] act_ok_next;
+  reg [2*NB-1:0] rd_ok_next;
+  reg [2*NB-1:0] wr_ok_next;
+  reg [2*NB-1:0] pre_ok_next;
+  reg [2*NB-1:0] refpb_ok_next;
+  reg [2*NB-1:0] rfm_ok_next;
+  reg [2*CHN_NUM_CMDS-1:0] cmd_ok_next;
+  reg [CHN_NUM_CMDS-1:0] cmd_ok_ph[0:1];
+  reg [1:0] common;
+  reg [1:0] all_idle;
+  reg [1:0] prea_fit;
+  reg [1:0] rdbg_all;
+  reg [1:0] bus_idle_next;
+  reg [1:0] wck_ready;
+  integer q;
+  integer bg;
+
+  always @(*) begin
+    act_ok_next = {2 * NB{1'b0}};
+    rd_ok_next = {2 * NB{1'b0}};
+    wr_ok_next = {2 * NB{1'b0}};
+    pre_ok_next = {2 * NB{1'b0}};
+    refpb_ok_next = {2 * NB{1'b0}};
+    rfm_ok_next = {2 * NB{1'b0}};
+    for (q = 0; q < 2; q = q + 1) begin
+      cmd_ok_ph[q] = {CHN_NUM_CMDS{1'b0}};
+      common[q] = mask_next[q] & any_rdy[q] & mrd_rdy[q];
+      wck_ready[q] = wck_on_next & wck_rdy[q] & ~bus_lost_next;
+      bus_idle_next[q] = span_rdy[q];
+      all_idle[q] = 1'b1;
+      prea_fit[q] = 1'b1;
+      rdbg_all[q] = 1'b1;
+      for (i = 0; i < NB; i = i + 1) begin
+        bg = (NBG > 1) ? (i / 4) : 0;
+        all_idle[q] = all_idle[q] & idle_next[i] & prech_rdy[q*NB+i] & busy_rdy[q*NB+i];
+        prea_fit[q] = prea_fit[q] & (~(open_next[i] | closing_next[i]) | pre_rdy[q*NB+i]);
+        act_ok_next[q*NB+i] = common[q] & st_active & idle_next[i] & act_rdy[q*NB+i] &
+            prech_rdy[q*NB+i] & busy_rdy[q*NB+i] & rrd_rdy[q] & faw_rdy[q];
+        rd_ok_next[q*NB+i] = common[q] & st_active & open_next[i] & rcd_rdy[q*NB+i] &
+            rdbg_rdy[2*bg+q] & bus_rd_rdy[q] & wck_ready[q];
+        wr_ok_next[q*NB+i] = common[q] & st_active & open_next[i] & rcd_rdy[q*NB+i] &
+            wrbg_rdy[2*bg+q] & bus_wr_rdy[q] & wck_ready[q];
+        pre_ok_next[q*NB+i] = common[q] & st_active & open_next[i] & pre_rdy[q*NB+i];
+        rfm_ok_next[q*NB+i] = common[q] & st_active & idle_next[i] & prech_rdy[q*NB+i] &
+            busy_rdy[q*NB+i];
+        refpb_ok_next[q*NB+i] = rfm_ok_next[q*NB+i] & pbr_rdy[q];
+      end
+      for (i = 0; i < NBG; i = i + 1) begin
+        rdbg_all[q] = rdbg_all[q] & rdbg_rdy[2*i+q];
+      end
+      cmd_ok_ph[q][CHN_CMD_NOP] = mask_next[q];
+      cmd_ok_ph[q][CHN_CMD_PREA] = common[q] & st_active & prea_fit[q];
+      cmd_ok_ph[q][CHN_CMD_REFAB] = common[q] & st_active & all_idle[q];
+      cmd_ok_ph[q][CHN_CMD_MRW] = mask_next[q] & any_rdy[q] & mrw_rdy[q] & (st_active | st_sr);
+      cmd_ok_ph[q][CHN_CMD_MRR] = common[q] & (st_active | st_sr) & rdbg_all[q] &
+          bus_mrr_rdy[q] & ~bus_lost_next;
+      cmd_ok_ph[q][CHN_CMD_CASWS] = common[q] & st_active & ~wck_on_next;
+      cmd_ok_ph[q][CHN_CMD_PDE] = common[q] & cmdpd_rdy[q] & bus_idle_next[q] &
+          (st_active | (st_sr & sr_rdy[q]));
+      cmd_ok_ph[q][CHN_CMD_PDX] = common[q] & st_pd & cke_rdy[q];
+      cmd_ok_ph[q][CHN_CMD_SRE] = common[q] & st_active & all_idle[q] &
+          cmdpd_rdy[q] & bus_idle_next[q];
+      cmd_ok_ph[q][CHN_CMD_SRX] = common[q] & st_sr & sr_rdy[q] & fc_rdy[q];
+      cmd_ok_ph[q][CHN_CMD_DSE] = common[q] & st_sr & sr_rdy[q] & cmdpd_rdy[q];
+      cmd_ok_ph[q][CHN_CMD_DSX] = common[q] & st_ds;
+      cmd_ok_ph[q][CHN_CMD_ZQSTART] = common[q] & st_active;
+      cmd_ok_ph[q][CHN_CMD_ZQLATCH] = common[q] & st_active & zq_rdy[q];
+      cmd_ok_ph[q][CHN_CMD_OSCSTART] = common[q] & st_active & mrw_rdy[q];
+    end
+    cmd_ok_next = {cmd_ok_ph[1], cmd_ok_ph[0]};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tm_act_ok_q <= {2 * NB{1'b0}};
+      tm_rd_ok_q <= {2 * NB{1'b0}};
+      tm_wr_ok_q <= {2 * NB{1'b0}};
+      tm_pre_ok_q <= {2 * NB{1'b0}};
+      tm_refpb_ok_q <= {2 * NB{1'b0}};
+      tm_rfm_ok_q <= {2 * NB{1'b0}};
+      tm_cmd_ok_q <= {2 * CHN_NUM_CMDS{1'b0}};
+      tm_phase_mask_q <= 2'b00;
+      tm_bus_idle <= 1'b1;
+      tm_data_slots <= 2'b00;
+      banks_closed <= 1'b1;
+    end else begin
+      tm_act_ok_q <= act_ok_next;
+      tm_rd_ok_q <= rd_ok_next;
+      tm_wr_ok_q <= wr_ok_next;
+      tm_pre_ok_q <= pre_ok_next;
+      tm_refpb_ok_q <= refpb_ok_next;
+      tm_rfm_ok_q <= rfm_ok_next;
+      tm_cmd_ok_q <= cmd_ok_next;
+      tm_phase_mask_q <= mask_next;
+      tm_bus_idle <= bus_idle_next[0];
+      tm_data_slots <= {bus_slots[1] & rate_6400, bus_slots[0] & ~odd_next};
+      banks_closed <= ~|(open_next | closing_next);
+    end
+  end
+
+endmodule
