@@ -1,6 +1,6 @@
 # No issued command breaks a programmed timing, power-state or data-bus slot rule
-# Unbounded proofs by k-induction at each rate with two banks; rate and timing set fixed
-# after reset
+# Unbounded proofs by k-induction at each rate with two banks in different bank groups; rate
+# and timing set fixed after reset
 [tasks]
 prove_6400 prove
 prove_3200 prove
@@ -20,10 +20,10 @@ prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
-prove_6400: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2 -G RATE=0
-prove_3200: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2 -G RATE=1
-prove_1600: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2 -G RATE=2
-cover: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2
+prove_6400: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2 -G BANK_STEP=4 -G RATE=0
+prove_3200: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2 -G BANK_STEP=4 -G RATE=1
+prove_1600: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2 -G BANK_STEP=4 -G RATE=2
+cover: read_slang -I rtl/include -f files.f formal/chn_timing_fv.sv --top chn_timing_fv -G NUM_BANKS=2 -G BANK_STEP=4
 prep -top chn_timing_fv
 flatten
 memory_map

@@ -2,6 +2,7 @@
 
 module chn_timing_fv #(
     parameter integer NUM_BANKS = 2,
+    parameter integer BANK_STEP = 1,
     parameter integer RATE = -1,
     parameter integer PAR_MAX = 15,
     parameter integer LAT_MAX = 15,
@@ -23,7 +24,7 @@ module chn_timing_fv #(
   `include "chn_regs.vh"
 
   localparam integer NB = NUM_BANKS;
-  localparam integer NBG = (NB > 4) ? (NB / 4) : 1;
+  localparam integer NBG = (NB - 1) * BANK_STEP / 4 + 1;
   localparam integer BI_W = (NB > 1) ? $clog2(NB) : 1;
   localparam integer EW = 6;
   localparam [EW-1:0] SAT = {EW{1'b1}};
@@ -62,7 +63,8 @@ module chn_timing_fv #(
   wire [2*CHN_CD_W-1:0] iss_cd;
 
   chn_timing #(
-      .NUM_BANKS(NB)
+      .NUM_BANKS(NB),
+      .BANK_STEP(BANK_STEP)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -191,6 +193,7 @@ module chn_timing_fv #(
   wire [CHN_CMD_W-1:0] cmd[0:1];
   wire [CHN_BANK_W-1:0] bank_full[0:1];
   wire [BI_W-1:0] bank[0:1];
+  wire [CHN_BG_W-1:0] group[0:1];
   wire [1:0] ap;
   wire [1:0] bl16;
   wire [CHN_MA_W-1:0] ma[0:1];
@@ -201,7 +204,9 @@ module chn_timing_fv #(
       assign v[gq] = cd[CHN_CD_V] & (cd[CHN_CD_CMD+:CHN_CMD_W] != CHN_CMD_NOP);
       assign cmd[gq] = cd[CHN_CD_CMD+:CHN_CMD_W];
       assign bank_full[gq] = cd[CHN_CD_BANK+:CHN_BANK_W];
-      assign bank[gq] = cd[CHN_CD_BANK+:BI_W];
+      wire [CHN_BANK_W-1:0] index = cd[CHN_CD_BANK+:CHN_BANK_W] / BANK_STEP;
+      assign bank[gq] = index[BI_W-1:0];
+      assign group[gq] = cd[CHN_CD_BANK+CHN_BA_W+:CHN_BG_W];
       assign ap[gq] = cd[CHN_CD_AP];
       assign bl16[gq] = cd[CHN_CD_BL16];
       assign ma[gq] = cd[CHN_CD_MA+:CHN_MA_W];
@@ -236,7 +241,8 @@ module chn_timing_fv #(
       endcase
       if (v[q]) begin
         assume (ready[q]);
-        if (is_bank_cmd(cmd[q])) assume (bank_full[q] < NB);
+        if (is_bank_cmd(cmd[q]))
+          assume (bank_full[q] / BANK_STEP < NB && bank_full[q] % BANK_STEP == 0);
       end
     end
     if (v[0] && v[1]) begin
@@ -452,7 +458,7 @@ module chn_timing_fv #(
             a_wck_on : assert (wck_live_q && tm_wck_on);
             for (c = 0; c < NBG; c = c + 1) begin
               if (cmd[P] == CHN_CMD_RD) begin
-                if (NBG == 1 || c == bank[P] / 4) begin
+                if (c == group[P]) begin
                   assert (el(s_rd_bg[c], 1'b0, P) >= t_ccdl);
                   assert (el(s_wr_bg[c], 1'b0, P) >= t_wtrl);
                 end else begin
@@ -460,7 +466,7 @@ module chn_timing_fv #(
                   assert (el(s_wr_bg[c], 1'b0, P) >= t_wtrs);
                 end
               end else begin
-                if (NBG == 1 || c == bank[P] / 4) begin
+                if (c == group[P]) begin
                   assert (el(s_wr_bg[c], 1'b0, P) >= t_ccdl);
                 end else begin
                   assert (el(s_wr_bg[c], 1'b0, P) >= t_ccds);
@@ -576,8 +582,8 @@ module chn_timing_fv #(
         s_rfm[b] <= nxt(s_rfm[b], at_bank(CHN_CMD_RFMPB, b), step);
       end
       for (b = 0; b < NBG; b = b + 1) begin
-        s_rd_bg[b] <= nxt(s_rd_bg[b], rd_at & {bank[1] / 4 == b, bank[0] / 4 == b}, step);
-        s_wr_bg[b] <= nxt(s_wr_bg[b], wr_at & {bank[1] / 4 == b, bank[0] / 4 == b}, step);
+        s_rd_bg[b] <= nxt(s_rd_bg[b], rd_at & {group[1] == b, group[0] == b}, step);
+        s_wr_bg[b] <= nxt(s_wr_bg[b], wr_at & {group[1] == b, group[0] == b}, step);
       end
       // Keep the ages of the last four ACTs, youngest first
       if (|act_at) begin
@@ -742,6 +748,12 @@ module chn_timing_fv #(
       c_rd_after_wr_slot :
       cover (v[0] && cmd[0] == CHN_CMD_RD && occ_dev_q != 0 && l_rl > l_wl + 2);
       c_cmd_after_dsx : cover (v[0] && pst_q == CHN_PST_SR && s_dsx == t_xdsm && t_xdsm != 0);
+      c_rd_other_group_at_tccds :
+      cover (v[0] && cmd[0] == CHN_CMD_RD && NBG > 1 && t_ccds > 1 && t_ccds < t_ccdl &&
+             s_rd_bg[group[0]^1] == t_ccds);
+      c_rd_other_group_at_twtrs :
+      cover (v[0] && cmd[0] == CHN_CMD_RD && NBG > 1 && t_wtrs > 1 && t_wtrs < t_wtrl &&
+             s_wr_bg[group[0]^1] == t_wtrs);
     end
   end
 

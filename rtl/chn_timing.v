@@ -1,7 +1,8 @@
 // Timing engine
 
 module chn_timing #(
-    parameter integer NUM_BANKS = 16
+    parameter integer NUM_BANKS = 16,
+    parameter integer BANK_STEP = 1
 ) (
     clk,
     rst_n,
@@ -35,7 +36,8 @@ module chn_timing #(
   `include "chn_regs.vh"
 
   localparam integer NB = NUM_BANKS;
-  localparam integer NBG = (NB > 4) ? (NB / 4) : 1;
+  // Bank b answers to bank address b * BANK_STEP
+  localparam integer NBG = (NB - 1) * BANK_STEP / 4 + 1;
   localparam integer W = CHN_TP_W + 1;
   localparam integer WL_ANY = CHN_TP_W + 5;
   localparam integer TP_RDSPAN = CHN_TP_NUM;
@@ -583,7 +585,7 @@ module chn_timing #(
       wire [1:0] pr_rdy;
 
       chn_timing_bank #(
-          .BANK_ID(b),
+          .BANK_ID(b * BANK_STEP),
           .W(W)
       ) u_bank (
           .clk(clk),
@@ -655,6 +657,7 @@ module chn_timing #(
   // Readiness tables of the next cycle
   chn_timing_ready #(
       .NUM_BANKS(NB),
+      .BANK_STEP(BANK_STEP),
       .NUM_BANK_GROUPS(NBG)
   ) u_ready (
       .clk(clk),
@@ -685,14 +688,14 @@ module chn_timing #(
       .bus_slots(bus_slots),
       .rdbg_rdy(rdbg_rdy),
       .wrbg_rdy(wrbg_rdy),
-      .open_next(open_next),
-      .idle_next(idle_next),
-      .closing_next(closing_next),
-      .act_rdy(act_rdy),
-      .prech_rdy(prech_rdy),
-      .busy_rdy(busy_rdy),
-      .rcd_rdy(rcd_rdy),
-      .pre_rdy(pre_rdy),
+      .bank_open_next(open_next),
+      .bank_idle_next(idle_next),
+      .bank_closing_next(closing_next),
+      .bank_act_rdy(act_rdy),
+      .bank_prech_rdy(prech_rdy),
+      .bank_busy_rdy(busy_rdy),
+      .bank_rcd_rdy(rcd_rdy),
+      .bank_pre_rdy(pre_rdy),
       .tm_act_ok(tm_act_ok),
       .tm_rd_ok(tm_rd_ok),
       .tm_wr_ok(tm_wr_ok),

@@ -2,6 +2,7 @@
 
 module chn_timing_ready #(
     parameter integer NUM_BANKS = 16,
+    parameter integer BANK_STEP = 1,
     parameter integer NUM_BANK_GROUPS = 4
 ) (
     clk,
@@ -32,14 +33,14 @@ module chn_timing_ready #(
     bus_slots,
     rdbg_rdy,
     wrbg_rdy,
-    open_next,
-    idle_next,
-    closing_next,
-    act_rdy,
-    prech_rdy,
-    busy_rdy,
-    rcd_rdy,
-    pre_rdy,
+    bank_open_next,
+    bank_idle_next,
+    bank_closing_next,
+    bank_act_rdy,
+    bank_prech_rdy,
+    bank_busy_rdy,
+    bank_rcd_rdy,
+    bank_pre_rdy,
     tm_act_ok,
     tm_rd_ok,
     tm_wr_ok,
@@ -55,7 +56,9 @@ module chn_timing_ready #(
 
   `include "chn_defs.vh"
 
-  localparam integer NB = NUM_BANKS;
+  // Tables run over bank addresses, so that bank groups follow from the address
+  localparam integer NB = (NUM_BANKS - 1) * BANK_STEP + 1;
+  localparam integer NK = NUM_BANKS;
   localparam integer NBG = NUM_BANK_GROUPS;
 
   input wire clk;
@@ -86,20 +89,20 @@ module chn_timing_ready #(
   input wire [1:0] bus_slots;
   input wire [2*NBG-1:0] rdbg_rdy;
   input wire [2*NBG-1:0] wrbg_rdy;
-  input wire [NB-1:0] open_next;
-  input wire [NB-1:0] idle_next;
-  input wire [NB-1:0] closing_next;
-  input wire [2*NB-1:0] act_rdy;
-  input wire [2*NB-1:0] prech_rdy;
-  input wire [2*NB-1:0] busy_rdy;
-  input wire [2*NB-1:0] rcd_rdy;
-  input wire [2*NB-1:0] pre_rdy;
-  output wire [2*NB-1:0] tm_act_ok;
-  output wire [2*NB-1:0] tm_rd_ok;
-  output wire [2*NB-1:0] tm_wr_ok;
-  output wire [2*NB-1:0] tm_pre_ok;
-  output wire [2*NB-1:0] tm_refpb_ok;
-  output wire [2*NB-1:0] tm_rfm_ok;
+  input wire [NK-1:0] bank_open_next;
+  input wire [NK-1:0] bank_idle_next;
+  input wire [NK-1:0] bank_closing_next;
+  input wire [2*NK-1:0] bank_act_rdy;
+  input wire [2*NK-1:0] bank_prech_rdy;
+  input wire [2*NK-1:0] bank_busy_rdy;
+  input wire [2*NK-1:0] bank_rcd_rdy;
+  input wire [2*NK-1:0] bank_pre_rdy;
+  output wire [2*NK-1:0] tm_act_ok;
+  output wire [2*NK-1:0] tm_rd_ok;
+  output wire [2*NK-1:0] tm_wr_ok;
+  output wire [2*NK-1:0] tm_pre_ok;
+  output wire [2*NK-1:0] tm_refpb_ok;
+  output wire [2*NK-1:0] tm_rfm_ok;
   output wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
   output wire [1:0] tm_phase_mask;
   output reg tm_bus_idle;
@@ -107,6 +110,8 @@ module chn_timing_ready #(
   output reg banks_closed;
 
   integer i;
+  genvar a;
+  genvar p;
 
   // Power state of the next cycle
   wire st_active = (pst_next == CHN_PST_ACTIVE);
@@ -126,13 +131,54 @@ module chn_timing_ready #(
   reg [CHN_RATE_W-1:0] rate_q;
   wire rate_changed = (cur_rate != rate_q);
 
-  // Block every command in the first cycle after a rate change
-  assign tm_act_ok = tm_act_ok_q & {2 * NB{~rate_changed}};
-  assign tm_rd_ok = tm_rd_ok_q & {2 * NB{~rate_changed}};
-  assign tm_wr_ok = tm_wr_ok_q & {2 * NB{~rate_changed}};
-  assign tm_pre_ok = tm_pre_ok_q & {2 * NB{~rate_changed}};
-  assign tm_refpb_ok = tm_refpb_ok_q & {2 * NB{~rate_changed}};
-  assign tm_rfm_ok = tm_rfm_ok_q & {2 * NB{~rate_changed}};
+  // Bank state by address, with an idle, closed bank at an address between two banks
+  wire [NB-1:0] open_next;
+  wire [NB-1:0] idle_next;
+  wire [NB-1:0] closing_next;
+  wire [2*NB-1:0] act_rdy;
+  wire [2*NB-1:0] prech_rdy;
+  wire [2*NB-1:0] busy_rdy;
+  wire [2*NB-1:0] rcd_rdy;
+  wire [2*NB-1:0] pre_rdy;
+
+  // Map banks to addresses, and block every command in the first cycle after a rate change
+  generate
+    for (a = 0; a < NB; a = a + 1) begin : g_addr
+      if (a % BANK_STEP == 0) begin : g_bank
+        assign open_next[a] = bank_open_next[a/BANK_STEP];
+        assign idle_next[a] = bank_idle_next[a/BANK_STEP];
+        assign closing_next[a] = bank_closing_next[a/BANK_STEP];
+        for (p = 0; p < 2; p = p + 1) begin : g_phase
+          assign act_rdy[p*NB+a] = bank_act_rdy[p*NK+a/BANK_STEP];
+          assign prech_rdy[p*NB+a] = bank_prech_rdy[p*NK+a/BANK_STEP];
+          assign busy_rdy[p*NB+a] = bank_busy_rdy[p*NK+a/BANK_STEP];
+          assign rcd_rdy[p*NB+a] = bank_rcd_rdy[p*NK+a/BANK_STEP];
+          assign pre_rdy[p*NB+a] = bank_pre_rdy[p*NK+a/BANK_STEP];
+          assign tm_act_ok[p*NK+a/BANK_STEP] = tm_act_ok_q[p*NB+a] & ~rate_changed;
+          assign tm_rd_ok[p*NK+a/BANK_STEP] = tm_rd_ok_q[p*NB+a] & ~rate_changed;
+          assign tm_wr_ok[p*NK+a/BANK_STEP] = tm_wr_ok_q[p*NB+a] & ~rate_changed;
+          assign tm_pre_ok[p*NK+a/BANK_STEP] = tm_pre_ok_q[p*NB+a] & ~rate_changed;
+          assign tm_refpb_ok[p*NK+a/BANK_STEP] = tm_refpb_ok_q[p*NB+a] & ~rate_changed;
+          assign tm_rfm_ok[p*NK+a/BANK_STEP] = tm_rfm_ok_q[p*NB+a] & ~rate_changed;
+        end
+      end else begin : g_gap
+        assign open_next[a] = 1'b0;
+        assign idle_next[a] = 1'b1;
+        assign closing_next[a] = 1'b0;
+        assign act_rdy[a] = 1'b0;
+        assign act_rdy[NB+a] = 1'b0;
+        assign prech_rdy[a] = 1'b1;
+        assign prech_rdy[NB+a] = 1'b1;
+        assign busy_rdy[a] = 1'b1;
+        assign busy_rdy[NB+a] = 1'b1;
+        assign rcd_rdy[a] = 1'b0;
+        assign rcd_rdy[NB+a] = 1'b0;
+        assign pre_rdy[a] = 1'b0;
+        assign pre_rdy[NB+a] = 1'b0;
+      end
+    end
+  endgenerate
+
   assign tm_cmd_ok = tm_cmd_ok_q & {2 * CHN_NUM_CMDS{~rate_changed}};
   assign tm_phase_mask = tm_phase_mask_q & {2{~rate_changed}};
 

@@ -2,6 +2,7 @@
 
 module chn_timing_formal_chk #(
     parameter int NUM_BANKS = 16,
+    parameter int BANK_STEP = 1,
     parameter int NV = 38
 ) (
     clk,
@@ -16,7 +17,7 @@ module chn_timing_formal_chk #(
 
   localparam int NB = NUM_BANKS;
   localparam int BI_W = (NB > 1) ? $clog2(NB) : 1;
-  localparam int NBG = (NB > 4) ? (NB / 4) : 1;
+  localparam int NBG = (NB - 1) * BANK_STEP / 4 + 1;
   localparam longint NEVER = -64'sd1000000;
 
   input logic clk;
@@ -69,7 +70,7 @@ module chn_timing_formal_chk #(
       v[q] = iss_cd[q*CHN_CD_W+CHN_CD_V] &&
           (iss_cd[q*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] != CHN_CMD_NOP);
       cmd[q] = iss_cd[q*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W];
-      bank[q] = iss_cd[q*CHN_CD_W+CHN_CD_BANK+:BI_W];
+      bank[q] = BI_W'(iss_cd[q*CHN_CD_W+CHN_CD_BANK+:CHN_BANK_W] / BANK_STEP);
       ap[q] = iss_cd[q*CHN_CD_W+CHN_CD_AP];
       bl16[q] = iss_cd[q*CHN_CD_W+CHN_CD_BL16];
       ma[q] = iss_cd[q*CHN_CD_W+CHN_CD_MA+:CHN_MA_W];
@@ -77,7 +78,7 @@ module chn_timing_formal_chk #(
   end
 
   function automatic int bg_of(input int b);
-    return (NBG > 1) ? (b / 4) : 0;
+    return b * BANK_STEP / 4;
   endfunction
 
   function automatic logic is_bank_cmd(input logic [CHN_CMD_W-1:0] c);
@@ -561,6 +562,7 @@ endmodule
 
 bind chn_timing chn_timing_formal_chk #(
     .NUM_BANKS(NUM_BANKS),
+    .BANK_STEP(BANK_STEP),
     .NV(NV)
 ) u_timing_formal_chk (
     .clk(clk),
