@@ -2667,9 +2667,17 @@ has seen booked.
      - 1600 MT/s
      - k-induction, 4 steps
 
-With two banks all banks lie in one bank group, so these proofs do not reach
-tCCD_S and tWTR_S. Those two rules are checked only by the bound checker in
-the simulator, at 16 banks. Every proof holds these settings:
+The two banks sit at bank addresses 0 and 4, which lie in different bank
+groups. Each proof therefore checks tCCD_L and tWTR_L between column commands
+to one bank group, and tCCD_S and tWTR_S between column commands to different
+bank groups. The timing engine takes the bank-address step between its banks
+as a parameter (``BANK_STEP``), which is 1 in both shipped builds and 4 in
+these proofs. The engine, the harness and the bound checker each take the bank
+group of a command from its bank address. Two banks of one bank group do not
+occur in these proofs, and the bound checker checks that case in the simulator
+at 16 banks. The cover run reaches a RD at exactly tCCD_S after a RD, and at
+exactly tWTR_S after a WR, of the other bank group. Every proof holds these
+settings:
 
 - Each timing parameter lies in 0 to 15 CK, RL, WL, PHYRDEN and PHYWRDATA in
   0 to 15 CK, tXDSM in 0 to 3 units of 16 CK and PWR_WCK_IDLE in 0 to 7
