@@ -5,10 +5,15 @@ import argparse
 import re
 import os
 import shlex
-import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from job_slots import Slots, read_durations, run_measured, run_ordered  # noqa: E402
+
+# Seconds assumed for a test that the durations table does not list
+TOP_ESTIMATE = 60.0
+UNIT_ESTIMATE = 20.0
 
 
 def read_list(path):
@@ -61,16 +66,17 @@ def run_one(test, template, outdir, timeout, start_template, module_template):
     command = template.format(list=filelist, top=top, seed=seed, args=args, dut="chn_dmc")
     log_path = os.path.join(outdir, name + ".log")
     start = time.time()
-    try:
-        with open(log_path, "w") as log:
-            proc = subprocess.run(shlex.split(command), stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-        code = proc.returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
+    with open(log_path, "w") as log:
+        code, cpu = run_measured(shlex.split(command), log, timeout)
     with open(log_path, errors="replace") as log:
         text = log.read()
-    return name, test_passed(code, text), code, time.time() - start, log_path
+    return name, test_passed(code, text), code, time.time() - start, cpu, log_path
+
+
+def estimate(test, durations):
+    """Last known seconds of a test, or a guess by its testbench."""
+    guess = TOP_ESTIMATE if test[2] == "tb_top" else UNIT_ESTIMATE
+    return durations.get(test[0], guess)
 
 
 def main():
@@ -96,23 +102,36 @@ def main():
         return 1
     known = read_known(opts.known)
 
-    print("running %d tests on %d jobs" % (len(tests), opts.jobs), flush=True)
+    # Longest first by the durations table, so that no long test starts last
+    durations = read_durations()
+    tests.sort(key=lambda t: -estimate(t, durations))
+    slots = Slots(opts.jobs)
+    print("running %d tests on %s, longest first" % (
+        len(tests), "the shared job pool" if slots.shared else "%d jobs" % opts.jobs), flush=True)
     failed = passed = known_failed = 0
-    with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        for name, ok, code, seconds, log in pool.map(
-                lambda t: run_one(t, opts.template, opts.outdir, opts.timeout, opts.random_start,
-                                 opts.random_module), tests):
-            if ok:
-                passed += 1
-                print("PASS        %-28s %6.1f s" % (name, seconds), flush=True)
-            elif name in known:
-                known_failed += 1
-                print("KNOWN-FAIL  %-28s %6.1f s  exit %s  (%s) log %s"
-                      % (name, seconds, code, known[name], log), flush=True)
-            else:
-                failed += 1
-                print("FAIL        %-28s %6.1f s  exit %s  log %s" % (name, seconds, code, log),
-                      flush=True)
+    started = time.time()
+    cpu_total = 0.0
+    measured = []
+    for name, ok, code, seconds, cpu, log in run_ordered(
+            slots, tests, lambda t: run_one(t, opts.template, opts.outdir, opts.timeout,
+                                            opts.random_start, opts.random_module)):
+        cpu_total += cpu
+        measured.append("%s %.0f\n" % (name, cpu))
+        times = "%6.1f s %6.1f cpu s" % (seconds, cpu)
+        if ok:
+            passed += 1
+            print("PASS        %-28s %s" % (name, times), flush=True)
+        elif name in known:
+            known_failed += 1
+            print("KNOWN-FAIL  %-28s %s  exit %s  (%s) log %s"
+                  % (name, times, code, known[name], log), flush=True)
+        else:
+            failed += 1
+            print("FAIL        %-28s %s  exit %s  log %s" % (name, times, code, log), flush=True)
+    with open(os.path.join(opts.outdir, "durations.tsv"), "w") as handle:
+        handle.write("".join(sorted(measured)))
+    print("test: %.0f cpu s in %d tests, %.0f s wall" % (cpu_total, len(tests),
+                                                      time.time() - started))
     if known_failed:
         print("%d known failures, listed as known issues in the README" % known_failed)
     print("%d passed, %d failed" % (passed, failed))

@@ -10,23 +10,23 @@ out="$(cd "$out" && pwd)"
 jobs="${FORMAL_JOBS:-$(nproc 2>/dev/null || echo 2)}"
 limit="${FORMAL_TIMEOUT:-1800}"
 
-# Proof name, sby file and task
+# Proof name, sby file and task, the longest first so that no long proof starts last
 proofs=(
   "cmdq_bmc16 chn_cmdq.sby bmc"
   "cmdq_one_port_bmc16 chn_cmdq.sby bmc_one_port"
+  "refresh_limit2 chn_refresh.sby prove_limit2"
   "timing_6400 chn_timing.sby prove_6400"
+  "refresh_cover chn_refresh.sby cover"
+  "timing_cover chn_timing.sby cover"
   "timing_3200 chn_timing.sby prove_3200"
   "timing_1600 chn_timing.sby prove_1600"
   "refresh chn_refresh.sby prove_limit1"
-  "refresh_limit2 chn_refresh.sby prove_limit2"
+  "cmdq_cover chn_cmdq.sby cover"
   "regulator_small chn_regulator.sby prove_small"
   "regulator_large chn_regulator.sby prove_large"
   "regulator_stale chn_regulator.sby prove_stale"
   "regulator_cover chn_regulator.sby cover"
   "regulator_stale_cover chn_regulator.sby cover_stale"
-  "refresh_cover chn_refresh.sby cover"
-  "cmdq_cover chn_cmdq.sby cover"
-  "timing_cover chn_timing.sby cover"
 )
 
 # Run one proof; a wall-clock limit, an error or an undecided result is a failure
@@ -41,27 +41,42 @@ run_one() {
   if [ "$rc" -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$out/$name.log"; then
     status="PASS"
   fi
-  echo "$status $name $((SECONDS - start))s" > "$out/$name.result"
-  echo "formal: done $name, $status in $((SECONDS - start)) s"
+  # Read the CPU ticks of this subshell's finished children
+  local self=$BASHPID cpu
+  cpu=$(awk '{print $16 + $17}' "/proc/$self/stat")
+  cpu=$((cpu / $(getconf CLK_TCK)))
+  echo "$status $name $((SECONDS - start))s ${cpu}cpu" > "$out/$name.result"
+  echo "formal: done $name, $status in $((SECONDS - start)) s, $cpu cpu s"
 }
 
-echo "formal: ${#proofs[@]} proofs, $jobs at a time, results in $out"
-running=0
+# Each proof holds a slot of the shared job pool when CI names one, else one of its own count
+if [ -n "${JOB_POOL:-}" ]; then
+  exec 9<> "$JOB_POOL"
+  echo "formal: ${#proofs[@]} proofs on the shared job pool, results in $out"
+else
+  rm -f "$out/slots"
+  mkfifo "$out/slots"
+  exec 9<> "$out/slots"
+  for ((i = 0; i < jobs; i++)); do printf + >&9; done
+  echo "formal: ${#proofs[@]} proofs, $jobs at a time, results in $out"
+fi
 for p in "${proofs[@]}"; do
   set -- $p
+  IFS= read -r -n 1 -u 9 token
   echo "formal: start $1"
-  run_one "$1" "$2" "$3" &
-  running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
+  { run_one "$1" "$2" "$3"; printf %s "$token" >&9; } &
 done
 wait
 
 # Summarize in the listed order
 passed=0
 failed=0
+cpu_total=0
+for p in "${proofs[@]}"; do
+  set -- $p
+  [ -f "$out/$1.result" ] && cpu_total=$((cpu_total + $(sed -n 's/.* \([0-9]*\)cpu$/\1/p' "$out/$1.result")))
+done
+echo "formal: $cpu_total cpu s in ${#proofs[@]} proofs"
 for p in "${proofs[@]}"; do
   set -- $p
   if [ -f "$out/$1.result" ] && grep -q "^PASS " "$out/$1.result"; then
