@@ -3,27 +3,32 @@
 
 import argparse
 import functools
+import heapq
 import os
 import pathlib
 import re
 import shlex
+import shutil
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from job_slots import Slots, read_durations, run_measured  # noqa: E402
 from run_tests import read_known, read_list, test_passed  # noqa: E402
 
 TARGET = 90.0
 TIMEOUT = 3600
 log = functools.partial(print, flush=True)
 
+VERILATE = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
+            "--coverage-user", "--x-assign", "unique", "--x-initial", "unique",
+            "--timescale", "1ns/1ps", "rtl/lint/waivers.vlt"]
+
 # Compile unoptimized, because the top-level testbench becomes C++ functions that the
 # compiler takes most of an hour to optimize
-BUILD = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-         "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
-         "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0", "rtl/lint/waivers.vlt"]
+OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 
 # Testbench files count for their cover points only, and the simulator's own package not at all
 CONFIG = """`verilator_config
@@ -40,15 +45,12 @@ lint_off -rule UNOPTFLAT -file "*rtl/chn_timing.v"
 """
 
 
-def run(command, log_path, timeout):
-    with open(log_path, "w") as handle:
+def run(command, log_path, timeout, mode="w"):
+    """Run a command into its log; return its exit code and its CPU seconds."""
+    with open(log_path, mode) as handle:
         handle.write("$ %s\n" % " ".join(map(shlex.quote, command)))
         handle.flush()
-        try:
-            return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            return "timeout"
+        return run_measured(command, handle, timeout)
 
 
 def read_waivers(path):
@@ -116,40 +118,136 @@ def main():
             refused.append((name, filelist, False, None))
             continue
         models.setdefault((filelist, top) + build, []).append((name, filelist, plusargs))
-    log("coverage: %d tests on %d models, %d jobs" % (sum(map(len, models.values())),
-                                                      len(models), opts.jobs))
+    log("coverage: %d tests on %d models" % (sum(map(len, models.values())), len(models)))
 
     def run_test(folder, name, filelist, plusargs):
         data, test_log = (os.path.join(outdir, name + suffix) for suffix in (".dat", ".log"))
         if os.path.exists(data):
             os.remove(data)
         start = time.time()
-        code = run([folder + "/Vtb"] + plusargs + ["+verilator+coverage+file+" + data],
-                   test_log, TIMEOUT)
+        code, cpu = run([folder + "/Vtb"] + plusargs + ["+verilator+coverage+file+" + data],
+                        test_log, TIMEOUT)
         with open(test_log, errors="replace") as handle:
             ok = test_passed(code, handle.read()) and os.path.exists(data)
-        log("%s verilator_%s %.0f s" % ("PASS" if ok else "FAIL", name, time.time() - start))
+        log("%s verilator_%s %.0f s %.0f cpu s" % ("PASS" if ok else "FAIL", name,
+                                                   time.time() - start, cpu))
+        cpu_seconds["verilator_" + name] = cpu
         return name, filelist, ok, data
 
-    def compile_model(key):
-        folder = os.path.join(outdir, "model_%s_%d" % (key[1], sorted(models).index(key)))
-        start = time.time()
-        code = run(BUILD + ["-j", str(opts.jobs), config, "-f", key[0], "--top-module", key[1],
-                            "-Mdir", folder, "-o", "Vtb"] + list(key[2:]), folder + ".log",
-                   TIMEOUT)
-        log("coverage: built %s in %.0f s%s" % (folder, time.time() - start,
-                                                 ", exit %s" % code if code else ""))
-        if code != 0:
-            return [(name, filelist, False, None) for name, filelist, _ in models[key]]
-        return [runs.submit(run_test, folder, *test) for test in models[key]]
+    # Every model is built with the same options, so that a model reuses the objects of
+    # Verilator's own library that an earlier model compiled
+    runtime = os.path.join(outdir, "runtime")
+    shutil.rmtree(runtime, ignore_errors=True)
+    os.makedirs(runtime)
+    runtime_lock = threading.Lock()
 
-    # Build the models with the most tests first, and run each test once its model is built
-    with ThreadPoolExecutor(max(1, opts.jobs // 2)) as compiles, \
-            ThreadPoolExecutor(opts.jobs) as runs:
-        pending = [compiles.submit(compile_model, key)
-                   for key in sorted(models, key=lambda key: -len(models[key]))]
-        ran = refused + [test if isinstance(test, tuple) else test.result()
-                         for future in pending for test in future.result()]
+    def share_runtime(source, target):
+        with runtime_lock:
+            for path in pathlib.Path(source).glob("verilated*.o"):
+                if not os.path.exists(os.path.join(target, path.name)):
+                    os.link(path, os.path.join(target, path.name))
+
+    # Verilate on one slot, then compile the C++ on as many slots as are free
+    def compile_model(key, folder):
+        start = time.time()
+        code, cpu = run(VERILATE + [config, "-f", key[0], "--top-module", key[1], "-Mdir", folder,
+                                    "-o", "Vtb"] + list(key[2:]), folder + ".log", TIMEOUT)
+        extra = []
+        while code == 0 and len(extra) + 1 < opts.jobs:
+            token = slots.try_take()
+            if token is None:
+                break
+            extra.append(token)
+        if code == 0:
+            share_runtime(runtime, folder)
+            code, compile_cpu = run(["make", "-C", folder, "-f", "V%s.mk" % key[1],
+                                     "-j", str(len(extra) + 1)] + OPT, folder + ".log", TIMEOUT,
+                                    "a")
+            cpu += compile_cpu
+        for token in extra:
+            slots.give(token)
+        if code == 0:
+            share_runtime(folder, runtime)
+        cpu_seconds[model_name(key)] = cpu
+        log("coverage: built %s in %.0f s on %d jobs, %.0f cpu s%s" % (
+            folder, time.time() - start, len(extra) + 1, cpu, ", exit %s" % code if code else ""))
+        return code == 0
+
+    # One queue of builds and runs, the longest first by the durations table. A build ranks
+    # by itself and its runs together, and its runs join the queue once it is done.
+    def model_name(key):
+        return "model:" + ":".join(key)
+
+    def estimate(name, guess):
+        return durations.get(name, guess)
+
+    def guess(filelist):
+        return 60.0 if filelist in tops_of_builds else 20.0
+
+    def work(job, token):
+        try:
+            if job[0] == "build":
+                key, folder = job[1:]
+                try:
+                    built = compile_model(key, folder)
+                except Exception as error:
+                    log("coverage: building %s stopped: %s" % (folder, error))
+                    built = False
+                with queue:
+                    for test in models[key]:
+                        if built:
+                            name = test[0]
+                            heapq.heappush(ready, (-estimate("verilator_" + name, guess(test[1])),
+                                                   name, ("run", folder, test)))
+                        else:
+                            ran.append((test[0], test[1], False, None))
+                            total[0] -= 1
+            else:
+                try:
+                    result = run_test(job[1], *job[2])
+                except Exception as error:
+                    log("FAIL verilator_%s stopped: %s" % (job[2][0], error))
+                    result = (job[2][0], job[2][1], False, None)
+                with queue:
+                    ran.append(result)
+        finally:
+            slots.give(token)
+            with queue:
+                queue.notify_all()
+
+    durations = read_durations()
+    tops_of_builds = [entry.split("=", 1)[1] for entry in opts.build]
+    slots = Slots(opts.jobs)
+    queue = threading.Condition()
+    cpu_seconds = {}
+    ran, ready, workers = list(refused), [], []
+    for index, key in enumerate(sorted(models)):
+        chain = sum(estimate("verilator_" + test[0], guess(key[0])) for test in models[key])
+        chain += estimate(model_name(key), 300.0 if key[0] in tops_of_builds else 100.0)
+        folder = os.path.join(outdir, "model_%s_%d" % (key[1], index))
+        heapq.heappush(ready, (-chain, model_name(key), ("build", key, folder)))
+    total = [len(models) + sum(map(len, models.values()))]
+    launched = 0
+    while True:
+        with queue:
+            while not ready and launched < total[0]:
+                queue.wait()
+            if launched >= total[0]:
+                break
+        token = slots.take()
+        with queue:
+            job = heapq.heappop(ready)[2]
+        launched += 1
+        workers.append(threading.Thread(target=work, args=(job, token)))
+        workers[-1].start()
+    for worker in workers:
+        worker.join()
+    builds_cpu = sum(v for k, v in cpu_seconds.items() if k.startswith("model:"))
+    log("coverage: %.0f cpu s in %d model builds, %.0f cpu s in %d runs" % (
+        builds_cpu, len(models), sum(cpu_seconds.values()) - builds_cpu,
+        len(cpu_seconds) - len(models)))
+    with open(os.path.join(outdir, "durations.tsv"), "w") as handle:
+        handle.write("".join("%s %.0f\n" % item for item in sorted(cpu_seconds.items())))
     known = read_known(opts.known)
     for name, _, ok, _ in ran:
         results.append(("PASS" if ok else "FAIL", "verilator_" + name))
