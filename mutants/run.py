@@ -14,6 +14,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
+from job_slots import Slots, held  # noqa: E402
 from run_tests import expand_args, read_list, test_passed  # noqa: E402
 
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test"]
@@ -105,8 +106,9 @@ def baseline(opts, tests, names):
         return test, code != "timeout" and test_passed(code, text)
 
     results = {}
-    with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        for test, ok in pool.map(one, [n for n in names if n in tests]):
+    names = [n for n in names if n in tests]
+    with ThreadPoolExecutor(max_workers=max(1, len(names))) as pool:
+        for test, ok in pool.map(held(opts.slots, one), names):
             results[test] = ok
             print("mutants: baseline %-20s %s" % (test, "passes" if ok else "FAILS"), flush=True)
     if not opts.keep:
@@ -266,15 +268,17 @@ def main():
         return 1
     tests = {test[0]: test[1:] for test in read_list(opts.tests)}
 
-    print("mutants: %d faults on %d jobs, copies in %s" % (len(rows), opts.jobs, opts.scratch),
-          flush=True)
+    opts.slots = Slots(opts.jobs)
+    print("mutants: %d faults on %s, copies in %s" % (
+        len(rows), "the shared job pool" if opts.slots.shared else "%d jobs" % opts.jobs,
+        opts.scratch), flush=True)
     needed = sorted({r[7] for r in rows} | {t for r in rows for t in opts.added.get(r[0], [])})
     opts.baseline = baseline(opts, tests, needed)
     passed = failed = waived = 0
     records = []
-    with ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+    with ThreadPoolExecutor(max_workers=len(rows)) as pool:
         for row, (name, status, reason, seconds) in zip(
-                rows, pool.map(lambda r: judge(r, opts, tests), rows)):
+                rows, pool.map(held(opts.slots, lambda r: judge(r, opts, tests)), rows)):
             where = "%s:%s %s" % (row[2], row[3], row[7])
             if status in ("killed", "equivalent"):
                 passed += 1
