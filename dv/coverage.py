@@ -135,7 +135,8 @@ def main():
         return name, filelist, ok, data
 
     # Every model is built with the same options, so that a model reuses the objects of
-    # Verilator's own library that an earlier model compiled
+    # Verilator's own library that an earlier model compiled. The copies are dated now, which
+    # their make rule needs, because it also depends on the model's newer makefile.
     runtime = os.path.join(outdir, "runtime")
     shutil.rmtree(runtime, ignore_errors=True)
     os.makedirs(runtime)
@@ -144,8 +145,9 @@ def main():
     def share_runtime(source, target):
         with runtime_lock:
             for path in pathlib.Path(source).glob("verilated*.o"):
-                if not os.path.exists(os.path.join(target, path.name)):
-                    os.link(path, os.path.join(target, path.name))
+                copy = os.path.join(target, path.name)
+                if not os.path.exists(copy):
+                    shutil.copyfile(path, copy)
 
     # Verilate on one slot, then compile the C++ on as many slots as are free
     def compile_model(key, folder):
