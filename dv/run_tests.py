@@ -74,9 +74,10 @@ def run_one(test, template, outdir, timeout, start_template, module_template):
 
 
 def estimate(test, durations):
-    """Last known seconds of a test, or a guess by its testbench."""
+    """Last known seconds of a test, else of its coverage run, which orders tests alike, else a
+    guess by its testbench."""
     guess = TOP_ESTIMATE if test[2] == "tb_top" else UNIT_ESTIMATE
-    return durations.get(test[0], guess)
+    return durations.get(test[0], durations.get("verilator_" + test[0], guess))
 
 
 def main():
