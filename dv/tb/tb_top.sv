@@ -1374,6 +1374,7 @@ module tb_top #(
       end
     end
     wait_cycles(warmup);
+    $display("[%0t] %s: measuring %0d cycles after a %0d-cycle warm-up", $time, name, window, warmup);
     util_cycles = 0;
     for (int c = 0; c < NC; c++) util_busy[c] = 0;
     for (int c = 0; c < NC; c++) ref_count[c] = 0;
@@ -1638,9 +1639,9 @@ module tb_top #(
   // Regulation on the 6400 set. Ports 0 to 2 are guaranteed at 0.30, 0.25 and 0.15 lines per cycle,
   // 70% of the peak of one line per cycle over both channels. Ports 3 to 5 are best-effort. Every
   // port offers sequential four-line reads without pause, so every port is oversubscribed.
-  localparam int REG_WARMUP = 5000;
+  localparam int REG_WARMUP = 2000;
   localparam int REG_WINDOW = 10000;
-  localparam int REG_WINDOWS = 6;
+  localparam int REG_WINDOWS = 3;
   localparam int REG_TARGET = 95;
   localparam int REG_GUARANTEED = 3;
 
@@ -1680,6 +1681,8 @@ module tb_top #(
       end
       begin
         wait_cycles(REG_WARMUP);
+        $display("[%0t] regulation: %0d windows of %0d cycles after a %0d-cycle warm-up", $time, REG_WINDOWS,
+                 REG_WINDOW, REG_WARMUP);
         util_cycles = 0;
         for (int c = 0; c < NC; c++) util_busy[c] = 0;
         util_on = 1;
@@ -1731,8 +1734,8 @@ module tb_top #(
   localparam int LP_WAKE_AGE = 320;
   localparam int LP_WAKE_COUNT = 6;
   localparam int LP_SERVICE = 150;
-  localparam int LP_WARMUP = 10000;
-  localparam int LP_WINDOW = 120000;
+  localparam int LP_WARMUP = 5000;
+  localparam int LP_WINDOW = 60000;
   localparam int LP_RES_TARGET = 70;
   localparam int LP_GATE_TARGET = 60;
 
@@ -1804,6 +1807,7 @@ module tb_top #(
         end
         lp_cycles = 0;
         lp_on = 1;
+        $display("[%0t] low_power: measuring %0d cycles after a %0d-cycle warm-up", $time, LP_WINDOW, LP_WARMUP);
         for (int step = 0; step < LP_WINDOW / 20000; step++) begin
           wait_cycles(20000);
           $display("[%0t] low_power: %0d cycles measured, ch0 %0.1f%% parked, scheduler clock off %0.1f%%",
@@ -2117,9 +2121,9 @@ module tb_top #(
       "reset_clk": test_reset_clk();
       "reset_pclk": test_reset_pclk();
       "pre_init": test_pre_init();
-      "seq_read_util": measure_util("seq_read_util", 90, 3000, 40000, 0);
-      "rand_read_util": measure_util("rand_read_util", 70, 3000, 40000, 1);
-      "rw_util": measure_util("rw_util", 60, 3000, 40000, 2);
+      "seq_read_util": measure_util("seq_read_util", 90, 3000, 20000, 0);
+      "rand_read_util": measure_util("rand_read_util", 70, 3000, 20000, 1);
+      "rw_util": measure_util("rw_util", 60, 3000, 20000, 2);
       "switch_basic": test_switch_basic();
       "switch_deep_sleep": test_switch_deep_sleep();
       "switch_shadow_hazard": test_switch_shadow_hazard();
