@@ -26,9 +26,11 @@ VERILATE = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--c
             "--coverage-user", "--x-assign", "unique", "--x-initial", "unique",
             "--timescale", "1ns/1ps", "rtl/lint/waivers.vlt"]
 
-# Compile unoptimized, because the top-level testbench becomes C++ functions that the
-# compiler takes most of an hour to optimize
-OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+# Optimize the model's evaluation, except any file over LARGE bytes. The top-level testbench's
+# test program becomes one function of some 350,000 lines, which the compiler takes most of
+# an hour to optimize, so such a file compiles unoptimized like the model's start-up code.
+OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+LARGE = 8 << 20
 
 # Testbench files count for their cover points only, and the simulator's own package not at all
 CONFIG = """`verilator_config
@@ -149,6 +151,17 @@ def main():
                 if not os.path.exists(copy):
                     shutil.copyfile(path, copy)
 
+    def write_makefile(folder, makefile):
+        rules = "include %s\n" % makefile
+        for path in pathlib.Path(folder).glob("*.cpp"):
+            if "__Slow" not in path.name and path.stat().st_size > LARGE:
+                rules += "".join("%s.o: %s\n" % (path.stem, rule) for rule in (
+                    "override OPT_FAST = $(OPT_SLOW)", "override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)",
+                    "$(VK_PCH_H).slow.gch"))
+        with open(os.path.join(folder, "levels.mk"), "w") as handle:
+            handle.write(rules)
+        return "levels.mk"
+
     # Verilate on one slot, then compile the C++ on as many slots as are free
     def compile_model(key, folder):
         start = time.time()
@@ -162,7 +175,8 @@ def main():
             extra.append(token)
         if code == 0:
             share_runtime(runtime, folder)
-            code, compile_cpu = run(["make", "-C", folder, "-f", "V%s.mk" % key[1],
+            makefile = write_makefile(folder, "V%s.mk" % key[1])
+            code, compile_cpu = run(["make", "-C", folder, "-f", makefile,
                                      "-j", str(len(extra) + 1)] + OPT, folder + ".log", TIMEOUT,
                                     "a")
             cpu += compile_cpu
