@@ -165,8 +165,9 @@ def main():
     # Verilate on one slot, then compile the C++ on as many slots as are free
     def compile_model(key, folder):
         start = time.time()
-        code, cpu = run(VERILATE + [config, "-f", key[0], "--top-module", key[1], "-Mdir", folder,
-                                    "-o", "Vtb"] + list(key[2:]), folder + ".log", TIMEOUT)
+        code, cpu = run(VERILATE + ["--output-groups", str(opts.jobs), config, "-f", key[0],
+                                    "--top-module", key[1], "-Mdir", folder, "-o", "Vtb"]
+                        + list(key[2:]), folder + ".log", TIMEOUT)
         extra = []
         while code == 0 and len(extra) + 1 < opts.jobs:
             token = slots.try_take()
