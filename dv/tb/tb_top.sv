@@ -2123,7 +2123,7 @@ module tb_top #(
       "pre_init": test_pre_init();
       "seq_read_util": measure_util("seq_read_util", 90, 3000, 20000, 0);
       "rand_read_util": measure_util("rand_read_util", 70, 3000, 20000, 1);
-      "rw_util": measure_util("rw_util", 60, 3000, 20000, 2);
+      "rw_util": measure_util("rw_util", 60, 3000, 40000, 2);
       "switch_basic": test_switch_basic();
       "switch_deep_sleep": test_switch_deep_sleep();
       "switch_shadow_hazard": test_switch_shadow_hazard();
