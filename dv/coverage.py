@@ -26,11 +26,16 @@ VERILATE = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--c
             "--coverage-user", "--x-assign", "unique", "--x-initial", "unique",
             "--timescale", "1ns/1ps", "rtl/lint/waivers.vlt"]
 
-# Optimize the model's evaluation, except any file over LARGE bytes. The top-level testbench's
+# A model whose runs take longer than its build has its evaluation optimized at -O1, which
+# ran the top-level tests five to eight times faster than -O0 for half as much build time
+# again. Any file over LARGE bytes stays unoptimized, because the top-level testbench's
 # test program becomes one function of some 350,000 lines, which the compiler takes most of
-# an hour to optimize, so such a file compiles unoptimized like the model's start-up code.
-OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+# an hour to optimize. Verilator's own library is shared by all models, so its level is fixed.
 LARGE = 8 << 20
+
+
+def levels(fast):
+    return ["OPT_FAST=" + fast, "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 # Testbench files count for their cover points only, and the simulator's own package not at all
 CONFIG = """`verilator_config
@@ -163,7 +168,7 @@ def main():
         return "levels.mk"
 
     # Verilate on one slot, then compile the C++ on as many slots as are free
-    def compile_model(key, folder):
+    def compile_model(key, folder, fast):
         start = time.time()
         code, cpu = run(VERILATE + ["--output-groups", str(opts.jobs), config, "-f", key[0],
                                     "--top-module", key[1], "-Mdir", folder, "-o", "Vtb"]
@@ -177,17 +182,18 @@ def main():
         if code == 0:
             share_runtime(runtime, folder)
             makefile = write_makefile(folder, "V%s.mk" % key[1])
-            code, compile_cpu = run(["make", "-C", folder, "-f", makefile,
-                                     "-j", str(len(extra) + 1)] + OPT, folder + ".log", TIMEOUT,
-                                    "a")
+            code, compile_cpu = run(["make", "-C", folder, "-f", makefile, "-j",
+                                     str(len(extra) + 1)] + levels(fast), folder + ".log",
+                                    TIMEOUT, "a")
             cpu += compile_cpu
         for token in extra:
             slots.give(token)
         if code == 0:
             share_runtime(folder, runtime)
         cpu_seconds[model_name(key)] = cpu
-        log("coverage: built %s in %.0f s on %d jobs, %.0f cpu s%s" % (
-            folder, time.time() - start, len(extra) + 1, cpu, ", exit %s" % code if code else ""))
+        log("coverage: built %s at %s in %.0f s on %d jobs, %.0f cpu s%s" % (
+            folder, fast, time.time() - start, len(extra) + 1, cpu,
+            ", exit %s" % code if code else ""))
         return code == 0
 
     # One queue of builds and runs, the longest first by the durations table. A build ranks
@@ -204,9 +210,9 @@ def main():
     def work(job, token):
         try:
             if job[0] == "build":
-                key, folder = job[1:]
+                key, folder, fast = job[1:]
                 try:
-                    built = compile_model(key, folder)
+                    built = compile_model(key, folder, fast)
                 except Exception as error:
                     log("coverage: building %s stopped: %s" % (folder, error))
                     built = False
@@ -239,10 +245,12 @@ def main():
     cpu_seconds = {}
     ran, ready, workers = list(refused), [], []
     for index, key in enumerate(sorted(models)):
-        chain = sum(estimate("verilator_" + test[0], guess(key[0])) for test in models[key])
-        chain += estimate(model_name(key), 300.0 if key[0] in tops_of_builds else 100.0)
+        runs = sum(estimate("verilator_" + test[0], guess(key[0])) for test in models[key])
+        build = estimate(model_name(key), 300.0 if key[0] in tops_of_builds else 100.0)
+        fast = "-O1" if runs > build else "-O0"
+        chain = runs + build
         folder = os.path.join(outdir, "model_%s_%d" % (key[1], index))
-        heapq.heappush(ready, (-chain, model_name(key), ("build", key, folder)))
+        heapq.heappush(ready, (-chain, model_name(key), ("build", key, folder, fast)))
     total = [len(models) + sum(map(len, models.values()))]
     launched = 0
     while True:
