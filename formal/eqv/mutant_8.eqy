@@ -1,5 +1,5 @@
 # Planted fault 8 against the unchanged sequencer, at its default parameters
-# Both designs start from their own reset state (one reset cycle simulated and written back
+# Both designs start from their own reset state (reset cycles simulated and written back
 # as initial values), and the reset input stays free after it. The FSP register is left
 # unmatched, so its two copies are compared only through the outputs they drive. The
 # partition of the mode-register operand reads the state register and the initialization
@@ -9,12 +9,12 @@
 [gold]
 read_slang -I gold/rtl/include gold/rtl/chn_switch.v --top chn_switch
 prep -top chn_switch
-sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
+sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
 
 [gate]
 read_slang -I gate/rtl/include gate/rtl/chn_switch.v --top chn_switch
 prep -top chn_switch
-sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
+sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
 
 [match *]
 gold-nomatch fsp_q

@@ -1,0 +1,57 @@
+# Planted fault 26 against the unchanged read return path, at four return lines
+# The read path and the return buffer are read as the PHY interface connects them, with the
+# return buffer's allocation inputs left free. Both designs start from their own reset state
+# (reset cycles simulated and written back as initial values), and the reset input stays
+# free after it. The beat data and valid registers and the buffer's RAM write data are left
+# unmatched, so the proof compares the RAM contents, which the beat data reaches only with its
+# valid bit. The RAM rows, the beat FIFO and the enabled-slot ring go straight to PDR, an
+# unbounded proof, which proves these wide partitions faster than the SAT induction.
+[gold]
+read_slang -I gold/rtl/include gold/rtl/chn_ram_1r1w.v gold/rtl/chn_rrb.v gold/rtl/chn_phy_rd.v gold/formal/eqv/chn_rd_return_eqv.v --top chn_rd_return_eqv
+prep -top chn_rd_return_eqv
+flatten
+memory_map
+opt_clean
+sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
+
+[gate]
+read_slang -I gate/rtl/include gate/rtl/chn_ram_1r1w.v gate/rtl/chn_rrb.v gate/rtl/chn_phy_rd.v gold/formal/eqv/chn_rd_return_eqv.v --top chn_rd_return_eqv
+prep -top chn_rd_return_eqv
+flatten
+memory_map
+opt_clean
+sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
+
+[match *]
+gold-nomatch *beat_data*
+gold-nomatch *beat_v*
+gold-nomatch u_rrb.*wr_data*
+
+[collect *]
+join *
+
+[strategy sat]
+use sat
+depth 2
+
+[strategy pdr]
+pin chn_rd_return_eqv.u_rd.fifo
+pin chn_rd_return_eqv.u_rd.en_desc
+pin chn_rd_return_eqv.u_rrb.g_parity.0.u_ram.g_flops.mem.0
+pin chn_rd_return_eqv.u_rrb.g_parity.0.u_ram.g_flops.mem.1
+pin chn_rd_return_eqv.u_rrb.g_parity.0.u_ram.g_flops.mem.2
+pin chn_rd_return_eqv.u_rrb.g_parity.0.u_ram.g_flops.mem.3
+pin chn_rd_return_eqv.u_rrb.g_parity.0.u_ram.g_flops.mem.4
+pin chn_rd_return_eqv.u_rrb.g_parity.0.u_ram.g_flops.mem.5
+pin chn_rd_return_eqv.u_rrb.g_parity.0.u_ram.g_flops.mem.6
+pin chn_rd_return_eqv.u_rrb.g_parity.0.u_ram.g_flops.mem.7
+pin chn_rd_return_eqv.u_rrb.g_parity.1.u_ram.g_flops.mem.0
+pin chn_rd_return_eqv.u_rrb.g_parity.1.u_ram.g_flops.mem.1
+pin chn_rd_return_eqv.u_rrb.g_parity.1.u_ram.g_flops.mem.2
+pin chn_rd_return_eqv.u_rrb.g_parity.1.u_ram.g_flops.mem.3
+pin chn_rd_return_eqv.u_rrb.g_parity.1.u_ram.g_flops.mem.4
+pin chn_rd_return_eqv.u_rrb.g_parity.1.u_ram.g_flops.mem.5
+pin chn_rd_return_eqv.u_rrb.g_parity.1.u_ram.g_flops.mem.6
+pin chn_rd_return_eqv.u_rrb.g_parity.1.u_ram.g_flops.mem.7
+use sby
+engine abc pdr
