@@ -2,10 +2,11 @@
 # The read path and the return buffer are read as the PHY interface connects them, with the
 # return buffer's allocation inputs left free. Both designs start from their own reset state
 # (reset cycles simulated and written back as initial values), and the reset input stays
-# free after it. The beat data and valid registers and the buffer's RAM write data are left
-# unmatched, so the proof compares the RAM contents, which the beat data reaches only with its
-# valid bit. The RAM rows, the beat FIFO and the enabled-slot ring go straight to PDR, an
-# unbounded proof, which proves these wide partitions faster than the SAT induction.
+# free after it. The beat data and valid registers and the buffer's RAM write data and
+# enables are left unmatched, so the proof compares the RAM contents, which the beat data
+# reaches only with its valid bit. The RAM rows, which hold the unmatched registers, and the
+# wide beat FIFO and enabled-slot ring go straight to PDR, an unbounded proof. The other
+# partitions are proved by SAT induction first.
 [gold]
 read_slang -I gold/rtl/include gold/rtl/chn_ram_1r1w.v gold/rtl/chn_rrb.v gold/rtl/chn_phy_rd.v gold/formal/eqv/chn_rd_return_eqv.v --top chn_rd_return_eqv
 prep -top chn_rd_return_eqv
@@ -26,6 +27,8 @@ sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
 gold-nomatch *beat_data*
 gold-nomatch *beat_v*
 gold-nomatch u_rrb.*wr_data*
+gold-nomatch u_rrb.*take*
+gold-nomatch u_rrb.*wr_en*
 
 [collect *]
 join *

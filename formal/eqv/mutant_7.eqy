@@ -1,7 +1,8 @@
 # Planted fault 7 against the unchanged command queue, at one port, 4-entry queues and two banks
 # The clock gates are read as clock enables: each register behind a gate is read as a register
-# of the free clock that loads only while the gate's enable is high, which is what the latch
-# gate does. Both designs start from their own reset state (reset cycles simulated and written
+# of the free clock that loads at an edge only if the gate's enable was high before it, which
+# is what the latch gate does. The latch's hold branch, undefined while the clock is high, is
+# dropped from the enable, because the enable is sampled only at the rising edge. Both designs start from their own reset state (reset cycles simulated and written
 # back as initial values), and the reset input stays free after it. The stage-1 read valids, the
 # freshness registers of stage 2 and the batch's blocked-cycle count are left unmatched, and so
 # are the other nets of stage 2 but its registers, whose partitions are merged into one. The
@@ -13,6 +14,7 @@ read_slang -I gold/rtl/include gold/rtl/chn_clock_gate.v gold/rtl/chn_ram_1r1w.v
 prep -top chn_cmdq
 flatten
 formalff -declockgate
+opt_expr -mux_undef a:src=*chn_clock_gate.v*
 memory_map
 opt_clean
 sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
@@ -22,6 +24,7 @@ read_slang -I gate/rtl/include gate/rtl/chn_clock_gate.v gate/rtl/chn_ram_1r1w.v
 prep -top chn_cmdq
 flatten
 formalff -declockgate
+opt_expr -mux_undef a:src=*chn_clock_gate.v*
 memory_map
 opt_clean
 sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
