@@ -5,8 +5,8 @@
 # free after it. The beat data and valid registers and the buffer's RAM write data and
 # enables are left unmatched, so the proof compares the RAM contents, which the beat data
 # reaches only with its valid bit. The RAM rows, which hold the unmatched registers, and the
-# wide beat FIFO and enabled-slot ring go straight to PDR, an unbounded proof. The other
-# partitions are proved by SAT induction first.
+# wide beat FIFO, enabled-slot ring and slot marking go straight to PDR, an unbounded proof.
+# The other partitions are proved by SAT induction first.
 [gold]
 read_slang -I gold/rtl/include gold/rtl/chn_ram_1r1w.v gold/rtl/chn_rrb.v gold/rtl/chn_phy_rd.v gold/formal/eqv/chn_rd_return_eqv.v --top chn_rd_return_eqv
 prep -top chn_rd_return_eqv
@@ -40,6 +40,7 @@ depth 2
 [strategy pdr]
 pin chn_rd_return_eqv.u_rd.fifo
 pin chn_rd_return_eqv.u_rd.en_desc
+pin chn_rd_return_eqv.u_rd.set_desc
 pin chn_rd_return_eqv.u_rrb.g_parity.0.u_ram.g_flops.mem.0
 pin chn_rd_return_eqv.u_rrb.g_parity.0.u_ram.g_flops.mem.1
 pin chn_rd_return_eqv.u_rrb.g_parity.0.u_ram.g_flops.mem.2
