@@ -40,6 +40,7 @@ module chn_channel #(
     seq_cmd_valid,
     seq_cmd_cd,
     seq_cmd_ready,
+    seq_hold,
     active_empty,
     banks_closed,
     banks_open,
@@ -48,7 +49,8 @@ module chn_channel #(
     pstate,
     data_busy,
     phy_idle,
-    cmd_issued,
+    refab_issued,
+    refpb_issued,
     mrr_seq_valid,
     mrr_seq_data,
     busy,
@@ -134,6 +136,7 @@ module chn_channel #(
   input wire seq_cmd_valid;
   input wire [CHN_CD_W-1:0] seq_cmd_cd;
   output wire seq_cmd_ready;
+  input wire seq_hold;
   output wire active_empty;
   output wire banks_closed;
   output wire banks_open;
@@ -142,7 +145,8 @@ module chn_channel #(
   output wire [CHN_PST_W-1:0] pstate;
   output wire data_busy;
   output wire phy_idle;
-  output wire cmd_issued;
+  output wire refab_issued;
+  output wire refpb_issued;
   output wire mrr_seq_valid;
   output wire [CHN_OP_W-1:0] mrr_seq_data;
 
@@ -226,6 +230,8 @@ module chn_channel #(
   wire osc_req_ready;
   wire [NB-1:0] ref_block_act;
   wire [NB-1:0] ref_block_col;
+  wire [NB-1:0] sched_block_act;
+  wire [NB-1:0] sched_block_col;
   wire ref_due;
 
   // Write data RAM read port
@@ -261,6 +267,10 @@ module chn_channel #(
 
   // Merge scheduler and power-manager commands
   assign iss_cd = {sch_cd[CHN_CD_W+:CHN_CD_W], sch_cd[0+:CHN_CD_W] | pwr_cd};
+
+  // Block every bank while the sequencer holds the scheduler for its PREA and REFAB
+  assign sched_block_act = ref_block_act | {NB{seq_hold}};
+  assign sched_block_col = ref_block_col | {NB{seq_hold}};
 
   // Command queues and scheduler
   chn_cmdq #(
@@ -301,8 +311,8 @@ module chn_channel #(
       .osc_req_valid(osc_req_valid),
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
-      .ref_block_act(ref_block_act),
-      .ref_block_col(ref_block_col),
+      .ref_block_act(sched_block_act),
+      .ref_block_col(sched_block_col),
       .pwr_hold(pwr_hold),
       .upd_hold(upd_hold),
       .tm_act_ok(tm_act_ok),
@@ -498,7 +508,10 @@ module chn_channel #(
   assign banks_open = |tm_bank_open;
   assign data_busy = |tm_data_slots;
   assign bus_slots = tm_data_slots;
-  assign cmd_issued = iss_cd[CHN_CD_V] | iss_cd[CHN_CD_W+CHN_CD_V];
+  assign refab_issued = (iss_cd[CHN_CD_V] & (iss_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB)) |
+      (iss_cd[CHN_CD_W+CHN_CD_V] & (iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB));
+  assign refpb_issued = (iss_cd[CHN_CD_V] & (iss_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFPB)) |
+      (iss_cd[CHN_CD_W+CHN_CD_V] & (iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFPB));
   assign busy = q_busy | ~tm_bus_idle;
   assign queue_occ = q_count;
   assign hs_timeout = phy_hs_timeout | lp_timeout;

@@ -324,7 +324,9 @@ module chn_dmc #(
   wire [NC*CHN_PST_W-1:0] ch_pstate;
   wire [NC-1:0] ch_data_busy;
   wire [NC-1:0] ch_phy_idle;
-  wire [NC-1:0] ch_cmd_issued;
+  wire [NC-1:0] seq_hold;
+  wire [NC-1:0] ch_refab_issued;
+  wire [NC-1:0] ch_refpb_issued;
   wire [NC-1:0] ch_mrr_valid;
   wire [NC*CHN_OP_W-1:0] ch_mrr_data;
 
@@ -607,6 +609,7 @@ module chn_dmc #(
           .seq_cmd_valid(seq_cmd_valid[c]),
           .seq_cmd_cd(seq_cmd_cd[c*CHN_CD_W+:CHN_CD_W]),
           .seq_cmd_ready(seq_cmd_ready[c]),
+          .seq_hold(seq_hold[c]),
           .active_empty(ch_active_empty[c]),
           .banks_closed(ch_banks_closed[c]),
           .banks_open(ch_banks_open[c]),
@@ -615,7 +618,8 @@ module chn_dmc #(
           .pstate(ch_pstate[c*CHN_PST_W+:CHN_PST_W]),
           .data_busy(ch_data_busy[c]),
           .phy_idle(ch_phy_idle[c]),
-          .cmd_issued(ch_cmd_issued[c]),
+          .refab_issued(ch_refab_issued[c]),
+          .refpb_issued(ch_refpb_issued[c]),
           .mrr_seq_valid(ch_mrr_valid[c]),
           .mrr_seq_data(ch_mrr_data[c*CHN_OP_W+:CHN_OP_W]),
           .busy(ch_busy[c]),
@@ -708,7 +712,8 @@ module chn_dmc #(
       .ch_pstate(ch_pstate),
       .ch_data_busy(ch_data_busy),
       .ch_phy_idle(ch_phy_idle),
-      .ch_cmd_issued(ch_cmd_issued),
+      .ch_refab_issued(ch_refab_issued),
+      .ch_refpb_issued(ch_refpb_issued),
       .ch_mrr_valid(ch_mrr_valid),
       .ch_mrr_data(ch_mrr_data),
       .init_done(init_done),
@@ -716,6 +721,7 @@ module chn_dmc #(
       .sw_armed(sw_armed),
       .sw_swap(sw_swap),
       .sw_own_power(sw_own_power),
+      .seq_hold(seq_hold),
       .cur_rate(cur_rate),
       .sw_done(sw_done),
       .sw_blackout(sw_blackout),

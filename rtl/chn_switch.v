@@ -34,7 +34,8 @@ module chn_switch #(
     ch_pstate,
     ch_data_busy,
     ch_phy_idle,
-    ch_cmd_issued,
+    ch_refab_issued,
+    ch_refpb_issued,
     ch_mrr_valid,
     ch_mrr_data,
     init_done,
@@ -42,6 +43,7 @@ module chn_switch #(
     sw_armed,
     sw_swap,
     sw_own_power,
+    seq_hold,
     cur_rate,
     sw_done,
     sw_blackout,
@@ -91,9 +93,10 @@ module chn_switch #(
   input wire [NUM_CH*CHN_PST_W-1:0] ch_pstate;
   input wire [NUM_CH-1:0] ch_data_busy;
   input wire [NUM_CH-1:0] ch_phy_idle;
-  // Issue and MRR views are not needed by this sequence
+  input wire [NUM_CH-1:0] ch_refab_issued;
+  input wire [NUM_CH-1:0] ch_refpb_issued;
+  // MRR views are not needed by this sequence
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [NUM_CH-1:0] ch_cmd_issued;
   input wire [NUM_CH-1:0] ch_mrr_valid;
   input wire [NUM_CH*CHN_OP_W-1:0] ch_mrr_data;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -102,6 +105,7 @@ module chn_switch #(
   output wire sw_armed;
   output wire sw_swap;
   output wire sw_own_power;
+  output wire [NUM_CH-1:0] seq_hold;
   output wire [CHN_RATE_W-1:0] cur_rate;
   output wire sw_done;
   output wire [15:0] sw_blackout;
@@ -238,8 +242,7 @@ module chn_switch #(
   reg [MARGIN_W-1:0] margin_q;
   reg [CHN_CR_DEBT_W-1:0] debt_thr_q;
 
-  // Refresh of the preparation still running, per channel
-  reg [NC*CHN_CR_DEBT_W-1:0] pay_debt_q;
+  // Refresh still running, per channel
   reg [NC*CYC_W-1:0] pay_rfc_q;
   wire [NC-1:0] pay_rfc_run;
 
@@ -796,21 +799,11 @@ module chn_switch #(
   // Refresh time of the active set
   wire [CYC_W-1:0] rfc_cycles = ck_to_cycles(cfg_per_bank ? act_rfcpb_q : act_rfcab_q, rate_q);
 
-  // Time the refreshes of the preparation. A drop of the debt shows a refresh of the refresh
-  // manager, which pays a positive debt only while the switch prepares. It comes a cycle or two
-  // after the sequencer's own REFAB, whose longer tRFCab it must not cut short.
-  wire [CYC_W-1:0] pay_rfcab_cycles = ck_to_cycles(act_rfcab_q, rate_q);
-  reg [NC-1:0] pay_ref_fire;
-  reg [NC-1:0] pay_debt_drop;
+  // Time each refresh from its REFAB or REFPB on the channel's command path, whether the
+  // sequencer or the refresh manager issued it, so that the preparation ends with the last one
+  wire [CYC_W-1:0] rfcab_cycles = ck_to_cycles(act_rfcab_q, rate_q);
+  wire [CYC_W-1:0] rfcpb_cycles = ck_to_cycles(act_rfcpb_q, rate_q);
   integer u;
-  always @(*) begin
-    for (u = 0; u < NC; u = u + 1) begin
-      pay_ref_fire[u] = cmd_fire[u] & (state_q == ST_PAY) &
-          (step_cmd[u*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_REFAB);
-      pay_debt_drop[u] = (ch_ref_debt[u*CHN_CR_DEBT_W+:CHN_CR_DEBT_W] <
-                          pay_debt_q[u*CHN_CR_DEBT_W+:CHN_CR_DEBT_W]);
-    end
-  end
 
   genvar g;
   generate
@@ -821,19 +814,54 @@ module chn_switch #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pay_debt_q <= {NC * CHN_CR_DEBT_W{1'b0}};
-      pay_rfc_q  <= {NC * CYC_W{1'b0}};
+      pay_rfc_q <= {NC * CYC_W{1'b0}};
     end else begin
-      pay_debt_q <= ch_ref_debt;
       for (u = 0; u < NC; u = u + 1) begin
-        if (state_q != ST_PAY) begin
-          pay_rfc_q[u*CYC_W+:CYC_W] <= {CYC_W{1'b0}};
-        end else if (pay_ref_fire[u]) begin
-          pay_rfc_q[u*CYC_W+:CYC_W] <= pay_rfcab_cycles;
-        end else if (pay_debt_drop[u] && (pay_rfc_q[u*CYC_W+:CYC_W] < rfc_cycles)) begin
-          pay_rfc_q[u*CYC_W+:CYC_W] <= rfc_cycles;
+        if (ch_refab_issued[u] && (pay_rfc_q[u*CYC_W+:CYC_W] < rfcab_cycles)) begin
+          pay_rfc_q[u*CYC_W+:CYC_W] <= rfcab_cycles;
+        end else if (ch_refpb_issued[u] && (pay_rfc_q[u*CYC_W+:CYC_W] < rfcpb_cycles)) begin
+          pay_rfc_q[u*CYC_W+:CYC_W] <= rfcpb_cycles;
         end else if (pay_rfc_run[u]) begin
           pay_rfc_q[u*CYC_W+:CYC_W] <= pay_rfc_q[u*CYC_W+:CYC_W] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Hold the scheduler's column commands and ACTs on a channel whose PREA or REFAB of the
+  // preparation has waited eight cycles, until that REFAB has issued. Page hits would otherwise
+  // keep the PREA back until the queue runs dry, and the debt would be paid after the last data.
+  localparam integer HOLD_WAIT_W = 3;
+  localparam [HOLD_WAIT_W-1:0] HOLD_WAIT = 7;
+  reg [NC*HOLD_WAIT_W-1:0] hold_wait_q;
+  reg [NC-1:0] hold_q;
+  reg [NC-1:0] pay_owed;
+  reg [NC-1:0] pay_ref_fire;
+  integer h;
+
+  always @(*) begin
+    for (h = 0; h < NC; h = h + 1) begin
+      pay_owed[h] = (state_q == ST_PAY) & step_need[h];
+      pay_ref_fire[h] = cmd_fire[h] & (step_cmd[h*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_REFAB);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_wait_q <= {NC * HOLD_WAIT_W{1'b0}};
+      hold_q <= {NC{1'b0}};
+    end else begin
+      for (h = 0; h < NC; h = h + 1) begin
+        if (!pay_owed[h] || pay_ref_fire[h]) begin
+          hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] <= {HOLD_WAIT_W{1'b0}};
+          hold_q[h] <= 1'b0;
+        end else if (cmd_valid[h] && !cmd_fire[h]) begin
+          if (hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] == HOLD_WAIT) begin
+            hold_q[h] <= 1'b1;
+          end else begin
+            hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] <=
+                hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] + 1'b1;
+          end
         end
       end
     end
@@ -919,6 +947,7 @@ module chn_switch #(
   assign sw_armed = armed_q;
   assign sw_swap = (state_q == ST_SWAP) || ((state_q == ST_INIT_SWAP) && !tset_en_q);
   assign sw_own_power = own_q;
+  assign seq_hold = hold_q;
   assign cur_rate = rate_q;
   assign sw_done = done_q;
   assign sw_blackout = blackout_q;

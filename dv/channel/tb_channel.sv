@@ -57,7 +57,8 @@ module tb_channel
   logic [CHN_CR_DEBT_W-1:0] ref_debt;
   logic [CHN_PST_W-1:0] pstate;
   logic data_busy;
-  logic cmd_issued;
+  logic refab_issued;
+  logic refpb_issued;
   logic mrr_seq_valid;
   logic [CHN_OP_W-1:0] mrr_seq_data;
   logic busy;
@@ -143,6 +144,7 @@ module tb_channel
       .seq_cmd_valid(1'b0),
       .seq_cmd_cd({CHN_CD_W{1'b0}}),
       .seq_cmd_ready(seq_cmd_ready),
+      .seq_hold(1'b0),
       .active_empty(active_empty),
       .banks_closed(banks_closed),
       .banks_open(banks_open),
@@ -151,7 +153,8 @@ module tb_channel
       .ref_debt(ref_debt),
       .pstate(pstate),
       .data_busy(data_busy),
-      .cmd_issued(cmd_issued),
+      .refab_issued(refab_issued),
+      .refpb_issued(refpb_issued),
       .mrr_seq_valid(mrr_seq_valid),
       .mrr_seq_data(mrr_seq_data),
       .busy(busy),

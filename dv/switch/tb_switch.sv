@@ -17,6 +17,7 @@ module tb_switch;
   localparam integer TRESET = 50;
   localparam integer TWAIT = 80;
   localparam integer BLACKOUT_BASE = 64;
+  localparam integer HOLD_BOUND = 8;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -52,7 +53,8 @@ module tb_switch;
   wire [NC*CHN_PST_W-1:0] ch_pstate;
   wire [NC-1:0] ch_data_busy;
   wire [NC-1:0] ch_phy_idle;
-  wire [NC-1:0] ch_cmd_issued;
+  wire [NC-1:0] ch_refab_issued;
+  wire [NC-1:0] ch_refpb_issued = '0;
   wire [NC-1:0] ch_mrr_valid = '0;
   wire [NC*CHN_OP_W-1:0] ch_mrr_data = '0;
   wire init_done;
@@ -60,6 +62,7 @@ module tb_switch;
   wire sw_armed;
   wire sw_swap;
   wire sw_own_power;
+  wire [NC-1:0] seq_hold;
   wire [CHN_RATE_W-1:0] cur_rate;
   wire sw_done;
   wire [15:0] sw_blackout;
@@ -105,7 +108,8 @@ module tb_switch;
       .ch_pstate(ch_pstate),
       .ch_data_busy(ch_data_busy),
       .ch_phy_idle(ch_phy_idle),
-      .ch_cmd_issued(ch_cmd_issued),
+      .ch_refab_issued(ch_refab_issued),
+      .ch_refpb_issued(ch_refpb_issued),
       .ch_mrr_valid(ch_mrr_valid),
       .ch_mrr_data(ch_mrr_data),
       .init_done(init_done),
@@ -113,6 +117,7 @@ module tb_switch;
       .sw_armed(sw_armed),
       .sw_swap(sw_swap),
       .sw_own_power(sw_own_power),
+      .seq_hold(seq_hold),
       .cur_rate(cur_rate),
       .sw_done(sw_done),
       .sw_blackout(sw_blackout),
@@ -286,7 +291,16 @@ module tb_switch;
   assign ch_pstate = st_pstate;
   assign ch_data_busy = st_data_busy;
   assign ch_phy_idle = st_phy_idle;
-  assign ch_cmd_issued = seq_cmd_valid & seq_cmd_ready;
+  // The channel's own refresh shows on its command path in the cycle after the model takes it
+  reg [NC-1:0] own_ref = '0;
+  reg [NC-1:0] seq_refab;
+  always @(*) begin
+    for (int c = 0; c < NC; c++) begin
+      seq_refab[c] = seq_cmd_valid[c] & seq_cmd_ready[c] &
+          (seq_cmd_cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB);
+    end
+  end
+  assign ch_refab_issued = seq_refab | own_ref;
 
   task automatic publish();
     for (int c = 0; c < NC; c++) begin
@@ -302,15 +316,20 @@ module tb_switch;
     end
   endtask
 
-  // Timing readiness holds SRE and REFAB until every auto-precharge has closed its bank
+  // Timing readiness holds SRE and REFAB until every auto-precharge has closed its bank. While
+  // the switch prepares, page hits of queued traffic keep pushing a PREA or REFAB out until the
+  // sequencer holds the scheduler.
   reg [NC-1:0] ap_block;
+  reg [NC-1:0] hit_block;
   always @(*) begin
     for (int c = 0; c < NC; c++) begin
       ap_block[c] = st_ap_pend[c] &
           (seq_cmd_cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] inside {CHN_CMD_SRE, CHN_CMD_REFAB});
+      hit_block[c] = traffic_on && sw_own_power && !sw_armed && act_q[c] != 0 && !seq_hold[c] &&
+          (seq_cmd_cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] inside {CHN_CMD_PREA, CHN_CMD_REFAB});
     end
   end
-  assign seq_cmd_ready = seq_cmd_valid & rdy_rand & ~ap_block;
+  assign seq_cmd_ready = seq_cmd_valid & rdy_rand & ~ap_block & ~hit_block;
 
   // Blackout reference
   integer arm_cyc = -1;
@@ -321,6 +340,10 @@ module tb_switch;
   integer exp_blackout = 0;
   integer swap_cyc = 0;
   integer armed_fsp[NC];
+  integer ref_end[NC];
+  integer queued_at_arm[NC];
+  integer hold_wait[NC];
+  integer hold_cycles = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -432,6 +455,7 @@ module tb_switch;
       busy_seen  = ch_data_busy;
       clear_seen = ch_ref_clear;
       rdy_rand <= NC'($urandom);
+      own_ref <= '0;
 
       // Timing-set load and swap
       if (tset_wr_en) tset[1-tset_active][tset_wr_idx] = tset_wr_data;
@@ -469,7 +493,7 @@ module tb_switch;
         if (ret_cnt[c] != 0) ret_cnt[c] = ret_cnt[c] - 1;
         if (ap_cnt[c] != 0) ap_cnt[c] = ap_cnt[c] - 1;
         if (traffic_on && act_q[c] != 0 && pst[c] == CHN_PST_ACTIVE && debt[c] < REF_LIMIT &&
-            !(seq_cmd_valid[c] && seq_cmd_ready[c]) && ($urandom % 3) == 0) begin
+            !(seq_cmd_valid[c] && seq_cmd_ready[c]) && !seq_hold[c] && ($urandom % 3) == 0) begin
           act_q[c] = act_q[c] - 1;
           busy_cnt[c] = 4 + ($urandom % 6);
           // The PHY returns read data up to 16 cycles after the transfer on the device bus
@@ -512,6 +536,7 @@ module tb_switch;
             ap_cnt[c] = 0;
             debt[c] = debt[c] - 1;
             mand_wait[c] = 0;
+            own_ref[c] <= 1'b1;
           end
         end else begin
           mand_wait[c] = 0;
@@ -589,6 +614,33 @@ module tb_switch;
       if (hs_timeout) hs_timeout_seen = 1;
       if (init_done && init_start_prev[0] && !dfi_init_start[0]) hs_drop_cyc = cyc;
       init_start_prev <= dfi_init_start;
+
+      // The hold of the scheduler comes after a bounded wait and ends with the preparation
+      for (int c = 0; c < NC; c++) begin
+        if (seq_cmd_valid[c] && hit_block[c]) begin
+          hold_wait[c] = hold_wait[c] + 1;
+          if (hold_wait[c] == HOLD_BOUND + 1)
+            fail($sformatf("ch%0d PREA or REFAB held off by page hits for %0d cycles", c, hold_wait[c]));
+        end else if (seq_cmd_valid[c] && seq_cmd_ready[c] || !sw_own_power) begin
+          hold_wait[c] = 0;
+        end
+        if (seq_hold[c]) begin
+          hold_cycles = hold_cycles + 1;
+          if (sw_armed || !sw_own_power) fail($sformatf("ch%0d scheduler held outside the preparation", c));
+        end
+      end
+
+      // The preparation ends only once the last refresh on each channel is over
+      for (int c = 0; c < NC; c++) begin
+        if (ch_refab_issued[c]) ref_end[c] = cyc + cycles(tset[tset_active][CHN_TP_TRFCAB], cur_rate);
+      end
+      if (sw_armed && arm_cyc < 0) begin
+        for (int c = 0; c < NC; c++) begin
+          if (cyc - 1 < ref_end[c])
+            fail($sformatf("ch%0d armed %0d cycles before its last refresh ended", c, ref_end[c] - cyc + 1));
+          queued_at_arm[c] = act_q[c];
+        end
+      end
 
       // Blackout reference, from arming to the swap
       if (sw_armed && arm_cyc < 0) begin
@@ -768,6 +820,9 @@ module tb_switch;
       phy_cnt[c] = 0;
       wake_cnt[c] = 0;
       armed_fsp[c] = 0;
+      ref_end[c] = 0;
+      queued_at_arm[c] = 0;
+      hold_wait[c] = 0;
       for (int s = 0; s < 2; s++) begin
         for (int a = 0; a < 256; a++) begin
           sp_mr[c][s][a] = 8'h00;
@@ -912,6 +967,26 @@ module tb_switch;
     if (!hs_timeout_seen) fail("slow PHY: handshake timeout not flagged");
     if (hs_timeout) fail("slow PHY: timeout flag still set after the handshake");
     phy_delay = 0;
+
+    // Refresh debt owed while page hits stream, paid between the hits before arming
+    @(negedge clk);
+    for (int c = 0; c < NC; c++) begin
+      debt[c] = REF_LIMIT - 1;
+      tick_cnt[c] = 0;
+      act_q[c] = 300;
+    end
+    hold_cycles = 0;
+    $display("[%0d] debt under streaming hits: request 1600", cyc);
+    run_switch("debt under hits 3200->1600", CHN_RATE_1600, 0);
+    for (int c = 0; c < NC; c++) begin
+      if (queued_at_arm[c] == 0) fail($sformatf("debt under hits: ch%0d queue ran dry before arming", c));
+    end
+    if (hold_cycles == 0) fail("debt under hits: the scheduler was never held");
+    $display("[%0d] debt under hits: %0d and %0d requests queued at arming, scheduler held %0d cycles",
+             cyc, queued_at_arm[0], queued_at_arm[1], hold_cycles);
+    repeat (3000) @(posedge clk);
+    @(negedge clk);
+    for (int c = 0; c < NC; c++) act_q[c] = 0;
 
     // Reset, then initialize again from other profiles, with the set-point-1 profile
     // uncommitted while the boot profile loads
