@@ -58,6 +58,7 @@ module chn_switch #(
 
   `include "chn_defs.vh"
   `include "chn_regs.vh"
+  `include "chn_switch_states.vh"
 
   input wire clk;
   input wire rst_n;
@@ -122,36 +123,6 @@ module chn_switch #(
   localparam integer CYC_W = CHN_TP_W + 2;
   localparam integer MARGIN_W = CHN_CR_DEBT_W;
 
-  // Sequencer states
-  localparam integer ST_W = 5;
-  localparam [ST_W-1:0] ST_OFF = 5'd0;
-  localparam [ST_W-1:0] ST_INIT_DFI = 5'd1;
-  localparam [ST_W-1:0] ST_INIT_RESET = 5'd2;
-  localparam [ST_W-1:0] ST_INIT_WAIT = 5'd3;
-  localparam [ST_W-1:0] ST_LOAD = 5'd4;
-  localparam [ST_W-1:0] ST_INIT_SWAP = 5'd5;
-  localparam [ST_W-1:0] ST_MR16 = 5'd6;
-  localparam [ST_W-1:0] ST_MR_FETCH = 5'd7;
-  localparam [ST_W-1:0] ST_MR_WRITE = 5'd8;
-  localparam [ST_W-1:0] ST_ZQSTART = 5'd9;
-  localparam [ST_W-1:0] ST_ZQCAL = 5'd10;
-  localparam [ST_W-1:0] ST_INIT_ZQLATCH = 5'd11;
-  localparam [ST_W-1:0] ST_IDLE = 5'd12;
-  localparam [ST_W-1:0] ST_WAKE = 5'd13;
-  localparam [ST_W-1:0] ST_MARGIN = 5'd14;
-  localparam [ST_W-1:0] ST_PAY = 5'd15;
-  localparam [ST_W-1:0] ST_ARM = 5'd16;
-  localparam [ST_W-1:0] ST_DRAIN = 5'd17;
-  localparam [ST_W-1:0] ST_FSP = 5'd18;
-  localparam [ST_W-1:0] ST_FREQ = 5'd19;
-  localparam [ST_W-1:0] ST_SRX = 5'd20;
-  localparam [ST_W-1:0] ST_XSR = 5'd21;
-  localparam [ST_W-1:0] ST_ZQLATCH = 5'd22;
-  localparam [ST_W-1:0] ST_ZQLAT = 5'd23;
-  localparam [ST_W-1:0] ST_SWAP = 5'd24;
-  localparam [ST_W-1:0] ST_INIT_HOLD = 5'd25;
-  localparam [ST_W-1:0] ST_INIT_FSP1 = 5'd26;
-
   localparam integer TP_LAST_NUM = CHN_TP_NUM - 1;
   localparam [CHN_TP_IDX_W-1:0] TP_LAST = TP_LAST_NUM[CHN_TP_IDX_W-1:0];
 
@@ -212,9 +183,6 @@ module chn_switch #(
   reg [CHN_TP_IDX_W-1:0] tp_idx_q;
   reg [CHN_MR_IDX_W-1:0] mr_idx_q;
   reg [16:0] mr_entry_q;
-  reg [NC-1:0] cmd_done_q;
-  reg [NC-1:0] settle_q;
-  reg [NC-1:0] sre_q;
   reg [NC-1:0] hs_low_q;
   reg [15:0] hs_timer_q;
   reg hs_timeout_q;
@@ -242,110 +210,31 @@ module chn_switch #(
   reg [MARGIN_W-1:0] margin_q;
   reg [CHN_CR_DEBT_W-1:0] debt_thr_q;
 
-  // Refresh still running, per channel
-  reg [NC*CYC_W-1:0] pay_rfc_q;
-  wire [NC-1:0] pay_rfc_run;
-
   // Switch requests
   reg req_pend_q;
   reg [CHN_RATE_W-1:0] req_target_q;
 
-  // Blackout meter
+  // Switch status
   reg armed_q;
   reg own_q;
-  reg bo_run_q;
-  reg [15:0] bo_count_q;
-  reg [NC-1:0] bo_mand_q;
-  reg [NC*CYC_W-1:0] bo_rfc_q;
   reg done_q;
   reg [15:0] blackout_q;
 
-  // Per-channel views
-  wire [NC-1:0] ch_active;
-  wire [NC-1:0] ch_sr;
-  wire [NC-1:0] ch_debt_zero;
-  wire [NC-1:0] ch_debt_ok;
-  genvar c;
-  generate
-    for (c = 0; c < NC; c = c + 1) begin : g_view
-      wire [CHN_PST_W-1:0] pst = ch_pstate[c*CHN_PST_W+:CHN_PST_W];
-      wire [CHN_CR_DEBT_W-1:0] debt = ch_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W];
-      assign ch_active[c] = (pst == CHN_PST_ACTIVE);
-      assign ch_sr[c] = (pst == CHN_PST_SR);
-      assign ch_debt_zero[c] = (debt == {CHN_CR_DEBT_W{1'b0}});
-      assign ch_debt_ok[c] = (debt <= debt_thr_q);
-    end
-  endgenerate
+  // Channel step status
+  wire all_active;
+  wire step_done;
+  wire pay_done;
+  wire drain_done;
+  wire [15:0] bo_count;
 
   // Post-relock commands go only on cycles that carry a command at 1600
   wire slot_ok = (target_q != CHN_RATE_1600) | ~parity_q;
 
-  // Command of the current step, per channel
-  reg [NC*CHN_CMD_W-1:0] step_cmd;
-  reg [NC-1:0] step_need;
+  // Mode-register address and value of the current step
   reg [CHN_MA_W-1:0] step_ma;
   reg [CHN_OP_W-1:0] step_op;
-  integer i;
 
   always @(*) begin
-    step_cmd  = {NC * CHN_CMD_W{1'b0}};
-    step_need = {NC{1'b0}};
-    step_ma   = {CHN_MA_W{1'b0}};
-    step_op   = {CHN_OP_W{1'b0}};
-    for (i = 0; i < NC; i = i + 1) begin
-      case (state_q)
-        ST_MR16: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
-          step_need[i] = 1'b1;
-        end
-        ST_MR_WRITE: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
-          step_need[i] = mr_entry_q[16];
-        end
-        ST_ZQSTART: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_ZQSTART;
-          step_need[i] = 1'b1;
-        end
-        ST_INIT_ZQLATCH, ST_ZQLATCH: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_ZQLATCH;
-          step_need[i] = 1'b1;
-        end
-        // Stand aside for an urgent refresh, which page hits to other banks could keep behind a
-        // PREA of the sequencer
-        ST_PAY: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = ch_banks_closed[i] ? CHN_CMD_REFAB : CHN_CMD_PREA;
-          step_need[i] = ~ch_debt_zero[i] & ch_ref_clear[i];
-        end
-        // Banks still closing by auto-precharge need no PREA, whose tCMDPD would delay SRE
-        ST_DRAIN: begin
-          if (ch_banks_open[i]) begin
-            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_PREA;
-          end else if (!ch_debt_ok[i]) begin
-            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_REFAB;
-          end else begin
-            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_SRE;
-          end
-          step_need[i] = ~ch_sr[i] & ~sre_q[i] & ch_active_empty[i] & ch_ref_clear[i];
-          if (step_cmd[i*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_SRE) begin
-            step_need[i] = step_need[i] & ~ch_data_busy[i];
-          end
-        end
-        ST_FSP: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
-          step_need[i] = 1'b1;
-        end
-        ST_SRX: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_SRX;
-          step_need[i] = 1'b1;
-        end
-        default: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_NOP;
-          step_need[i] = 1'b0;
-        end
-      endcase
-    end
-
-    // Mode-register address and value
     case (state_q)
       ST_MR16: begin
         step_ma = CHN_MR_FSP;
@@ -375,38 +264,11 @@ module chn_switch #(
   wire fc_done = (wait_q == {WAIT_W{1'b0}});
   wire step_gate = ((state_q != ST_SRX) && (state_q != ST_ZQLATCH)) ||
       (slot_ok && ((state_q != ST_SRX) || fc_done));
-  wire multi_issue = (state_q == ST_PAY) || (state_q == ST_DRAIN);
-  wire [NC-1:0] cmd_valid = step_need & ~cmd_done_q & ~settle_q & {NC{step_gate}};
-  wire [NC-1:0] cmd_fire = cmd_valid & seq_cmd_ready;
-  wire step_done = &(cmd_done_q | cmd_fire | ~step_need);
 
-  // Self-refresh entries of the drain, tracked here so that the FSP-OP write need not wait for
-  // the channel status
-  reg [NC-1:0] sre_fire;
-  integer k;
-  always @(*) begin
-    for (k = 0; k < NC; k = k + 1) begin
-      sre_fire[k] = cmd_fire[k] & (state_q == ST_DRAIN) &
-          (step_cmd[k*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_SRE);
-    end
-  end
-  wire drain_done = &(ch_sr | sre_q | sre_fire);
   // A command issued at 6400 may sit on phase 1, so a wait that starts there keeps one cycle
   // more. The FSP-OP write goes out at the old rate, SRX and ZQLATCH at the target rate.
   wire fast_margin = (rate_q == CHN_RATE_6400);
   wire target_margin = (target_q == CHN_RATE_6400);
-
-  reg [NC*CHN_CD_W-1:0] cmd_cd;
-  always @(*) begin
-    cmd_cd = {NC * CHN_CD_W{1'b0}};
-    for (i = 0; i < NC; i = i + 1) begin
-      cmd_cd[i*CHN_CD_W+CHN_CD_V] = cmd_valid[i];
-      cmd_cd[i*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] = step_cmd[i*CHN_CMD_W+:CHN_CMD_W];
-      cmd_cd[i*CHN_CD_W+CHN_CD_MA+:CHN_MA_W] = step_ma;
-      cmd_cd[i*CHN_CD_W+CHN_CD_OP+:CHN_OP_W] = step_op;
-      cmd_cd[i*CHN_CD_W+CHN_CD_TAG+:CHN_TAG_W] = CHN_MRR_DST_SEQ;
-    end
-  end
 
   // DFI handshake progress
   wire [NC-1:0] hs_done = hs_low_q & dfi_init_complete;
@@ -450,9 +312,6 @@ module chn_switch #(
       tp_idx_q <= {CHN_TP_IDX_W{1'b0}};
       mr_idx_q <= {CHN_MR_IDX_W{1'b0}};
       mr_entry_q <= 17'd0;
-      cmd_done_q <= {NC{1'b0}};
-      settle_q <= {NC{1'b0}};
-      sre_q <= {NC{1'b0}};
       hs_low_q <= {NC{1'b0}};
       tp_xsr_q <= {CHN_TP_W{1'b0}};
       tp_zqlat_q <= {CHN_TP_W{1'b0}};
@@ -477,21 +336,6 @@ module chn_switch #(
     end else begin
       done_q <= 1'b0;
       tset_en_q <= 1'b0;
-
-      // Collect step completions
-      if (step_done) begin
-        cmd_done_q <= {NC{1'b0}};
-      end else begin
-        cmd_done_q <= cmd_done_q | (cmd_fire & ~{NC{multi_issue}});
-      end
-
-      // Let channel status catch up after each issue
-      settle_q <= cmd_fire & {NC{multi_issue}} & ~sre_fire;
-      if (state_q != ST_DRAIN) begin
-        sre_q <= {NC{1'b0}};
-      end else begin
-        sre_q <= sre_q | sre_fire;
-      end
 
       // Record handshake progress
       if (!hs_wait || !init_start_q) begin
@@ -680,7 +524,7 @@ module chn_switch #(
         // Wait for the power managers to wake parked channels
         ST_WAKE: begin
           tp_idx_q <= {CHN_TP_IDX_W{1'b0}};
-          if ((&ch_active) && committed[target_q]) begin
+          if (all_active && committed[target_q]) begin
             state_q <= ST_LOAD;
           end
         end
@@ -711,7 +555,7 @@ module chn_switch #(
         // Pay the refresh debt off before admission moves, and arm only once the last refresh
         // has ended, so that its tRFC does not fall inside the blackout
         ST_PAY: begin
-          if ((&ch_debt_zero) && !(|settle_q) && !(|pay_rfc_run)) begin
+          if (pay_done) begin
             state_q <= ST_ARM;
           end
         end
@@ -722,7 +566,7 @@ module chn_switch #(
         end
 
         ST_DRAIN: begin
-          if (drain_done && !(|settle_q)) begin
+          if (drain_done) begin
             freq_q  <= target_q;
             state_q <= ST_FSP;
           end
@@ -787,7 +631,7 @@ module chn_switch #(
           armed_q <= 1'b0;
           own_q <= 1'b0;
           done_q <= 1'b1;
-          blackout_q <= bo_count_q + {15'd0, bo_count_q != 16'hFFFF};
+          blackout_q <= bo_count + {15'd0, bo_count != 16'hFFFF};
           state_q <= ST_IDLE;
         end
 
@@ -796,120 +640,45 @@ module chn_switch #(
     end
   end
 
-  // Refresh time of the active set
-  wire [CYC_W-1:0] rfc_cycles = ck_to_cycles(cfg_per_bank ? act_rfcpb_q : act_rfcab_q, rate_q);
-
-  // Time each refresh from its REFAB or REFPB on the channel's command path, whether the
-  // sequencer or the refresh manager issued it, so that the preparation ends with the last one
+  // Refresh times of the active set
   wire [CYC_W-1:0] rfcab_cycles = ck_to_cycles(act_rfcab_q, rate_q);
   wire [CYC_W-1:0] rfcpb_cycles = ck_to_cycles(act_rfcpb_q, rate_q);
-  integer u;
+  wire [CYC_W-1:0] rfc_cycles = cfg_per_bank ? rfcpb_cycles : rfcab_cycles;
 
-  genvar g;
-  generate
-    for (g = 0; g < NC; g = g + 1) begin : g_pay
-      assign pay_rfc_run[g] = (pay_rfc_q[g*CYC_W+:CYC_W] != {CYC_W{1'b0}});
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pay_rfc_q <= {NC * CYC_W{1'b0}};
-    end else begin
-      for (u = 0; u < NC; u = u + 1) begin
-        if (ch_refab_issued[u] && (pay_rfc_q[u*CYC_W+:CYC_W] < rfcab_cycles)) begin
-          pay_rfc_q[u*CYC_W+:CYC_W] <= rfcab_cycles;
-        end else if (ch_refpb_issued[u] && (pay_rfc_q[u*CYC_W+:CYC_W] < rfcpb_cycles)) begin
-          pay_rfc_q[u*CYC_W+:CYC_W] <= rfcpb_cycles;
-        end else if (pay_rfc_run[u]) begin
-          pay_rfc_q[u*CYC_W+:CYC_W] <= pay_rfc_q[u*CYC_W+:CYC_W] - 1'b1;
-        end
-      end
-    end
-  end
-
-  // Hold the scheduler's column commands and ACTs on a channel whose PREA or REFAB of the
-  // preparation has waited eight cycles, until that REFAB has issued. Page hits would otherwise
-  // keep the PREA back until the queue runs dry, and the debt would be paid after the last data.
-  localparam integer HOLD_WAIT_W = 3;
-  localparam [HOLD_WAIT_W-1:0] HOLD_WAIT = 7;
-  reg [NC*HOLD_WAIT_W-1:0] hold_wait_q;
-  reg [NC-1:0] hold_q;
-  reg [NC-1:0] pay_owed;
-  reg [NC-1:0] pay_ref_fire;
-  integer h;
-
-  always @(*) begin
-    for (h = 0; h < NC; h = h + 1) begin
-      pay_owed[h] = (state_q == ST_PAY) & step_need[h];
-      pay_ref_fire[h] = cmd_fire[h] & (step_cmd[h*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_REFAB);
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_wait_q <= {NC * HOLD_WAIT_W{1'b0}};
-      hold_q <= {NC{1'b0}};
-    end else begin
-      for (h = 0; h < NC; h = h + 1) begin
-        if (!pay_owed[h] || pay_ref_fire[h]) begin
-          hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] <= {HOLD_WAIT_W{1'b0}};
-          hold_q[h] <= 1'b0;
-        end else if (cmd_valid[h] && !cmd_fire[h]) begin
-          if (hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] == HOLD_WAIT) begin
-            hold_q[h] <= 1'b1;
-          end else begin
-            hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] <=
-                hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // Measure the blackout from the last old-rate transfer, or from the end of a refresh that was
-  // mandatory at arming, to the swap. The refresh ends tRFC of the active set after its command,
-  // which is the cycle the channel stops reporting it mandatory.
-  reg [NC-1:0] bo_rfc_run;
-  integer r;
-  integer t;
-  always @(*) begin
-    for (r = 0; r < NC; r = r + 1) begin
-      bo_rfc_run[r] = (bo_rfc_q[r*CYC_W+:CYC_W] != {CYC_W{1'b0}});
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bo_run_q   <= 1'b0;
-      bo_count_q <= 16'd0;
-      bo_mand_q  <= {NC{1'b0}};
-      bo_rfc_q   <= {NC * CYC_W{1'b0}};
-    end else begin
-      // Time the refresh that was mandatory at arming
-      for (t = 0; t < NC; t = t + 1) begin
-        if (bo_run_q && bo_mand_q[t] && ch_ref_clear[t]) begin
-          bo_rfc_q[t*CYC_W+:CYC_W] <= rfc_cycles;
-        end else if (bo_rfc_run[t]) begin
-          bo_rfc_q[t*CYC_W+:CYC_W] <= bo_rfc_q[t*CYC_W+:CYC_W] - 1'b1;
-        end
-      end
-      if (state_q == ST_ARM) begin
-        bo_run_q   <= 1'b1;
-        bo_count_q <= 16'd0;
-        bo_mand_q  <= ~ch_ref_clear;
-      end else if (state_q == ST_SWAP) begin
-        bo_run_q <= 1'b0;
-      end else if (bo_run_q) begin
-        bo_mand_q <= bo_mand_q & ~ch_ref_clear;
-        if ((|ch_data_busy) || (|bo_mand_q) || (|bo_rfc_run)) begin
-          bo_count_q <= 16'd0;
-        end else if (bo_count_q != 16'hFFFF) begin
-          bo_count_q <= bo_count_q + 1'b1;
-        end
-      end
-    end
-  end
+  // Per-channel commands, preparation refreshes and blackout meter
+  chn_switch_chan #(
+      .NUM_CH(NC)
+  ) u_chan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .state(state_q),
+      .step_gate(step_gate),
+      .step_ma(step_ma),
+      .step_op(step_op),
+      .mr_valid(mr_entry_q[16]),
+      .debt_thr(debt_thr_q),
+      .rfcab_cycles(rfcab_cycles),
+      .rfcpb_cycles(rfcpb_cycles),
+      .rfc_cycles(rfc_cycles),
+      .seq_cmd_valid(seq_cmd_valid),
+      .seq_cmd_cd(seq_cmd_cd),
+      .seq_cmd_ready(seq_cmd_ready),
+      .ch_active_empty(ch_active_empty),
+      .ch_banks_closed(ch_banks_closed),
+      .ch_banks_open(ch_banks_open),
+      .ch_ref_clear(ch_ref_clear),
+      .ch_ref_debt(ch_ref_debt),
+      .ch_pstate(ch_pstate),
+      .ch_data_busy(ch_data_busy),
+      .ch_refab_issued(ch_refab_issued),
+      .ch_refpb_issued(ch_refpb_issued),
+      .all_active(all_active),
+      .step_done(step_done),
+      .pay_done(pay_done),
+      .drain_done(drain_done),
+      .seq_hold(seq_hold),
+      .bo_count(bo_count)
+  );
 
   // Flag a PHY handshake that does not answer
   always @(posedge clk or negedge rst_n) begin
@@ -940,14 +709,11 @@ module chn_switch #(
   assign tset_wr_en = tset_en_q;
   assign tset_wr_idx = tset_idx_q;
   assign tset_wr_data = tset_data_q;
-  assign seq_cmd_valid = cmd_valid;
-  assign seq_cmd_cd = cmd_cd;
   assign init_done = init_done_q;
   assign sw_busy = own_q;
   assign sw_armed = armed_q;
   assign sw_swap = (state_q == ST_SWAP) || ((state_q == ST_INIT_SWAP) && !tset_en_q);
   assign sw_own_power = own_q;
-  assign seq_hold = hold_q;
   assign cur_rate = rate_q;
   assign sw_done = done_q;
   assign sw_blackout = blackout_q;

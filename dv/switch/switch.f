@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/chn_switch_chan.v
 rtl/chn_switch.v
 dv/checkers/chn_switch_chk.sv
 dv/switch/tb_switch.sv

@@ -1,0 +1,340 @@
+// Frequency switch channel steps
+
+module chn_switch_chan #(
+    parameter integer NUM_CH = 2
+) (
+    clk,
+    rst_n,
+    state,
+    step_gate,
+    step_ma,
+    step_op,
+    mr_valid,
+    debt_thr,
+    rfcab_cycles,
+    rfcpb_cycles,
+    rfc_cycles,
+    seq_cmd_valid,
+    seq_cmd_cd,
+    seq_cmd_ready,
+    ch_active_empty,
+    ch_banks_closed,
+    ch_banks_open,
+    ch_ref_clear,
+    ch_ref_debt,
+    ch_pstate,
+    ch_data_busy,
+    ch_refab_issued,
+    ch_refpb_issued,
+    all_active,
+    step_done,
+    pay_done,
+    drain_done,
+    seq_hold,
+    bo_count
+);
+
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
+  `include "chn_switch_states.vh"
+
+  localparam integer NC = NUM_CH;
+  localparam integer CYC_W = CHN_TP_W + 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ST_W-1:0] state;
+  input wire step_gate;
+  input wire [CHN_MA_W-1:0] step_ma;
+  input wire [CHN_OP_W-1:0] step_op;
+  input wire mr_valid;
+  input wire [CHN_CR_DEBT_W-1:0] debt_thr;
+  input wire [CYC_W-1:0] rfcab_cycles;
+  input wire [CYC_W-1:0] rfcpb_cycles;
+  input wire [CYC_W-1:0] rfc_cycles;
+  output wire [NC-1:0] seq_cmd_valid;
+  output wire [NC*CHN_CD_W-1:0] seq_cmd_cd;
+  input wire [NC-1:0] seq_cmd_ready;
+  input wire [NC-1:0] ch_active_empty;
+  input wire [NC-1:0] ch_banks_closed;
+  input wire [NC-1:0] ch_banks_open;
+  input wire [NC-1:0] ch_ref_clear;
+  input wire [NC*CHN_CR_DEBT_W-1:0] ch_ref_debt;
+  input wire [NC*CHN_PST_W-1:0] ch_pstate;
+  input wire [NC-1:0] ch_data_busy;
+  input wire [NC-1:0] ch_refab_issued;
+  input wire [NC-1:0] ch_refpb_issued;
+  output wire all_active;
+  output wire step_done;
+  output wire pay_done;
+  output wire drain_done;
+  output wire [NC-1:0] seq_hold;
+  output wire [15:0] bo_count;
+
+  reg [NC-1:0] cmd_done_q;
+  reg [NC-1:0] settle_q;
+  reg [NC-1:0] sre_q;
+
+  // Refresh still running, per channel
+  reg [NC*CYC_W-1:0] pay_rfc_q;
+  wire [NC-1:0] pay_rfc_run;
+
+  // Blackout meter
+  reg bo_run_q;
+  reg [15:0] bo_count_q;
+  reg [NC-1:0] bo_mand_q;
+  reg [NC*CYC_W-1:0] bo_rfc_q;
+
+  // Per-channel views
+  wire [NC-1:0] ch_active;
+  wire [NC-1:0] ch_sr;
+  wire [NC-1:0] ch_debt_zero;
+  wire [NC-1:0] ch_debt_ok;
+  genvar c;
+  generate
+    for (c = 0; c < NC; c = c + 1) begin : g_view
+      wire [CHN_PST_W-1:0] pst = ch_pstate[c*CHN_PST_W+:CHN_PST_W];
+      wire [CHN_CR_DEBT_W-1:0] debt = ch_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W];
+      assign ch_active[c] = (pst == CHN_PST_ACTIVE);
+      assign ch_sr[c] = (pst == CHN_PST_SR);
+      assign ch_debt_zero[c] = (debt == {CHN_CR_DEBT_W{1'b0}});
+      assign ch_debt_ok[c] = (debt <= debt_thr);
+    end
+  endgenerate
+
+  // Command of the current step, per channel
+  reg [NC*CHN_CMD_W-1:0] step_cmd;
+  reg [NC-1:0] step_need;
+  integer i;
+
+  always @(*) begin
+    step_cmd  = {NC * CHN_CMD_W{1'b0}};
+    step_need = {NC{1'b0}};
+    for (i = 0; i < NC; i = i + 1) begin
+      case (state)
+        ST_MR16: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
+          step_need[i] = 1'b1;
+        end
+        ST_MR_WRITE: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
+          step_need[i] = mr_valid;
+        end
+        ST_ZQSTART: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_ZQSTART;
+          step_need[i] = 1'b1;
+        end
+        ST_INIT_ZQLATCH, ST_ZQLATCH: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_ZQLATCH;
+          step_need[i] = 1'b1;
+        end
+        // Stand aside for an urgent refresh, which page hits to other banks could keep behind a
+        // PREA of the sequencer
+        ST_PAY: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = ch_banks_closed[i] ? CHN_CMD_REFAB : CHN_CMD_PREA;
+          step_need[i] = ~ch_debt_zero[i] & ch_ref_clear[i];
+        end
+        // Banks still closing by auto-precharge need no PREA, whose tCMDPD would delay SRE
+        ST_DRAIN: begin
+          if (ch_banks_open[i]) begin
+            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_PREA;
+          end else if (!ch_debt_ok[i]) begin
+            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_REFAB;
+          end else begin
+            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_SRE;
+          end
+          step_need[i] = ~ch_sr[i] & ~sre_q[i] & ch_active_empty[i] & ch_ref_clear[i];
+          if (step_cmd[i*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_SRE) begin
+            step_need[i] = step_need[i] & ~ch_data_busy[i];
+          end
+        end
+        ST_FSP: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
+          step_need[i] = 1'b1;
+        end
+        ST_SRX: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_SRX;
+          step_need[i] = 1'b1;
+        end
+        default: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_NOP;
+          step_need[i] = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // Present the step on every channel that still owes it
+  wire multi_issue = (state == ST_PAY) || (state == ST_DRAIN);
+  wire [NC-1:0] cmd_valid = step_need & ~cmd_done_q & ~settle_q & {NC{step_gate}};
+  wire [NC-1:0] cmd_fire = cmd_valid & seq_cmd_ready;
+
+  // Self-refresh entries of the drain, tracked here so that the FSP-OP write need not wait for
+  // the channel status
+  reg [NC-1:0] sre_fire;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < NC; k = k + 1) begin
+      sre_fire[k] = cmd_fire[k] & (state == ST_DRAIN) &
+          (step_cmd[k*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_SRE);
+    end
+  end
+
+  reg [NC*CHN_CD_W-1:0] cmd_cd;
+  always @(*) begin
+    cmd_cd = {NC * CHN_CD_W{1'b0}};
+    for (i = 0; i < NC; i = i + 1) begin
+      cmd_cd[i*CHN_CD_W+CHN_CD_V] = cmd_valid[i];
+      cmd_cd[i*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] = step_cmd[i*CHN_CMD_W+:CHN_CMD_W];
+      cmd_cd[i*CHN_CD_W+CHN_CD_MA+:CHN_MA_W] = step_ma;
+      cmd_cd[i*CHN_CD_W+CHN_CD_OP+:CHN_OP_W] = step_op;
+      cmd_cd[i*CHN_CD_W+CHN_CD_TAG+:CHN_TAG_W] = CHN_MRR_DST_SEQ;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_done_q <= {NC{1'b0}};
+      settle_q <= {NC{1'b0}};
+      sre_q <= {NC{1'b0}};
+    end else begin
+      // Collect step completions
+      if (step_done) begin
+        cmd_done_q <= {NC{1'b0}};
+      end else begin
+        cmd_done_q <= cmd_done_q | (cmd_fire & ~{NC{multi_issue}});
+      end
+
+      // Let channel status catch up after each issue
+      settle_q <= cmd_fire & {NC{multi_issue}} & ~sre_fire;
+      if (state != ST_DRAIN) begin
+        sre_q <= {NC{1'b0}};
+      end else begin
+        sre_q <= sre_q | sre_fire;
+      end
+    end
+  end
+
+  // Time each refresh from its REFAB or REFPB on the channel's command path, whether the
+  // sequencer or the refresh manager issued it, so that the preparation ends with the last one
+  integer u;
+
+  genvar g;
+  generate
+    for (g = 0; g < NC; g = g + 1) begin : g_pay
+      assign pay_rfc_run[g] = (pay_rfc_q[g*CYC_W+:CYC_W] != {CYC_W{1'b0}});
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pay_rfc_q <= {NC * CYC_W{1'b0}};
+    end else begin
+      for (u = 0; u < NC; u = u + 1) begin
+        if (ch_refab_issued[u] && (pay_rfc_q[u*CYC_W+:CYC_W] < rfcab_cycles)) begin
+          pay_rfc_q[u*CYC_W+:CYC_W] <= rfcab_cycles;
+        end else if (ch_refpb_issued[u] && (pay_rfc_q[u*CYC_W+:CYC_W] < rfcpb_cycles)) begin
+          pay_rfc_q[u*CYC_W+:CYC_W] <= rfcpb_cycles;
+        end else if (pay_rfc_run[u]) begin
+          pay_rfc_q[u*CYC_W+:CYC_W] <= pay_rfc_q[u*CYC_W+:CYC_W] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Hold the scheduler's column commands and ACTs on a channel whose PREA or REFAB of the
+  // preparation has waited eight cycles, until that REFAB has issued. Page hits would otherwise
+  // keep the PREA back until the queue runs dry, and the debt would be paid after the last data.
+  localparam integer HOLD_WAIT_W = 3;
+  localparam [HOLD_WAIT_W-1:0] HOLD_WAIT = 7;
+  reg [NC*HOLD_WAIT_W-1:0] hold_wait_q;
+  reg [NC-1:0] hold_q;
+  reg [NC-1:0] pay_owed;
+  reg [NC-1:0] pay_ref_fire;
+  integer h;
+
+  always @(*) begin
+    for (h = 0; h < NC; h = h + 1) begin
+      pay_owed[h] = (state == ST_PAY) & step_need[h];
+      pay_ref_fire[h] = cmd_fire[h] & (step_cmd[h*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_REFAB);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_wait_q <= {NC * HOLD_WAIT_W{1'b0}};
+      hold_q <= {NC{1'b0}};
+    end else begin
+      for (h = 0; h < NC; h = h + 1) begin
+        if (!pay_owed[h] || pay_ref_fire[h]) begin
+          hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] <= {HOLD_WAIT_W{1'b0}};
+          hold_q[h] <= 1'b0;
+        end else if (cmd_valid[h] && !cmd_fire[h]) begin
+          if (hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] == HOLD_WAIT) begin
+            hold_q[h] <= 1'b1;
+          end else begin
+            hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] <=
+                hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Measure the blackout from the last old-rate transfer, or from the end of a refresh that was
+  // mandatory at arming, to the swap. The refresh ends tRFC of the active set after its command,
+  // which is the cycle the channel stops reporting it mandatory.
+  reg [NC-1:0] bo_rfc_run;
+  integer r;
+  integer t;
+  always @(*) begin
+    for (r = 0; r < NC; r = r + 1) begin
+      bo_rfc_run[r] = (bo_rfc_q[r*CYC_W+:CYC_W] != {CYC_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bo_run_q   <= 1'b0;
+      bo_count_q <= 16'd0;
+      bo_mand_q  <= {NC{1'b0}};
+      bo_rfc_q   <= {NC * CYC_W{1'b0}};
+    end else begin
+      // Time the refresh that was mandatory at arming
+      for (t = 0; t < NC; t = t + 1) begin
+        if (bo_run_q && bo_mand_q[t] && ch_ref_clear[t]) begin
+          bo_rfc_q[t*CYC_W+:CYC_W] <= rfc_cycles;
+        end else if (bo_rfc_run[t]) begin
+          bo_rfc_q[t*CYC_W+:CYC_W] <= bo_rfc_q[t*CYC_W+:CYC_W] - 1'b1;
+        end
+      end
+      if (state == ST_ARM) begin
+        bo_run_q   <= 1'b1;
+        bo_count_q <= 16'd0;
+        bo_mand_q  <= ~ch_ref_clear;
+      end else if (state == ST_SWAP) begin
+        bo_run_q <= 1'b0;
+      end else if (bo_run_q) begin
+        bo_mand_q <= bo_mand_q & ~ch_ref_clear;
+        if ((|ch_data_busy) || (|bo_mand_q) || (|bo_rfc_run)) begin
+          bo_count_q <= 16'd0;
+        end else if (bo_count_q != 16'hFFFF) begin
+          bo_count_q <= bo_count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Outputs
+  assign seq_cmd_valid = cmd_valid;
+  assign seq_cmd_cd = cmd_cd;
+  assign all_active = &ch_active;
+  assign step_done = &(cmd_done_q | cmd_fire | ~step_need);
+  // The debt is paid and its last refresh is over, so that its tRFC does not fall inside the
+  // blackout
+  assign pay_done = (&ch_debt_zero) & ~(|settle_q) & ~(|pay_rfc_run);
+  assign drain_done = (&(ch_sr | sre_q | sre_fire)) & ~(|settle_q);
+  assign seq_hold = hold_q;
+  assign bo_count = bo_count_q;
+
+endmodule
