@@ -217,6 +217,7 @@ module chn_switch_chan #(
 
   // Time each refresh from its REFAB or REFPB on the channel's command path, whether the
   // sequencer or the refresh manager issued it, so that the preparation ends with the last one
+  reg [NC*CYC_W-1:0] pay_rfc_new;
   integer u;
 
   genvar g;
@@ -226,15 +227,26 @@ module chn_switch_chan #(
     end
   endgenerate
 
+  // Take the longer refresh time when both kinds issue in one cycle
+  always @(*) begin
+    for (u = 0; u < NC; u = u + 1) begin
+      pay_rfc_new[u*CYC_W+:CYC_W] = {CYC_W{1'b0}};
+      if (ch_refab_issued[u]) begin
+        pay_rfc_new[u*CYC_W+:CYC_W] = rfcab_cycles;
+      end
+      if (ch_refpb_issued[u] && (rfcpb_cycles > pay_rfc_new[u*CYC_W+:CYC_W])) begin
+        pay_rfc_new[u*CYC_W+:CYC_W] = rfcpb_cycles;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pay_rfc_q <= {NC * CYC_W{1'b0}};
     end else begin
       for (u = 0; u < NC; u = u + 1) begin
-        if (ch_refab_issued[u] && (pay_rfc_q[u*CYC_W+:CYC_W] < rfcab_cycles)) begin
-          pay_rfc_q[u*CYC_W+:CYC_W] <= rfcab_cycles;
-        end else if (ch_refpb_issued[u] && (pay_rfc_q[u*CYC_W+:CYC_W] < rfcpb_cycles)) begin
-          pay_rfc_q[u*CYC_W+:CYC_W] <= rfcpb_cycles;
+        if (pay_rfc_new[u*CYC_W+:CYC_W] >= pay_rfc_q[u*CYC_W+:CYC_W]) begin
+          pay_rfc_q[u*CYC_W+:CYC_W] <= pay_rfc_new[u*CYC_W+:CYC_W];
         end else if (pay_rfc_run[u]) begin
           pay_rfc_q[u*CYC_W+:CYC_W] <= pay_rfc_q[u*CYC_W+:CYC_W] - 1'b1;
         end

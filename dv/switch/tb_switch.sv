@@ -6,6 +6,7 @@ module tb_switch;
 
   `include "chn_defs.vh"
   `include "chn_regs.vh"
+  `include "chn_switch_states.vh"
 
   localparam integer NC = 2;
   localparam integer NPROF = 3;
@@ -54,7 +55,7 @@ module tb_switch;
   wire [NC-1:0] ch_data_busy;
   wire [NC-1:0] ch_phy_idle;
   wire [NC-1:0] ch_refab_issued;
-  wire [NC-1:0] ch_refpb_issued = '0;
+  wire [NC-1:0] ch_refpb_issued;
   wire [NC-1:0] ch_mrr_valid = '0;
   wire [NC*CHN_OP_W-1:0] ch_mrr_data = '0;
   wire init_done;
@@ -230,6 +231,8 @@ module tb_switch;
   integer ap_cnt[NC];
   // The auto-precharge model draws from its own generator, leaving the stream of $urandom as it was
   reg [31:0] ap_rng = 32'h1F2E_3D4C;
+  // The channel's pulled-in refreshes draw from a generator of their own
+  reg [31:0] pull_rng = 32'h5C1D_93A7;
   // Read data comes back through the PHY after the device transfer, from a generator of its own
   reg [31:0] ret_rng = 32'h2D4B_6F81;
   integer ret_cnt[NC];
@@ -291,8 +294,10 @@ module tb_switch;
   assign ch_pstate = st_pstate;
   assign ch_data_busy = st_data_busy;
   assign ch_phy_idle = st_phy_idle;
-  // The channel's own refresh shows on its command path in the cycle after the model takes it
+  // The channel's own refresh, a REFPB, shows on its command path in the cycle after the model
+  // takes it, and the debt it pays drops a cycle later, as the refresh manager reports it
   reg [NC-1:0] own_ref = '0;
+  reg [NC-1:0] own_pay = '0;
   reg [NC-1:0] seq_refab;
   always @(*) begin
     for (int c = 0; c < NC; c++) begin
@@ -300,7 +305,8 @@ module tb_switch;
           (seq_cmd_cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB);
     end
   end
-  assign ch_refab_issued = seq_refab | own_ref;
+  assign ch_refab_issued = seq_refab;
+  assign ch_refpb_issued = own_ref;
 
   task automatic publish();
     for (int c = 0; c < NC; c++) begin
@@ -344,6 +350,10 @@ module tb_switch;
   integer queued_at_arm[NC];
   integer hold_wait[NC];
   integer hold_cycles = 0;
+
+  function automatic integer max_end(input integer a, input integer b);
+    return (a > b) ? a : b;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -469,6 +479,12 @@ module tb_switch;
       end
 
       for (int c = 0; c < NC; c++) begin
+        // Debt of the channel's own refresh
+        if (own_pay[c]) begin
+          if (debt[c] > 0) debt[c] = debt[c] - 1;
+          own_pay[c] = 1'b0;
+        end
+
         // Sequencer commands
         if (seq_cmd_valid[c] && seq_cmd_ready[c]) begin
           apply_cmd(c, seq_cmd_cd[c*CHN_CD_W+:CHN_CD_W]);
@@ -534,12 +550,26 @@ module tb_switch;
           if (mand_wait[c] >= MAND_DELAY) begin
             banks_open[c] = 0;
             ap_cnt[c] = 0;
-            debt[c] = debt[c] - 1;
             mand_wait[c] = 0;
             own_ref[c] <= 1'b1;
+            own_pay[c] = 1'b1;
           end
         end else begin
           mand_wait[c] = 0;
+        end
+
+        // Refresh pulled in by the channel itself while the switch prepares with an empty queue.
+        // The refresh manager takes no such job once the sequencer has moved to arm.
+        if (sw_own_power && !sw_armed && u_dut.state_q != ST_ARM && act_q[c] == 0 && debt[c] > 0 && debt[c] < REF_LIMIT &&
+            pst[c] == CHN_PST_ACTIVE && banks_open[c] == 0 && ap_cnt[c] == 0 && !own_pay[c] &&
+            !(seq_cmd_valid[c] && seq_cmd_ready[c])) begin
+          pull_rng = pull_rng ^ (pull_rng << 13);
+          pull_rng = pull_rng ^ (pull_rng >> 17);
+          pull_rng = pull_rng ^ (pull_rng << 5);
+          if (pull_rng[1:0] == 2'd0) begin
+            own_ref[c] <= 1'b1;
+            own_pay[c] = 1'b1;
+          end
         end
 
         // Wake a parked channel once the sequencer claims the power state
@@ -632,7 +662,10 @@ module tb_switch;
 
       // The preparation ends only once the last refresh on each channel is over
       for (int c = 0; c < NC; c++) begin
-        if (ch_refab_issued[c]) ref_end[c] = cyc + cycles(tset[tset_active][CHN_TP_TRFCAB], cur_rate);
+        if (ch_refab_issued[c])
+          ref_end[c] = max_end(ref_end[c], cyc + cycles(tset[tset_active][CHN_TP_TRFCAB], cur_rate));
+        if (ch_refpb_issued[c])
+          ref_end[c] = max_end(ref_end[c], cyc + cycles(tset[tset_active][CHN_TP_TRFCPB], cur_rate));
       end
       if (sw_armed && arm_cyc < 0) begin
         for (int c = 0; c < NC; c++) begin
