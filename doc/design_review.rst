@@ -402,3 +402,48 @@ run plants the failing case and must be caught.
        CNT_BLACKOUT_MAX now reads 312 to 356 cycles in the same runs.
      - Top-level tests ``top_refresh_guarantee_ab_s1`` and
        ``top_refresh_guarantee_pb_s1`` (CNT_BLACKOUT_MAX)
+   * - DR37
+     - A switch prepares with a refresh debt while the active copy streams
+       page hits. Every new column command pushes the tRTP or tWR of the
+       sequencer's PREA out, so the PREA and the REFAB after it wait until
+       the queue runs dry, and the debt is paid after the last data. The data
+       bus then carries nothing for 470 to 487 cycles with per-bank refresh
+       and up to 1,259 cycles with all-bank refresh before the swap, against
+       budgets of 355 to 376.
+     - medium
+     - Once the sequencer's PREA or REFAB has waited 8 cycles on a channel,
+       the scheduler issues no new column command or ACT there until that
+       REFAB has issued, as it does for an urgent refresh. The debt is paid
+       between the queued requests, and the drain that follows ends with the
+       last transfer. Switches that streamed through their preparation now
+       show 339 to 358 cycles from the last transfer in the same runs.
+     - Switch unit test (debt under streaming hits, bounded wait for the
+       hold). Top-level tests ``top_refresh_guarantee_pb_s1``,
+       ``top_refresh_guarantee_pb_s2``, ``top_refresh_guarantee_ab_s1`` and
+       ``top_refresh_guarantee_ab_s2``
+   * - DR38
+     - The sequencer took the end of a refresh manager's refresh from a drop
+       of the reported debt. A REFPB in the cycle of a refresh tick leaves
+       the debt unchanged, so its tRFCpb is not timed, and the switch can arm
+       while that refresh still runs.
+     - low
+     - The sequencer times tRFCab of the active set from every REFAB and
+       tRFCpb from every REFPB on the channel's command path, whoever issued
+       it, and takes the longer one when both kinds issue in one cycle.
+     - Switch unit test (arming only after the last refresh, with refreshes
+       that the channel pulls in itself)
+   * - DR39
+     - The active copies run dry on their own 31 cycles into a preparation
+       that owes an all-bank debt of 8. The eight REFABs follow the last
+       transfer, and the DFI shows 1,241 cycles from the last transfer to
+       the first command at the new rate against a budget of 364, while
+       CNT_BLACKOUT_MAX, which counts from arming, reads 316. Requests that
+       arrive meanwhile wait for these refreshes.
+     - low
+     - None in the design. The debt must be paid before arming (DR17), and
+       with empty copies the blackout starts at arming. A testbench that sees
+       only the DFI cannot tell when the copies emptied, so it counts from
+       the last transfer, and the run stays a known issue.
+     - Top-level tests ``top_refresh_guarantee_ab_s2`` (1,241 cycles) and
+       ``top_refresh_guarantee_pb_s2`` (490 cycles against 376), both known
+       failures
