@@ -447,3 +447,19 @@ run plants the failing case and must be caught.
      - Top-level tests ``top_refresh_guarantee_ab_s2`` (1,241 cycles) and
        ``top_refresh_guarantee_pb_s2`` (490 cycles against 376), both known
        failures
+   * - DR40
+     - At 1600 MT/s with per-bank refresh, MR4 doubles the refresh rate, so a
+       REFPB falls due every 48 cycles while tRFCpb is longer. A switch
+       prepares with a debt of 7. The scheduler hold of DR37 is taken, the
+       PREA waits for the tRFCpb of the last urgent REFPB, and the debt
+       reaches its limit first. The urgent REFPB ends the hold, the hold is
+       taken again 8 cycles later, and so on. The queued reads get a few
+       cycles in 48 and stop returning.
+     - high
+     - A hold that an urgent refresh ends is not taken again before the
+       sequencer's REFAB. The preparation then waits as it did before the
+       hold, while the queue is served. Such refresh settings break the
+       specification's refresh programming rule, and the preparation can
+       then wait for tens of thousands of cycles.
+     - Top-level test ``top_mixed_large_a`` (all read data returns; the run
+       stays a known failure for its refresh debt)

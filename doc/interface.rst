@@ -2035,7 +2035,9 @@ both channels from the start of the preparation to the swap.
    a bank is open, and then REFAB commands. Once its PREA or REFAB has
    waited 8 cycles on a channel, the scheduler issues no new column command
    or ACT there until that REFAB has issued, so the debt is paid between
-   the queued requests and not after the last of them. The preparation
+   the queued requests and not after the last of them. An urgent refresh
+   ends the hold, and the hold is not taken again on that channel before
+   the sequencer's REFAB has issued. The preparation
    ends once the last refresh issued on each channel, by the sequencer or
    by the refresh manager, is over, tRFCab of the active timing set after a
    REFAB and tRFCpb after a REFPB.
