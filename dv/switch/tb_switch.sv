@@ -237,6 +237,7 @@ module tb_switch;
   reg [31:0] ret_rng = 32'h2D4B_6F81;
   integer ret_cnt[NC];
   integer act_q[NC];
+  integer ref_busy[NC];
   integer sh_q[NC];
   integer busy_cnt[NC];
   integer debt[NC];
@@ -324,7 +325,7 @@ module tb_switch;
 
   // Timing readiness holds SRE and REFAB until every auto-precharge has closed its bank. While
   // the switch prepares, page hits of queued traffic keep pushing a PREA or REFAB out until the
-  // sequencer holds the scheduler.
+  // sequencer holds the scheduler. No traffic issues while a refresh runs on the channel.
   reg [NC-1:0] ap_block;
   reg [NC-1:0] hit_block;
   always @(*) begin
@@ -332,6 +333,7 @@ module tb_switch;
       ap_block[c] = st_ap_pend[c] &
           (seq_cmd_cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] inside {CHN_CMD_SRE, CHN_CMD_REFAB});
       hit_block[c] = traffic_on && sw_own_power && !sw_armed && act_q[c] != 0 && !seq_hold[c] &&
+          ref_busy[c] == 0 &&
           (seq_cmd_cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] inside {CHN_CMD_PREA, CHN_CMD_REFAB});
     end
   end
@@ -509,7 +511,8 @@ module tb_switch;
         if (ret_cnt[c] != 0) ret_cnt[c] = ret_cnt[c] - 1;
         if (ap_cnt[c] != 0) ap_cnt[c] = ap_cnt[c] - 1;
         if (traffic_on && act_q[c] != 0 && pst[c] == CHN_PST_ACTIVE && debt[c] < REF_LIMIT &&
-            !(seq_cmd_valid[c] && seq_cmd_ready[c]) && !seq_hold[c] && ($urandom % 3) == 0) begin
+            !(seq_cmd_valid[c] && seq_cmd_ready[c]) && !seq_hold[c] && ref_busy[c] == 0 &&
+            ($urandom % 3) == 0) begin
           act_q[c] = act_q[c] - 1;
           busy_cnt[c] = 4 + ($urandom % 6);
           // The PHY returns read data up to 16 cycles after the transfer on the device bus
@@ -662,6 +665,11 @@ module tb_switch;
 
       // The preparation ends only once the last refresh on each channel is over
       for (int c = 0; c < NC; c++) begin
+        if (ref_busy[c] > 0) ref_busy[c] = ref_busy[c] - 1;
+        if (ch_refab_issued[c])
+          ref_busy[c] = max_end(ref_busy[c], cycles(tset[tset_active][CHN_TP_TRFCAB], cur_rate));
+        if (ch_refpb_issued[c])
+          ref_busy[c] = max_end(ref_busy[c], cycles(tset[tset_active][CHN_TP_TRFCPB], cur_rate));
         if (ch_refab_issued[c])
           ref_end[c] = max_end(ref_end[c], cyc + cycles(tset[tset_active][CHN_TP_TRFCAB], cur_rate));
         if (ch_refpb_issued[c])
@@ -854,6 +862,7 @@ module tb_switch;
       wake_cnt[c] = 0;
       armed_fsp[c] = 0;
       ref_end[c] = 0;
+      ref_busy[c] = 0;
       queued_at_arm[c] = 0;
       hold_wait[c] = 0;
       for (int s = 0; s < 2; s++) begin
