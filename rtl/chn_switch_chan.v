@@ -257,12 +257,15 @@ module chn_switch_chan #(
   // Hold the scheduler's column commands and ACTs on a channel whose PREA or REFAB of the
   // preparation has waited eight cycles, until that REFAB has issued. Page hits would otherwise
   // keep the PREA back until the queue runs dry, and the debt would be paid after the last data.
-  // No hold is taken while a refresh runs on the channel. The PREA waits out its tRFC in any
-  // case, and urgent REFPBs that fall due faster than tRFCpb would otherwise hold the queue for
-  // good.
+  // After three holds that an urgent refresh has ended, no hold is taken before the REFAB,
+  // because urgent REFPBs that fall due faster than tRFCpb keep the PREA back and would
+  // otherwise hold the queue for good.
   localparam integer HOLD_WAIT_W = 3;
   localparam [HOLD_WAIT_W-1:0] HOLD_WAIT = 7;
+  localparam integer HOLD_ENDS_W = 2;
+  localparam [HOLD_ENDS_W-1:0] HOLD_ENDS_MAX = 3;
   reg [NC*HOLD_WAIT_W-1:0] hold_wait_q;
+  reg [NC*HOLD_ENDS_W-1:0] hold_ends_q;
   reg [NC-1:0] hold_q;
   reg [NC-1:0] pay_owed;
   reg [NC-1:0] pay_ref_fire;
@@ -278,15 +281,24 @@ module chn_switch_chan #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_wait_q <= {NC * HOLD_WAIT_W{1'b0}};
+      hold_ends_q <= {NC * HOLD_ENDS_W{1'b0}};
       hold_q <= {NC{1'b0}};
     end else begin
       for (h = 0; h < NC; h = h + 1) begin
+        // Count the holds that an urgent refresh ended
+        if ((state != ST_PAY) || pay_ref_fire[h]) begin
+          hold_ends_q[h*HOLD_ENDS_W+:HOLD_ENDS_W] <= {HOLD_ENDS_W{1'b0}};
+        end else if (hold_q[h] && !pay_owed[h] &&
+                     (hold_ends_q[h*HOLD_ENDS_W+:HOLD_ENDS_W] != HOLD_ENDS_MAX)) begin
+          hold_ends_q[h*HOLD_ENDS_W+:HOLD_ENDS_W] <= hold_ends_q[h*HOLD_ENDS_W+:HOLD_ENDS_W] + 1'b1;
+        end
+
         if (!pay_owed[h] || pay_ref_fire[h]) begin
           hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] <= {HOLD_WAIT_W{1'b0}};
           hold_q[h] <= 1'b0;
         end else if (cmd_valid[h] && !cmd_fire[h]) begin
           if (hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] == HOLD_WAIT) begin
-            hold_q[h] <= ~pay_rfc_run[h];
+            hold_q[h] <= (hold_ends_q[h*HOLD_ENDS_W+:HOLD_ENDS_W] != HOLD_ENDS_MAX);
           end else begin
             hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] <=
                 hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] + 1'b1;
