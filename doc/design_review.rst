@@ -456,10 +456,12 @@ run plants the failing case and must be caught.
        taken again 8 cycles later, and so on. The queued reads get a few
        cycles in 48 and stop returning.
      - high
-     - A hold that an urgent refresh ends is not taken again before the
-       sequencer's REFAB. The preparation then waits as it did before the
-       hold, while the queue is served. Such refresh settings break the
-       specification's refresh programming rule, and the preparation can
-       then wait for tens of thousands of cycles.
+     - Once urgent refreshes have ended the hold three times, no hold is
+       taken on that channel before the sequencer's REFAB. With refreshes
+       that fall due faster than tRFCpb the preparation then waits as it did
+       before the hold, while the queue is served. Such refresh settings
+       break the specification's refresh programming rule, and the
+       preparation then waits for about 73,000 cycles in this run, as it did
+       before the hold.
      - Top-level test ``top_mixed_large_a`` (all read data returns; the run
        stays a known failure for its refresh debt)

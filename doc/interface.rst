@@ -2030,17 +2030,16 @@ both channels from the start of the preparation to the swap.
    time. The target timing set is loaded into the free slot of each timing
    engine. MR16 selects the set point that is not in operation as FSP-WR, and
    the target profile's mode registers are written to it between traffic.
-   Refresh is pulled in until the debt of each channel is zero, and an
-   urgent refresh goes first. The sequencer pays the debt with a PREA, when
-   a bank is open, and then REFAB commands. Once its PREA or REFAB has
-   waited 8 cycles on a channel, the scheduler issues no new column command
-   or ACT there until that REFAB has issued, so the debt is paid between
-   the queued requests and not after the last of them. An urgent refresh
-   ends the hold, and the hold is not taken again on that channel before
-   the sequencer's REFAB has issued. The preparation
-   ends once the last refresh issued on each channel, by the sequencer or
-   by the refresh manager, is over, tRFCab of the active timing set after a
-   REFAB and tRFCpb after a REFPB.
+   Refresh is pulled in until the debt of each channel is zero, and an urgent
+   refresh goes first. The sequencer pays the debt with a PREA, when a bank is
+   open, and then REFAB commands. Once its PREA or REFAB has waited 8 cycles on
+   a channel, the scheduler issues no new column command or ACT there until
+   that REFAB has issued, so the debt is paid between the queued requests and
+   not after the last of them. An urgent refresh ends the hold, and once urgent
+   refreshes have ended it three times, no hold is taken on that channel before
+   that REFAB. The preparation ends once the last refresh issued on each
+   channel, by the sequencer or by the refresh manager, is over, tRFCab of the
+   active timing set after a REFAB and tRFCpb after a REFPB.
 2. Arm. Admission moves to the shadow copies.
 3. Drain. The active copies issue until they are empty. Each bank is closed
    by auto-precharge on its last queued access, or precharged as soon as no
