@@ -230,6 +230,48 @@ module chn_switch #(
   // Post-relock commands go only on cycles that carry a command at 1600
   wire slot_ok = (target_q != CHN_RATE_1600) | ~parity_q;
 
+  // Command of the current step for the steps that every channel takes alike
+  reg [NC*CHN_CMD_W-1:0] step_cmd;
+  reg [NC-1:0] step_need;
+  integer i;
+
+  always @(*) begin
+    step_cmd  = {NC * CHN_CMD_W{1'b0}};
+    step_need = {NC{1'b0}};
+    for (i = 0; i < NC; i = i + 1) begin
+      case (state_q)
+        ST_MR16: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
+          step_need[i] = 1'b1;
+        end
+        ST_MR_WRITE: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
+          step_need[i] = mr_entry_q[16];
+        end
+        ST_ZQSTART: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_ZQSTART;
+          step_need[i] = 1'b1;
+        end
+        ST_INIT_ZQLATCH, ST_ZQLATCH: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_ZQLATCH;
+          step_need[i] = 1'b1;
+        end
+        ST_FSP: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
+          step_need[i] = 1'b1;
+        end
+        ST_SRX: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_SRX;
+          step_need[i] = 1'b1;
+        end
+        default: begin
+          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_NOP;
+          step_need[i] = 1'b0;
+        end
+      endcase
+    end
+  end
+
   // Mode-register address and value of the current step
   reg [CHN_MA_W-1:0] step_ma;
   reg [CHN_OP_W-1:0] step_op;
@@ -653,9 +695,10 @@ module chn_switch #(
       .rst_n(rst_n),
       .state(state_q),
       .step_gate(step_gate),
+      .uniform_cmd(step_cmd),
+      .uniform_need(step_need),
       .step_ma(step_ma),
       .step_op(step_op),
-      .mr_valid(mr_entry_q[16]),
       .debt_thr(debt_thr_q),
       .rfcab_cycles(rfcab_cycles),
       .rfcpb_cycles(rfcpb_cycles),

@@ -7,9 +7,10 @@ module chn_switch_chan #(
     rst_n,
     state,
     step_gate,
+    uniform_cmd,
+    uniform_need,
     step_ma,
     step_op,
-    mr_valid,
     debt_thr,
     rfcab_cycles,
     rfcpb_cycles,
@@ -45,9 +46,10 @@ module chn_switch_chan #(
   input wire rst_n;
   input wire [ST_W-1:0] state;
   input wire step_gate;
+  input wire [NC*CHN_CMD_W-1:0] uniform_cmd;
+  input wire [NC-1:0] uniform_need;
   input wire [CHN_MA_W-1:0] step_ma;
   input wire [CHN_OP_W-1:0] step_op;
-  input wire mr_valid;
   input wire [CHN_CR_DEBT_W-1:0] debt_thr;
   input wire [CYC_W-1:0] rfcab_cycles;
   input wire [CYC_W-1:0] rfcpb_cycles;
@@ -102,32 +104,17 @@ module chn_switch_chan #(
     end
   endgenerate
 
-  // Command of the current step, per channel
+  // Command of the current step, per channel. The preparation's refresh and the drain depend
+  // on each channel's state, and every other step comes from the sequencer alike for all.
   reg [NC*CHN_CMD_W-1:0] step_cmd;
   reg [NC-1:0] step_need;
   integer i;
 
   always @(*) begin
-    step_cmd  = {NC * CHN_CMD_W{1'b0}};
-    step_need = {NC{1'b0}};
+    step_cmd  = uniform_cmd;
+    step_need = uniform_need;
     for (i = 0; i < NC; i = i + 1) begin
       case (state)
-        ST_MR16: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
-          step_need[i] = 1'b1;
-        end
-        ST_MR_WRITE: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
-          step_need[i] = mr_valid;
-        end
-        ST_ZQSTART: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_ZQSTART;
-          step_need[i] = 1'b1;
-        end
-        ST_INIT_ZQLATCH, ST_ZQLATCH: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_ZQLATCH;
-          step_need[i] = 1'b1;
-        end
         // Stand aside for an urgent refresh, which page hits to other banks could keep behind a
         // PREA of the sequencer
         ST_PAY: begin
@@ -148,18 +135,7 @@ module chn_switch_chan #(
             step_need[i] = step_need[i] & ~ch_data_busy[i];
           end
         end
-        ST_FSP: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_MRW;
-          step_need[i] = 1'b1;
-        end
-        ST_SRX: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_SRX;
-          step_need[i] = 1'b1;
-        end
-        default: begin
-          step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_NOP;
-          step_need[i] = 1'b0;
-        end
+        default: ;
       endcase
     end
   end
