@@ -179,6 +179,8 @@ module chn_port_wr #(
   reg [PAGE_W-1:0] w_mask_q;
   reg [1:0] w_resp_q;
   reg w_open_q;
+  reg w_last_q;
+  reg w_err_q;
 
   // Line buffer
   reg [CHN_LINE_W-1:0] lb_data[0:WB_LINES-1];
@@ -200,9 +202,10 @@ module chn_port_wr #(
 
   wire lb_full = (lb_count_q == WB_LINES[CNT_W-1:0]);
 
-  // Walk the beat addresses
-  wire w_err = (w_resp_q != CHN_RESP_OKAY);
-  wire w_last = (w_left_q == {CHN_AXI_LEN_W{1'b0}});
+  // Walk the beat addresses. The last-beat and error flags are kept in registers of their own,
+  // because W ready leaves the port with only its output budget.
+  wire w_err = w_err_q;
+  wire w_last = w_last_q;
   wire [PAGE_W-1:0] step = {{(PAGE_W - 1) {1'b0}}, 1'b1} << w_size_q;
   wire [PAGE_W-1:0] aligned = w_addr_q & ~(step - 1'b1);
   wire [PAGE_W-1:0] incr = aligned + step;
@@ -285,11 +288,15 @@ module chn_port_wr #(
       w_mask_q <= {PAGE_W{1'b0}};
       w_resp_q <= CHN_RESP_OKAY;
       w_open_q <= 1'b0;
+      w_last_q <= 1'b1;
+      w_err_q <= 1'b0;
     end else begin
       if (w_load) begin
         w_valid_q <= 1'b1;
         w_id_q <= hd_id;
         w_left_q <= hd_len;
+        w_last_q <= (hd_len == {CHN_AXI_LEN_W{1'b0}});
+        w_err_q <= (hd_resp != CHN_RESP_OKAY);
         w_size_q <= hd_size;
         w_addr_q <= hd_addr;
         w_top_q <= hd_top;
@@ -299,6 +306,7 @@ module chn_port_wr #(
         w_valid_q <= 1'b0;
       end else if (w_fire) begin
         w_left_q <= w_left_q - 1'b1;
+        w_last_q <= (w_left_q == {{(CHN_AXI_LEN_W - 1) {1'b0}}, 1'b1});
         w_addr_q <= next_addr;
       end
       if (w_good) begin
