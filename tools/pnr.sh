@@ -6,6 +6,7 @@ only=${2:-}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 lib_dir=$flow_home/platforms/asap7/lib/NLDM
 cores=${NUM_CORES:-3}
+effort=${PNR_SYN_EFFORT:-2}
 root=$(pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
@@ -41,9 +42,10 @@ while read -r unit top clocks params; do
   done
 
   # Synthesize the unit at the slow corner
-  echo "pnr: $unit: synthesis of $top $params"
+  echo "pnr: $unit: synthesis of $top $params at effort $effort"
   if ! gatesyn --top "$top" "${lib_args[@]}" --sdc syn/chn_dmc.sdc --same-polarity \
-    --dont-use 'SDF*' --threads "$cores" -D CHN_ASAP7_CELLS --stages "$dir/synth/stages" \
+    --dont-use 'SDF*' --threads "$cores" --effort "$effort" -D CHN_ASAP7_CELLS \
+    --stages "$dir/synth/stages" \
     -f rtl/chn_dmc.f "${param_args[@]}" -o "$dir/synth/$top.v" > "$dir/synth/synth.log" 2>&1; then
     echo "FAIL $unit synthesis (see $dir/synth/synth.log)"
     failed=$((failed + 1))
