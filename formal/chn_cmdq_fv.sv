@@ -113,96 +113,15 @@ module chn_cmdq_fv #(
   input wire [CHN_ROB_SLOT_W-1:0] watch_rd_slot;
   input wire [LINE_W-1:0] watch_wr_line;
 
-  wire [NP-1:0] rd_req_ready;
-  wire [NP-1:0] wr_req_ready;
-  wire [NP-1:0] rd_issue;
-  wire [NP-1:0] wr_issue;
-  wire seq_req_ready;
-  wire ref_req_ready;
-  wire osc_req_ready;
-  wire [CHN_LINE_W-1:0] wd_rd_data;
-  wire [CHN_LINE_BE_W-1:0] wd_rd_be;
-  wire [2*CHN_CD_W-1:0] sch_cd;
-  wire active_empty;
-  wire q_empty;
-  wire [7:0] q_count;
-  wire [11:0] q_oldest_age;
-  wire q_latcrit_pending;
-  wire q_busy;
+  // Clock gates held open: gating is outside this proof
+  wire sched_clk_en = 1'b1;
+  wire shadow_clk_en = 1'b1;
+  wire [NB-1:0] ref_block_col = {NB{1'b0}};
+
+  `include "cmdq_dut.svh"
 
   // Scheduler output is the issued command, as with no power-manager command
-  wire [2*CHN_CD_W-1:0] iss_cd = sch_cd;
-
-  // Clock gates held open: gating is outside this proof
-  chn_cmdq #(
-      .NUM_PORTS(NP),
-      .RQ_DEPTH (RQ),
-      .WQ_DEPTH (WQ),
-      .NUM_BANKS(NB)
-  ) dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .sched_clk_en(1'b1),
-      .shadow_clk_en(1'b1),
-      .rd_req_valid(rd_req_valid),
-      .rd_req_ready(rd_req_ready),
-      .rd_req_lr(rd_req_lr),
-      .rd_req_slot(rd_req_slot),
-      .wr_req_valid(wr_req_valid),
-      .wr_req_ready(wr_req_ready),
-      .wr_req_lr(wr_req_lr),
-      .wr_req_data(wr_req_data),
-      .wr_req_be(wr_req_be),
-      .port_rd_hi(port_rd_hi),
-      .port_wr_hi(port_wr_hi),
-      .port_rd_limited(port_rd_limited),
-      .port_wr_limited(port_wr_limited),
-      .rd_issue(rd_issue),
-      .wr_issue(wr_issue),
-      .cfg_port(cfg_port),
-      .cfg_sched(cfg_sched),
-      .sw_armed(sw_armed),
-      .sw_swap(sw_swap),
-      .seq_req_valid(seq_req_valid),
-      .seq_req_cd(seq_req_cd),
-      .seq_req_ready(seq_req_ready),
-      .ref_req_valid(ref_req_valid),
-      .ref_req_cd(ref_req_cd),
-      .ref_req_ready(ref_req_ready),
-      .osc_req_valid(osc_req_valid),
-      .osc_req_cd(osc_req_cd),
-      .osc_req_ready(osc_req_ready),
-      .ref_block_act(ref_block_act),
-      .ref_block_col({NB{1'b0}}),
-      .pwr_hold(pwr_hold),
-      .upd_hold(upd_hold),
-      .tm_act_ok(tm_act_ok),
-      .tm_rd_ok(tm_rd_ok),
-      .tm_wr_ok(tm_wr_ok),
-      .tm_pre_ok(tm_pre_ok),
-      .tm_refpb_ok(tm_refpb_ok),
-      .tm_rfm_ok(tm_rfm_ok),
-      .tm_cmd_ok(tm_cmd_ok),
-      .tm_bank_open(tm_bank_open),
-      .tm_bank_row(tm_bank_row),
-      .tm_phase_mask(tm_phase_mask),
-      .tm_wck_synced(tm_wck_synced),
-      .rrb_avail(rrb_avail),
-      .wd_rd_en(wd_rd_en),
-      .wd_rd_row(wd_rd_row),
-      .wd_rd_data(wd_rd_data),
-      .wd_rd_be(wd_rd_be),
-      .wd_release(wd_release),
-      .wd_release_row(wd_release_row),
-      .iss_cd(iss_cd),
-      .sch_cd(sch_cd),
-      .active_empty(active_empty),
-      .q_empty(q_empty),
-      .q_count(q_count),
-      .q_oldest_age(q_oldest_age),
-      .q_latcrit_pending(q_latcrit_pending),
-      .q_busy(q_busy)
-  );
+  assign iss_cd = sch_cd;
 
   // Start in reset
   reg init_q = 1'b1;
@@ -425,12 +344,12 @@ module chn_cmdq_fv #(
     if (rst_n) begin
       // The watched read issues once, from the active copy, after its admission
       a_rd_once : assert (!rd_watch_iss || rd_pend_q == 2'd1);
-      a_rd_held : assert ({1'b0, rd_pend_q} == rd_held[0] + rd_held[1]);
+      a_rd_held : assert ({2'b0, rd_pend_q} == {1'b0, rd_held[0]} + {1'b0, rd_held[1]});
       a_rd_active : assert (!rd_watch_iss || rd_held[a] == 3'd1);
 
       // The watched write likewise
       a_wr_once : assert (!wr_watch_iss || wr_pend_q == 2'd1);
-      a_wr_held : assert ({1'b0, wr_pend_q} == wr_held[0] + wr_held[1]);
+      a_wr_held : assert ({2'b0, wr_pend_q} == {1'b0, wr_held[0]} + {1'b0, wr_held[1]});
       a_wr_active : assert (!wr_watch_iss || wr_held[a] == 3'd1);
 
       // Every column command matches one valid entry of the active copy
@@ -446,6 +365,209 @@ module chn_cmdq_fv #(
           wr_col_cd[CHN_CD_BANK+:CHN_BANK_W] == wr_slot_bank &&
           wr_col_cd[CHN_CD_ROW+:CHN_ROW_W] == wr_slot_row &&
           wr_col_cd[CHN_CD_COL+:CHN_COL_W] == wr_slot_col));
+    end
+  end
+
+  // Strengthen the induction: each copy's counts match its valid bits, the per-port
+  // counts lag an issue by one cycle, and the shadow copy holds nothing unless armed
+  integer ci;
+  integer ei;
+  integer pi;
+  reg [3:0] rd_valid_count[0:1];
+  reg [3:0] wr_valid_count[0:1];
+  reg [3:0] rd_port_valid[0:1][0:NP-1];
+  reg [3:0] wr_port_valid[0:1][0:NP-1];
+  always @(*) begin
+    for (ci = 0; ci < 2; ci = ci + 1) begin
+      rd_valid_count[ci] = 4'd0;
+      wr_valid_count[ci] = 4'd0;
+      for (pi = 0; pi < NP; pi = pi + 1) begin
+        rd_port_valid[ci][pi] = 4'd0;
+        wr_port_valid[ci][pi] = 4'd0;
+      end
+      for (ei = 0; ei < RQ; ei = ei + 1) begin
+        if (dut.copy_rd_valid[ci*RQ+ei]) begin
+          rd_valid_count[ci] = rd_valid_count[ci] + 4'd1;
+          for (pi = 0; pi < NP; pi = pi + 1) begin
+            if (dut.copy_rd_port[(ci*RQ+ei)*CHN_PORT_W+:CHN_PORT_W] == pi) begin
+              rd_port_valid[ci][pi] = rd_port_valid[ci][pi] + 4'd1;
+            end
+          end
+        end
+      end
+      for (ei = 0; ei < WQ; ei = ei + 1) begin
+        if (dut.copy_wr_valid[ci*WQ+ei]) begin
+          wr_valid_count[ci] = wr_valid_count[ci] + 4'd1;
+          for (pi = 0; pi < NP; pi = pi + 1) begin
+            if (dut.copy_wr_port[(ci*WQ+ei)*CHN_PORT_W+:CHN_PORT_W] == pi) begin
+              wr_port_valid[ci][pi] = wr_port_valid[ci][pi] + 4'd1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  localparam integer CNT_W = $clog2(RQ + 1);
+  localparam integer WCNT_W = $clog2(WQ + 1);
+
+  // Issues of the last cycle by copy and port, which the per-port counts still hold
+  wire [CHN_PORT_W-1:0] wr_slot_port = dut.copy_wr_port[(a*WQ+wr_slot)*CHN_PORT_W+:CHN_PORT_W];
+  reg [2*NP-1:0] rd_take_d;
+  reg [2*NP-1:0] wr_take_d;
+  reg [2*NP-1:0] rd_take_q;
+  reg [2*NP-1:0] wr_take_q;
+  always @(*) begin
+    for (ci = 0; ci < 2; ci = ci + 1) begin
+      for (pi = 0; pi < NP; pi = pi + 1) begin
+        rd_take_d[ci*NP+pi] = dut.sch_iss_rd_en && a == ci && rd_slot_port == pi;
+        wr_take_d[ci*NP+pi] = dut.sch_iss_wr_en && a == ci && wr_slot_port == pi;
+      end
+    end
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_take_q <= {2 * NP{1'b0}};
+      wr_take_q <= {2 * NP{1'b0}};
+    end else begin
+      rd_take_q <= rd_take_d;
+      wr_take_q <= wr_take_d;
+    end
+  end
+
+  genvar gi;
+  genvar gj;
+  generate
+    for (gi = 0; gi < 2; gi = gi + 1) begin : g_inv_copy
+      always @(posedge clk) begin
+        if (rst_n) begin
+          i_rd_count : assert (dut.copy_rd_count[gi*CNT_W+:CNT_W] == rd_valid_count[gi]);
+          i_wr_count : assert (dut.copy_wr_count[gi*WCNT_W+:WCNT_W] == wr_valid_count[gi]);
+        end
+      end
+      for (gj = 0; gj < NP; gj = gj + 1) begin : g_inv_port
+        always @(posedge clk) begin
+          if (rst_n) begin
+            i_rd_port_count :
+            assert (dut.copy_rd_port_count[(gi*NP+gj)*CNT_W+:CNT_W] ==
+                    rd_port_valid[gi][gj] + rd_take_q[gi*NP+gj]);
+            i_wr_port_count :
+            assert (dut.copy_wr_port_count[(gi*NP+gj)*CNT_W+:CNT_W] ==
+                    wr_port_valid[gi][gj] + wr_take_q[gi*NP+gj]);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Live hazard links name an entry of the same line in the same copy, never the entry itself
+  localparam integer SLOT_W = (RQ_IDX_W > WQ_IDX_W) ? RQ_IDX_W : WQ_IDX_W;
+  genvar ge;
+  generate
+    for (gi = 0; gi < 2; gi = gi + 1) begin : g_inv_link
+      wire [RQ-1:0] rd_v = dut.copy_rd_valid[gi*RQ+:RQ];
+      wire [WQ-1:0] wr_v = dut.copy_wr_valid[gi*WQ+:WQ];
+      wire [RQ-1:0] rd_gen = dut.g_copy[gi].u_queue.u_rd.gen_q;
+      wire [WQ-1:0] wr_gen = dut.g_copy[gi].u_queue.u_wr.gen_q;
+      wire [RQ-1:0] rd_link_v = dut.g_copy[gi].u_queue.u_rd.link_v_q;
+      wire [WQ-1:0] wr_link_v = dut.g_copy[gi].u_queue.u_wr.link_v_q;
+      wire [RQ-1:0] rd_link_wr = dut.g_copy[gi].u_queue.u_rd.link_wr_q;
+      wire [WQ-1:0] wr_link_wr = dut.g_copy[gi].u_queue.u_wr.link_wr_q;
+      wire [RQ*SLOT_W-1:0] rd_link_slot = dut.g_copy[gi].u_queue.u_rd.link_slot_q;
+      wire [WQ*SLOT_W-1:0] wr_link_slot = dut.g_copy[gi].u_queue.u_wr.link_slot_q;
+      wire [RQ-1:0] rd_link_gen = dut.g_copy[gi].u_queue.u_rd.link_gen_q;
+      wire [WQ-1:0] wr_link_gen = dut.g_copy[gi].u_queue.u_wr.link_gen_q;
+      wire [RQ-1:0] rd_tail = ~dut.copy_rd_follow[gi*RQ+:RQ];
+      wire [WQ-1:0] wr_tail = ~dut.copy_wr_follow[gi*WQ+:WQ];
+      wire [RQ-1:0] rd_pend_oh = {{(RQ - 1) {1'b0}}, dut.g_copy[gi].u_queue.u_rd.pend_q} <<
+          dut.g_copy[gi].u_queue.u_rd.pend_slot_q;
+      wire [WQ-1:0] wr_pend_oh = {{(WQ - 1) {1'b0}}, dut.g_copy[gi].u_queue.u_wr.pend_q} <<
+          dut.g_copy[gi].u_queue.u_wr.pend_slot_q;
+      wire [RQ*LINE_W-1:0] rd_line;
+      wire [WQ*LINE_W-1:0] wr_line;
+
+      for (ge = 0; ge < RQ; ge = ge + 1) begin : g_rd_line
+        assign rd_line[ge*LINE_W+:LINE_W] = {
+          dut.copy_rd_bank[(gi*RQ+ge)*CHN_BANK_W+:CHN_BANK_W],
+          dut.copy_rd_row[(gi*RQ+ge)*CHN_ROW_W+:CHN_ROW_W],
+          dut.copy_rd_col[(gi*RQ+ge)*CHN_COL_W+:CHN_COL_W]
+        };
+      end
+      for (ge = 0; ge < WQ; ge = ge + 1) begin : g_wr_line
+        assign wr_line[ge*LINE_W+:LINE_W] = {
+          dut.copy_wr_bank[(gi*WQ+ge)*CHN_BANK_W+:CHN_BANK_W],
+          dut.copy_wr_row[(gi*WQ+ge)*CHN_ROW_W+:CHN_ROW_W],
+          dut.copy_wr_col[(gi*WQ+ge)*CHN_COL_W+:CHN_COL_W]
+        };
+      end
+
+      // Find two youngest entries of one line, over both directions
+      wire [(RQ+WQ)-1:0] youngest = {wr_v & wr_tail, rd_v & rd_tail};
+      wire [(RQ+WQ)*LINE_W-1:0] all_line = {wr_line, rd_line};
+      reg tail_twice;
+      integer ea;
+      integer eb;
+      always @(*) begin
+        tail_twice = 1'b0;
+        for (ea = 0; ea < RQ + WQ; ea = ea + 1) begin
+          for (eb = ea + 1; eb < RQ + WQ; eb = eb + 1) begin
+            if (youngest[ea] && youngest[eb] &&
+                all_line[ea*LINE_W+:LINE_W] == all_line[eb*LINE_W+:LINE_W]) begin
+              tail_twice = 1'b1;
+            end
+          end
+        end
+      end
+      always @(posedge clk) begin
+        if (rst_n) begin
+          i_tail_once : assert (!tail_twice);
+        end
+      end
+
+      for (ge = 0; ge < RQ; ge = ge + 1) begin : g_rd
+        wire [SLOT_W-1:0] slot = rd_link_slot[ge*SLOT_W+:SLOT_W];
+        wire [RQ_IDX_W-1:0] rd_slot = slot[RQ_IDX_W-1:0];
+        wire [WQ_IDX_W-1:0] wr_slot = slot[WQ_IDX_W-1:0];
+        wire live = rd_link_wr[ge] ? (wr_v[wr_slot] && wr_gen[wr_slot] == rd_link_gen[ge]) :
+            (rd_v[rd_slot] && rd_gen[rd_slot] == rd_link_gen[ge]);
+        wire [LINE_W-1:0] target = rd_link_wr[ge] ? wr_line[wr_slot*LINE_W+:LINE_W] :
+            rd_line[rd_slot*LINE_W+:LINE_W];
+        wire linked = rd_v[ge] && rd_link_v[ge] && !rd_pend_oh[ge] && live;
+        always @(posedge clk) begin
+          if (rst_n) begin
+            i_rd_link_line : assert (!linked || target == rd_line[ge*LINE_W+:LINE_W]);
+            i_rd_link_self : assert (!linked || rd_link_wr[ge] || rd_slot != ge);
+          end
+        end
+      end
+      for (ge = 0; ge < WQ; ge = ge + 1) begin : g_wr
+        wire [SLOT_W-1:0] slot = wr_link_slot[ge*SLOT_W+:SLOT_W];
+        wire [RQ_IDX_W-1:0] rd_slot = slot[RQ_IDX_W-1:0];
+        wire [WQ_IDX_W-1:0] wr_slot = slot[WQ_IDX_W-1:0];
+        wire live = wr_link_wr[ge] ? (wr_v[wr_slot] && wr_gen[wr_slot] == wr_link_gen[ge]) :
+            (rd_v[rd_slot] && rd_gen[rd_slot] == wr_link_gen[ge]);
+        wire [LINE_W-1:0] target = wr_link_wr[ge] ? wr_line[wr_slot*LINE_W+:LINE_W] :
+            rd_line[rd_slot*LINE_W+:LINE_W];
+        wire linked = wr_v[ge] && wr_link_v[ge] && !wr_pend_oh[ge] && live;
+        always @(posedge clk) begin
+          if (rst_n) begin
+            i_wr_link_line : assert (!linked || target == wr_line[ge*LINE_W+:LINE_W]);
+            i_wr_link_self : assert (!linked || !wr_link_wr[ge] || wr_slot != ge);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      i_shadow_empty :
+      assert (armed_q || (dut.copy_rd_valid[(1-a)*RQ+:RQ] == 0 &&
+                          dut.copy_wr_valid[(1-a)*WQ+:WQ] == 0));
+      i_rd_last : assert (dut.u_admit.u_rd.last_q < NP);
+      i_wr_last : assert (dut.u_admit.u_wr.last_q < NP);
+      i_rd_pend : assert (rd_pend_q <= 2'd1);
+      i_wr_pend : assert (wr_pend_q <= 2'd1);
     end
   end
 
