@@ -34,6 +34,16 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# The scheduler's global pick, the admission and the return crossbar are wide datapaths with few
+# cells, so their pins outnumber the places at every second track around a die sized by
+# utilization alone
+ifneq ($(filter sched admit xbar,$(PNR_UNIT)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+ifeq ($(PNR_UNIT),admit)
+export CORE_UTILIZATION = 10
+endif
+
 # Repair setup with a margin that the routed wires may take back
 export SETUP_SLACK_MARGIN = 50
 
