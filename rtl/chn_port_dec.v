@@ -41,8 +41,6 @@ module chn_port_dec #(
   localparam integer LINES_W = IDX_W + 1;
   localparam integer BYTES_W = PAGE_W + 2;
   localparam [2:0] SIZE_MAX = 3'd5;
-  localparam [LINES_W-1:0] ONE_LINE = 1;
-  localparam [LINES_W-1:0] TWO_LINES = 2;
 
   input wire clk;
   input wire rst_n;
@@ -86,32 +84,17 @@ module chn_port_dec #(
   wire [BYTES_W-1:0] span = ({{(BYTES_W - CHN_AXI_LEN_W) {1'b0}}, in_len} << size_eff) |
       {2'b00, size_mask};
 
-  // Find the half line of an incrementing burst's last byte. Only the bits at and above a half
-  // line are used.
+  // Bound an incrementing burst, one add deep from the burst fields. Only the bits at and
+  // above a line or half line are used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BYTES_W-1:0] total_bytes = beats << size_eff;
   wire [BYTES_W-1:0] incr_last_byte = {2'b00, addr_aligned} + span;
+  wire [OFF_W+LINES_W-1:0] incr_span_end = {{LINES_W{1'b0}}, addr_aligned[OFF_W-1:0]} +
+      span[OFF_W+LINES_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire incr_cross = |incr_last_byte[BYTES_W-1:PAGE_W];
   wire [PAGE_W-1:HALF_BIT] incr_last = incr_last_byte[PAGE_W-1:HALF_BIT];
-
-  // Count the lines of an incrementing burst by carry select, so that the count and the
-  // capacity check wait on one mux after the shift rather than on a full add. A burst with a
-  // bad size ends as one error line, so the unclamped size serves here.
-  wire [PAGE_W-1:0] fast_mask = ~({PAGE_W{1'b1}} << in_size);
-  wire [OFF_W-1:0] fast_offset = in_addr[OFF_W-1:0] & ~fast_mask[OFF_W-1:0];
-  wire [PAGE_W-1:OFF_W] fast_base = in_addr[PAGE_W-1:OFF_W] & ~fast_mask[PAGE_W-1:OFF_W];
-  wire [BYTES_W-1:0] fast_span = ({{(BYTES_W - CHN_AXI_LEN_W) {1'b0}}, in_len} << in_size) |
-      {2'b00, fast_mask};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [OFF_W:0] fast_first = {1'b0, fast_offset} + {1'b0, fast_span[OFF_W-1:0]};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire fast_carry = fast_first[OFF_W];
-  wire [BYTES_W-1:OFF_W] fast_end0 = {2'b00, fast_base} + fast_span[BYTES_W-1:OFF_W];
-  wire [BYTES_W-1:OFF_W] fast_end1 = {2'b00, fast_base} + fast_span[BYTES_W-1:OFF_W] + 1'b1;
-  wire [BYTES_W-1:OFF_W] incr_end = fast_carry ? fast_end1 : fast_end0;
-  wire incr_cross = |incr_end[BYTES_W-1:PAGE_W];
-  wire [LINES_W-1:0] incr_lines = fast_carry ? fast_span[OFF_W+LINES_W-1:OFF_W] + TWO_LINES :
-      fast_span[OFF_W+LINES_W-1:OFF_W] + ONE_LINE;
+  wire [LINES_W-1:0] incr_lines = incr_span_end[OFF_W+LINES_W-1:OFF_W] + 1'b1;
 
   // Bound a wrapping burst
   wire wrap_len_ok = (in_len == 8'd1) | (in_len == 8'd3) | (in_len == 8'd7) | (in_len == 8'd15);
@@ -145,7 +128,7 @@ module chn_port_dec #(
         lines_c = incr_lines;
         line_mask_c = {IDX_W{1'b1}};
         beat_mask_c = {PAGE_W{1'b1}};
-        high_off_c = incr_end[PAGE_W-1:OFF_W];
+        high_off_c = incr_last[PAGE_W-1:OFF_W];
         lo_first_c = ~in_addr[HALF_BIT];
         hi_last_c = incr_last[HALF_BIT];
         slverr_c = size_bad | incr_cross;
@@ -168,12 +151,9 @@ module chn_port_dec #(
     endcase
   end
 
-  // Check the highest line against capacity, the page part ahead of the burst's end
-  wire [CHN_CM_CAPACITY_W-1:IDX_W] cap_page = capacity[CHN_CM_CAPACITY_W-1:IDX_W];
-  wire [CHN_CM_CAPACITY_W-1:IDX_W] high_page = {1'b0, in_addr[CHN_AXI_ADDR_W-1:PAGE_W]};
-  wire page_above = (high_page > cap_page);
-  wire page_same = (high_page == cap_page);
-  wire decerr_c = page_above | (page_same & (high_off_c >= capacity[IDX_W-1:0]));
+  // Check the highest line against capacity
+  wire [CHN_LADDR_W-1:0] high_line = {in_addr[CHN_AXI_ADDR_W-1:PAGE_W], high_off_c};
+  wire decerr_c = ({1'b0, high_line} >= capacity);
   wire [1:0] resp_c = slverr_c ? CHN_RESP_SLVERR : decerr_c ? CHN_RESP_DECERR : CHN_RESP_OKAY;
 
   // Count the lines to reserve, one for an error burst
