@@ -41,7 +41,7 @@ ifneq ($(filter sched admit xbar,$(PNR_UNIT)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 ifeq ($(PNR_UNIT),admit)
-export CORE_UTILIZATION = 10
+export CORE_UTILIZATION = 8
 endif
 
 # Repair setup with a margin that the routed wires may take back
