@@ -199,11 +199,14 @@ module chn_cmdq_formal_chk #(
             rd_req_slot[rd_cd_port*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W] == rd_cd_slot)) begin
         rd_pending[rd_cd_port][rd_cd_slot] <= rd_pending[rd_cd_port][rd_cd_slot] - 1;
       end
+
+      // Count write lines at once, because Verilator refuses a nonblocking write to an
+      // associative array
       if (wr_admitted != 0 && !(wr_cols != 0 && wr_cd_line == wr_adm_line)) begin
-        wr_pending[wr_adm_line] <= (wr_pending.exists(wr_adm_line) ? wr_pending[wr_adm_line] : 0) + 1;
+        wr_pending[wr_adm_line] = (wr_pending.exists(wr_adm_line) ? wr_pending[wr_adm_line] : 0) + 1;
       end
       if (wr_cols != 0 && wr_cd_pending && !(wr_admitted != 0 && wr_cd_line == wr_adm_line)) begin
-        wr_pending[wr_cd_line] <= wr_pending[wr_cd_line] - 1;
+        wr_pending[wr_cd_line] = wr_pending[wr_cd_line] - 1;
       end
     end
   end
@@ -256,11 +259,13 @@ module chn_cmdq_formal_chk #(
   logic wr_mismatch;
   logic wr_in_active;
   always_comb begin
+    logic [LINE_W-1:0] line;
+    int unsigned same;
+    line = '0;
+    same = 0;
     wr_mismatch  = 1'b0;
     wr_in_active = 1'b0;
     for (int e = 0; e < 2 * WQ; e++) begin
-      logic [LINE_W-1:0] line;
-      int unsigned same;
       line = {
         copy_wr_bank[e*CHN_BANK_W+:CHN_BANK_W],
         copy_wr_row[e*CHN_ROW_W+:CHN_ROW_W],
@@ -402,6 +407,12 @@ module chn_cmdq_formal_chk #(
   logic links_ok;
   logic tails_ok;
   always_comb begin
+    int ea;
+    int eb;
+    logic [LINE_W-1:0] la;
+    ea = 0;
+    eb = 0;
+    la = '0;
     links_ok = 1'b1;
     tails_ok = 1'b1;
     for (int e = 0; e < 2 * RQ; e++) begin
@@ -424,14 +435,11 @@ module chn_cmdq_formal_chk #(
     // At most one youngest entry per line and copy, over both directions
     for (int c = 0; c < 2; c++) begin
       for (int a = 0; a < RQ + WQ; a++) begin
-        int ea;
-        logic [LINE_W-1:0] la;
         ea = (a < RQ) ? c * RQ + a : c * WQ + a - RQ;
         if ((a < RQ) ? (copy_rd_valid[ea] && !copy_rd_follow[ea]) :
                        (copy_wr_valid[ea] && !copy_wr_follow[ea])) begin
           la = (a < RQ) ? rd_line(ea) : wr_line(ea);
           for (int b = a + 1; b < RQ + WQ; b++) begin
-            int eb;
             eb = (b < RQ) ? c * RQ + b : c * WQ + b - RQ;
             if (((b < RQ) ? (copy_rd_valid[eb] && !copy_rd_follow[eb]) :
                             (copy_wr_valid[eb] && !copy_wr_follow[eb])) &&
