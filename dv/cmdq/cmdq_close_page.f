@@ -3,7 +3,9 @@ rtl/chn_clock_gate.v
 rtl/chn_ram_1r1w.v
 rtl/chn_queue_tag.v
 rtl/chn_sched_pick.v
+rtl/chn_queue_entries.v
 rtl/chn_queue.v
+rtl/chn_admit_side.v
 rtl/chn_admit.v
 rtl/chn_sched_stage1.v
 rtl/chn_sched.v
