@@ -10,6 +10,22 @@ module chn_plan_refresh_cov (
   switch_at_debt_limit :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(sw_armed) && mandatory);
 
+  // Count the same condition for the tests that aim at it
+  logic sw_armed_q;
+  int hits = 0;
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) sw_armed_q <= 1'b0;
+    else begin
+      if (sw_armed && !sw_armed_q && $test$plusargs("REFRESH_TRACE"))
+        $display("[%0t] switch armed, refresh mandatory %b in %m", $time, mandatory);
+      if (sw_armed && !sw_armed_q && mandatory) begin
+        hits++;
+        $display("[%0t] cover switch_at_debt_limit: switch armed with refresh mandatory in %m", $time);
+      end
+      sw_armed_q <= sw_armed;
+    end
+
 endmodule
 
 module chn_plan_switch_cov (

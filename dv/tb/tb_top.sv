@@ -2094,6 +2094,7 @@ module tb_top #(
   `include "tests_read_order.svh"
   `include "tests_ds_admission.svh"
   `include "tests_governor2.svh"
+  `include "tests_corner.svh"
 
   // Test selection
   initial begin
@@ -2141,6 +2142,7 @@ module tb_top #(
       "governor_race": test_governor_race();
       "governor_ds_exit": test_governor_ds_exit();
       "governor_queue": test_governor_queue();
+      "switch_debt_limit": test_switch_debt_limit();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
