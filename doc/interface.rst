@@ -2581,6 +2581,19 @@ REFAB as a whole round of REFPB, because it refreshes every bank.
        to 3200, and a window before the request must hold more than
        QUEUE_HIGH entries on average, counted from the ports as reads
        accepted minus RD commands per port, at most the port's cap.
+   * - ``top_switch_debt_limit_ab``, ``top_switch_debt_limit_pb``,
+       ``top_switch_debt_limit_small``
+     - large, small
+     - DEBT_LIMIT is 1, MR4 reads are off and REF_INTERVAL is 200 cycles for
+       all-bank (``_ab``, ``_small``) and 100 cycles for per-bank refresh
+       (``_pb``), above W at every rate. Every port keeps eight one-line
+       reads and writes queued in four rows of every bank, so refresh is
+       postponed to the limit and issues once per interval. A switch from
+       each rate is requested at a set offset after a refresh command, so
+       that the next interval ends close to the arming. The device model must
+       count no debt above DEBT_LIMIT, every read must match the memory
+       model, and every blackout must stay within its budget. The test
+       reports how often ``switch_at_debt_limit`` was hit.
 
 Cover points
 ~~~~~~~~~~~~

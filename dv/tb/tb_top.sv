@@ -1523,6 +1523,10 @@ module tb_top #(
     for (int c = 0; c < NC; c++)
       if (g_ch_dse(c) == 0) report_error($sformatf("switch_deep_sleep: channel %0d never entered deep sleep", c));
     u_apb.rd_expect(CHN_REG_STATUS, 32'h0, 32'h2);
+    for (int c = 0; c < NC; c++)
+      if (lp_state[c] != CHN_PST_DS)
+        report_error($sformatf("switch_deep_sleep: channel %0d left deep sleep before the request (state %0d on the DFI)", c,
+                               lp_state[c]));
     do_switch(CHN_RATE_1600, 0);
     random_traffic(20, 40, 0, 0, 4096, 0, 7);
     wait_idle(200000, "traffic after the switch");

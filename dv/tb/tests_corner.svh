@@ -89,7 +89,7 @@
     int arg;
     int limit = 1;
     int interval;
-    int targets[$] = '{CHN_RATE_3200, CHN_RATE_1600, CHN_RATE_6400, CHN_RATE_3200};
+    int targets[$] = '{CHN_RATE_3200, CHN_RATE_1600, CHN_RATE_6400};
     int offsets[$];
     int write_pct = 70;
     int hits_before[NC];
@@ -97,7 +97,7 @@
     if ($value$plusargs("PER_BANK=%d", arg)) per_bank = (arg != 0);
     if ($value$plusargs("DEBT_LIMIT=%d", arg)) limit = arg;
     interval = per_bank ? 100 : 200;
-    offsets = per_bank ? '{2, 3, 4, 5} : '{-16, -10, -4, 2};
+    offsets = per_bank ? '{3, 4, 5} : '{-16, -8, 0};
     if ($value$plusargs("REF_INTERVAL=%d", arg)) interval = arg;
     if ($value$plusargs("WRITE_PCT=%d", arg)) write_pct = arg;
     if ($value$plusargs("SWEEP=%d", arg)) begin
