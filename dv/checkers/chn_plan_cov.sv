@@ -88,6 +88,15 @@ module chn_plan_queue_cov #(
   cover property (@(posedge clk) disable iff (!rst_n)
       adm_rd_en && adm_copy != active_sel && active_write_same_line);
 
+  // Count the same condition for the tests that aim at it
+  int hits = 0;
+
+  always @(posedge clk)
+    if (rst_n && adm_rd_en && adm_copy != active_sel && active_write_same_line) begin
+      hits++;
+      $display("[%0t] cover shadow_read_behind_active_write: read admitted to the shadow copy in %m", $time);
+    end
+
 endmodule
 
 module chn_plan_channel_cov #(

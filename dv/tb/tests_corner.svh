@@ -168,3 +168,147 @@
     if (reached == 0)
       $display("switch_debt_limit: no switch was armed with the refresh debt at its limit, so the cover point was not reached");
   endtask
+
+  // Refresh programming rules under traffic: a per-bank interval that the fastest MR4 scale
+  // makes too short, rewrites of PER_BANK and REF_INTERVAL, and MR4 reads within their bound
+  localparam int RR_MR4_INTERVAL = 1000;
+  localparam int RR_PHASE = 2500;
+
+  int rr_refab[NC];
+  int rr_refpb[NC];
+  longint rr_last_mr4[NC];
+  longint rr_mr4_gap_max[NC];
+  int rr_mr4_reads[NC];
+  bit rr_count_on = 0;
+
+  initial
+    for (int c = 0; c < NC; c++) begin
+      rr_refab[c] = 0;
+      rr_refpb[c] = 0;
+      rr_last_mr4[c] = -1;
+      rr_mr4_gap_max[c] = 0;
+      rr_mr4_reads[c] = 0;
+    end
+
+  always @(posedge clk)
+    if (rr_count_on)
+      for (int c = 0; c < NC; c++)
+        for (int ph = 0; ph < 2; ph++) begin
+          automatic logic [4:0] cmd = dfi_cmd[(c*2+ph)*5+:5];
+          if (cmd == CHN_CMD_REFAB) rr_refab[c]++;
+          if (cmd == CHN_CMD_REFPB) rr_refpb[c]++;
+          if (cmd == CHN_CMD_MRR && dfi_ma[(c*2+ph)*8+:8] == CHN_MR_REFRESH) begin
+            if (rr_last_mr4[c] >= 0 && cycle - rr_last_mr4[c] > rr_mr4_gap_max[c])
+              rr_mr4_gap_max[c] = cycle - rr_last_mr4[c];
+            rr_last_mr4[c] = cycle;
+            rr_mr4_reads[c]++;
+          end
+        end
+
+  function automatic void rr_clear_counts();
+    for (int c = 0; c < NC; c++) begin
+      rr_refab[c] = 0;
+      rr_refpb[c] = 0;
+    end
+  endfunction
+
+  task automatic rr_report(string phase);
+    for (int c = 0; c < NC; c++)
+      $display("[%0t] refresh_rules: %s, ch%0d %0d REFAB and %0d REFPB, device debt max %0d, %0d overruns so far",
+               $time, phase, c, rr_refab[c], rr_refpb[c], dev_debt_max(c), dev_overruns(c));
+  endtask
+
+  // Hits of the shadow_read_behind_active_write cover point on a channel
+  function automatic int cover_shadow_hits(int c);
+`ifdef CHN_GATE_LEVEL
+    return 0;
+`else
+    if (c == 0) return u_dut.g_ch[0].u_channel.u_cmdq.u_plan_cov.hits;
+    return u_dut.g_ch[NC-1].u_channel.u_cmdq.u_plan_cov.hits;
+`endif
+  endfunction
+
+  // A write of line L queued behind row misses in its bank when a switch is requested, and a
+  // read of L posted once the preparation has begun, so that it is admitted to the shadow copy
+  // while the write still waits in the active copy. The swap orders the two, so the read must
+  // return the written data, and its RD must follow the WR on the DFI.
+  localparam int SL_ROUNDS = 3;
+
+  // First WR to the watched line, from the row that the last ACT to its bank opened
+  bit sl_watch = 0;
+  int sl_ch;
+  int sl_bg;
+  int sl_ba;
+  int sl_col;
+  int sl_row;
+  longint sl_wr_time = -1;
+  int sl_open_row[NC][16];
+
+  always @(posedge clk)
+    for (int c = 0; c < NC; c++)
+      for (int ph = 0; ph < 2; ph++) begin
+        automatic int slice = c * 2 + ph;
+        automatic logic [4:0] cmd = dfi_cmd[slice*5+:5];
+        automatic int bank = int'(dfi_bg[slice*2+:2]) * 4 + int'(dfi_ba[slice*2+:2]);
+        if (cmd == CHN_CMD_ACT) sl_open_row[c][bank] = int'(dfi_row[slice*18+:18]);
+        if (sl_watch && sl_wr_time < 0 && cmd == CHN_CMD_WR && c == sl_ch && int'(dfi_bg[slice*2+:2]) == sl_bg &&
+            int'(dfi_ba[slice*2+:2]) == sl_ba && int'(dfi_col[slice*6+:6]) == sl_col &&
+            sl_open_row[c][bank] == sl_row)
+          sl_wr_time = $time;
+      end
+  localparam int SL_READ_DELAY = 200;
+
+  task automatic test_switch_shadow_line();
+    int targets[SL_ROUNDS] = '{CHN_RATE_3200, CHN_RATE_1600, CHN_RATE_6400};
+    int reached = 0;
+    int writers[2] = '{0, NP - 1};
+    $display("[%0t] switch_shadow_line: read of a line admitted to the shadow copy behind its queued write", $time);
+    bring_up();
+    set_traffic_knobs(0, 100, 32);
+    for (int round = 0; round < SL_ROUNDS; round++) begin
+      bit [35:0] line = region_base(1) + 36'h0000_0040 * 36'(round + 1);
+      chn_axi_txn w, r;
+      longint t_prep;
+      int hits_before[NC];
+      for (int c = 0; c < NC; c++) hits_before[c] = cover_shadow_hits(c);
+
+      // Row misses in the line's bank from two ports, admitted before the write of the line
+      for (int k = 0; k < 2; k++)
+        for (int i = 1; i <= 15; i++)
+          post(make_txn(1, writers[k], 8'(i % 4), line + 36'(k * 15 + i) * 36'h0002_0000, 8'd1, 3'd5, BURST_INCR));
+      while (!ports[writers[0]].idle() || !ports[writers[1]].idle()) @(posedge clk);
+      w = make_txn(1, 1 % NP, 8'h2, line, 8'd1, 3'd5, BURST_INCR, 0);
+      line_place(line, sl_ch, sl_bg, sl_ba, sl_col);
+      sl_row = int'(line[35:6] >> (NC == 1 ? 10 : 11));
+      sl_wr_time = -1;
+      sl_watch = 1;
+      post(w);
+      while (!w.done) @(posedge clk);
+
+      // Switch, and the read once the preparation has shown on the DFI
+      request_switch(targets[round]);
+      while (sw_phase != SW_PREP) @(posedge clk);
+      t_prep = cycle;
+      wait_cycles(SL_READ_DELAY);
+      r = make_txn(0, 2 % NP, 8'h3, line, 8'd1, 3'd5, BURST_INCR);
+      post(r);
+      wait_switch_idle(20000, "switch_shadow_line");
+      wait_idle(50000, "shadow line round");
+      sl_watch = 0;
+      for (int c = 0; c < NC; c++) begin
+        int hits = cover_shadow_hits(c) - hits_before[c];
+        if (hits > 0) reached++;
+        $display("[%0t] switch_shadow_line: round %0d, channel %0d admitted %0d shadow reads behind an active write",
+                 $time, round, c, hits);
+      end
+      if (sl_wr_time < 0)
+        report_error($sformatf("switch_shadow_line: round %0d, no WR of the line seen", round));
+      else
+        $display("[%0t] switch_shadow_line: round %0d, preparation at cycle %0d, read accepted at %0t, WR of the line at %0t (%s)",
+                 $time, round, t_prep, r.t_addr, sl_wr_time,
+                 sl_wr_time > r.t_addr ? "still queued at the read" : "already issued");
+      if (r.t_addr <= w.t_done) report_error("switch_shadow_line: read accepted before the write's B");
+    end
+    if (reached == 0)
+      report_error("switch_shadow_line: no read was admitted to the shadow copy behind its write, so the case was not reached");
+  endtask
