@@ -1,26 +1,28 @@
 # Queue swap neither loses nor duplicates an entry (4-entry queues, two banks)
-# Bounded proofs of 16 cycles from reset, with two ports and with one port
+# Unbounded proofs by k-induction, with two ports and with one port, for every scheduler and
+# port setting held after reset
 [tasks]
-bmc two_ports
-bmc_one_port
-cover two_ports
+prove two_ports
+prove_one_port
+cover
 
 [options]
-bmc: mode bmc
-bmc: depth 16
-bmc_one_port: mode bmc
-bmc_one_port: depth 16
+prove: mode prove
+prove: depth 5
+prove_one_port: mode prove
+prove_one_port: depth 5
 cover: mode cover
 cover: depth 30
 
 [engines]
-bmc: smtbmc yices
-bmc_one_port: smtbmc yices
+prove: smtbmc bitwuzla
+prove_one_port: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-two_ports: read_slang -I rtl/include -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv
-bmc_one_port: read_slang -I rtl/include -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv -G NUM_PORTS=1
+two_ports: read_slang -I rtl/include -I dv/cmdq -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv -G FIXED_CFG=0
+prove_one_port: read_slang -I rtl/include -I dv/cmdq -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv -G NUM_PORTS=1 -G FIXED_CFG=0
+cover: read_slang -I rtl/include -I dv/cmdq -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv
 prep -top chn_cmdq_fv
 setundef -undriven -anyseq
 setundef -anyseq
@@ -29,21 +31,26 @@ setundef -anyseq
 rtl/include/chn_defs.vh ../rtl/include/chn_defs.vh
 rtl/include/chn_regs.vh ../rtl/include/chn_regs.vh
 rtl/chn_cmdq.v ../rtl/chn_cmdq.v
+rtl/chn_admit_side.v ../rtl/chn_admit_side.v
 rtl/chn_admit.v ../rtl/chn_admit.v
 rtl/chn_queue.v ../rtl/chn_queue.v
 rtl/chn_queue_tag.v ../rtl/chn_queue_tag.v
+rtl/chn_queue_entries.v ../rtl/chn_queue_entries.v
 rtl/chn_sched.v ../rtl/chn_sched.v
 rtl/chn_sched_pick.v ../rtl/chn_sched_pick.v
 rtl/chn_sched_stage1.v ../rtl/chn_sched_stage1.v
 formal/chn_clock_gate_stub.v chn_clock_gate_stub.v
 formal/chn_ram_1r1w_stub.v chn_ram_1r1w_stub.v
 formal/chn_cmdq_fv.sv chn_cmdq_fv.sv
+dv/cmdq/cmdq_dut.svh ../dv/cmdq/cmdq_dut.svh
 
 [file files.f]
 rtl/chn_cmdq.v
+rtl/chn_admit_side.v
 rtl/chn_admit.v
 rtl/chn_queue.v
 rtl/chn_queue_tag.v
+rtl/chn_queue_entries.v
 rtl/chn_sched.v
 rtl/chn_sched_pick.v
 rtl/chn_sched_stage1.v

@@ -19,8 +19,10 @@ rtl/chn_port_wr.v
 rtl/chn_port.v
 rtl/chn_return_xbar.v
 rtl/chn_queue_tag.v
+rtl/chn_queue_entries.v
 rtl/chn_sched_pick.v
 rtl/chn_queue.v
+rtl/chn_admit_side.v
 rtl/chn_admit.v
 rtl/chn_sched_stage1.v
 rtl/chn_sched.v
@@ -29,6 +31,7 @@ rtl/chn_timing_cnt.v
 rtl/chn_timing_bus.v
 rtl/chn_timing_bank.v
 rtl/chn_timing_glob.v
+rtl/chn_timing_ready.v
 rtl/chn_timing.v
 rtl/chn_rrb.v
 rtl/chn_phy_wr.v
