@@ -2148,6 +2148,7 @@ module tb_top #(
       "governor_queue": test_governor_queue();
       "switch_debt_limit": test_switch_debt_limit();
       "switch_shadow_line": test_switch_shadow_line();
+      "refresh_rules": test_refresh_rules();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");

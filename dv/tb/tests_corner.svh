@@ -312,3 +312,102 @@
     if (reached == 0)
       report_error("switch_shadow_line: no read was admitted to the shadow copy behind its write, so the case was not reached");
   endtask
+
+  // Keep moderate random traffic on every port
+  bit rr_feed_on = 0;
+
+  task automatic rr_feed();
+    while (rr_feed_on) begin
+      for (int p = 0; p < NP; p++)
+        while (ports[p].ar_q.size() + ports[p].aw_q.size() < 6) begin
+          bit is_write = ($urandom_range(0, 99) < 40);
+          bit [35:0] a = region_base(p) + (36'($urandom_range(0, 7)) << 17) + (36'($urandom_range(0, 255)) << 6);
+          post(make_txn(is_write, p, 8'($urandom_range(0, 3)), a, 8'($urandom_range(0, 1)), 3'd5, BURST_INCR));
+        end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic rr_set_temperature(int code);
+    g_ch[0].u_phy.u_device.set_mr(CHN_MR_REFRESH, code);
+    g_ch[NC-1].u_phy.u_device.set_mr(CHN_MR_REFRESH, code);
+  endtask
+
+  task automatic rr_write_ref(bit per_bank, int interval);
+    $display("[%0t] refresh_rules: REF_CTRL.PER_BANK %0d, REF_INTERVAL %0d under traffic", $time, per_bank, interval);
+    u_apb.wr(CHN_REG_REF_INTERVAL, 32'(interval));
+    u_apb.wr(CHN_REG_REF_CTRL, {28'h0, 1'b0, 1'b1, per_bank, 1'b1});
+  endtask
+
+  task automatic test_refresh_rules();
+    int pb_short = chn_dv_pkg::REF_INTERVAL_PB_CYCLES;
+    int w_pb = 0;
+    int refab_fallback[NC];
+    $display("[%0t] refresh_rules: per-bank interval too short at the fastest MR4 scale, mode and interval rewrites, MR4 reads",
+             $time);
+    chn_dv_pkg::ensure_sets();
+    for (int r = 0; r < 3; r++) if (urgent_ref_bound(r, 1) > w_pb) w_pb = urgent_ref_bound(r, 1);
+    $display("refresh_rules: per-bank REF_INTERVAL %0d, a quarter of it %0d, W of REFPB up to %0d cycles", pb_short,
+             pb_short / 4, w_pb);
+    if (pb_short / 4 >= w_pb) report_error("refresh_rules: the per-bank interval is not too short at the fastest MR4 scale");
+    program_profiles();
+    program_map();
+    program_settings(1, 1, 0, 0);
+    u_apb.wr(CHN_REG_MR4_INTERVAL, 32'(RR_MR4_INTERVAL));
+    start_init();
+    wait_init_done();
+    dev_old_debt_bound_off();
+    g_ch[0].u_phy.u_device.set_mr4_wait(256);
+    g_ch[NC-1].u_phy.u_device.set_mr4_wait(256);
+    set_traffic_knobs(0, 100, 16);
+    rr_count_on = 1;
+    rr_feed_on = 1;
+    fork
+      rr_feed();
+    join_none
+
+    // Per-bank refresh at four times the nominal rate, shorter than W
+    rr_clear_counts();
+    $display("[%0t] refresh_rules: MR4 code 5, per-bank refresh four times as often", $time);
+    rr_set_temperature(5);
+    wait_cycles(RR_MR4_INTERVAL + 256 + RR_PHASE);
+    rr_report("per-bank at the fastest scale");
+    for (int c = 0; c < NC; c++) refab_fallback[c] = rr_refab[c];
+
+    // Back to the nominal rate, then rewrite the mode and the interval under traffic
+    rr_set_temperature(3);
+    wait_cycles(RR_MR4_INTERVAL + 256);
+    rr_clear_counts();
+    rr_write_ref(0, chn_dv_pkg::REF_INTERVAL_CYCLES);
+    wait_cycles(RR_PHASE);
+    rr_report("all-bank after a change from per-bank");
+    rr_clear_counts();
+    rr_write_ref(0, chn_dv_pkg::REF_INTERVAL_CYCLES / 4);
+    wait_cycles(RR_PHASE);
+    rr_report("all-bank at a quarter of the interval");
+    rr_clear_counts();
+    rr_write_ref(1, pb_short * 2);
+    wait_cycles(RR_PHASE);
+    rr_report("per-bank after a change from all-bank");
+    rr_clear_counts();
+    rr_write_ref(1, pb_short);
+    wait_cycles(RR_PHASE);
+    rr_report("per-bank at a shorter interval");
+    rr_feed_on = 0;
+    wait_idle(200000, "traffic under refresh rewrites");
+    rr_count_on = 0;
+
+    for (int c = 0; c < NC; c++) begin
+      $display("MEASURED refresh_rules_debt_max ch%0d %0d limit %0d", c, dev_debt_max(c), chn_dv_pkg::REF_DEBT_LIMIT);
+      $display("MEASURED refresh_rules_mr4_gap_max ch%0d %0d bound %0d", c, rr_mr4_gap_max[c], RR_MR4_INTERVAL + 256);
+      if (rr_mr4_reads[c] < 5) report_error($sformatf("refresh_rules: only %0d MR4 reads on channel %0d", rr_mr4_reads[c], c));
+      if (rr_mr4_gap_max[c] > RR_MR4_INTERVAL + 256)
+        report_error($sformatf("refresh_rules: MR4 reads %0d cycles apart on channel %0d, MR4_INTERVAL %0d plus 256",
+                               rr_mr4_gap_max[c], c, RR_MR4_INTERVAL));
+      if (refab_fallback[c] == 0)
+        report_error($sformatf("refresh_rules: no REFAB on channel %0d while per-bank refresh could not keep up", c));
+      if (dev_overruns(c) > 0)
+        report_error($sformatf("refresh_rules: the device counted the debt past DEBT_LIMIT %0d times on channel %0d",
+                               dev_overruns(c), c));
+    end
+  endtask
