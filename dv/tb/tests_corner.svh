@@ -172,7 +172,7 @@
   // Refresh programming rules under traffic: a per-bank interval that the fastest MR4 scale
   // makes too short, rewrites of PER_BANK and REF_INTERVAL, and MR4 reads within their bound
   localparam int RR_MR4_INTERVAL = 1000;
-  localparam int RR_PHASE = 2500;
+  localparam int RR_PHASE = 1500;
 
   int rr_refab[NC];
   int rr_refpb[NC];
