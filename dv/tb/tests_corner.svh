@@ -333,23 +333,82 @@
     g_ch[NC-1].u_phy.u_device.set_mr(CHN_MR_REFRESH, code);
   endtask
 
-  task automatic rr_write_ref(bit per_bank, int interval);
-    $display("[%0t] refresh_rules: REF_CTRL.PER_BANK %0d, REF_INTERVAL %0d under traffic", $time, per_bank, interval);
+  // Rewrite the refresh mode and interval. With hold set, ENABLE is cleared around the change,
+  // as the programming rules ask when the debt may be positive.
+  task automatic rr_write_ref(bit per_bank, int interval, bit hold);
+    $display("[%0t] refresh_rules: PER_BANK %0d, REF_INTERVAL %0d under traffic%s", $time, per_bank, interval,
+             hold ? ", with ENABLE cleared around the change" : "");
+    if (hold) u_apb.wr(CHN_REG_REF_CTRL, {28'h0, 1'b0, 1'b1, snoop_ref_ctrl[1], 1'b0});
     u_apb.wr(CHN_REG_REF_INTERVAL, 32'(interval));
     u_apb.wr(CHN_REG_REF_CTRL, {28'h0, 1'b0, 1'b1, per_bank, 1'b1});
   endtask
 
+  // Bound on the wait of an MR4 read for its MRR, T_MR4 of the Refresh section, in cycles
+  function automatic int rr_t_mr4(int rate);
+    int span = chn_dv_pkg::tp(rate, CHN_TP_TWTRL);
+    if (chn_dv_pkg::tp(rate, CHN_TP_TCCDL) > span) span = chn_dv_pkg::tp(rate, CHN_TP_TCCDL);
+    if (span < 6) span = 6;
+    return 12 + ck_cycles(rate, span);
+  endfunction
+
+  // W of a REFAB with PER_BANK set, whose spacing term holds tRFCpb instead of tRFCab
+  function automatic int rr_w_ab_per_bank(int rate);
+    int close_ck = chn_dv_pkg::tp(rate, CHN_TP_TRAS);
+    int close;
+    int spacing;
+    if (chn_dv_pkg::tp(rate, CHN_TP_TRTP) > close_ck) close_ck = chn_dv_pkg::tp(rate, CHN_TP_TRTP);
+    if (chn_dv_pkg::tp(rate, CHN_TP_TWRPRE) > close_ck) close_ck = chn_dv_pkg::tp(rate, CHN_TP_TWRPRE);
+    close = ck_cycles(rate, close_ck) + watch_tp_cycles(rate, CHN_TP_TRPAB) + 1;
+    spacing = watch_tp_cycles(rate, CHN_TP_TRFCPB);
+    if (watch_tp_cycles(rate, CHN_TP_TRFMPB) > spacing) spacing = watch_tp_cycles(rate, CHN_TP_TRFMPB);
+    if (watch_tp_cycles(rate, CHN_TP_TMRR) > spacing) spacing = watch_tp_cycles(rate, CHN_TP_TMRR);
+    return 4 + (close > spacing ? close : spacing);
+  endfunction
+
+  // Programming rules of the Refresh section for one setting, MR4 reads on, at every rate
+  function automatic bit rr_rules_hold(bit per_bank, int interval);
+    for (int r = 0; r < 3; r++) begin
+      if (!per_bank && 4 * urgent_ref_bound(r, 0) >= interval) return 0;
+      if (per_bank && urgent_ref_bound(r, 1) >= interval) return 0;
+      if (per_bank && 4 * rr_w_ab_per_bank(r) >= 3 * interval) return 0;
+      if (per_bank && 13 * interval <= 4 * watch_tp_cycles(r, CHN_TP_TRFCAB)) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Per-bank refresh at an interval that the fastest MR4 scale makes too short for REFPB, so
+  // that refresh falls back to REFAB, then rewrites of PER_BANK and REF_INTERVAL under traffic,
+  // raw and with ENABLE cleared. The device model holds the debt to DEBT_LIMIT, restarting its
+  // count at each rewrite, and MR4 reads must keep to MR4_INTERVAL plus T_MR4, plus one urgent
+  // refresh (W and a second T_MR4) that drops a read and restarts it after its REF command.
   task automatic test_refresh_rules();
     int pb_short = chn_dv_pkg::REF_INTERVAL_PB_CYCLES;
+    int settings_pb[4] = '{0, 0, 1, 1};
+    int settings_interval[4] = '{chn_dv_pkg::REF_INTERVAL_CYCLES, 600, 2 * chn_dv_pkg::REF_INTERVAL_PB_CYCLES,
+                                 chn_dv_pkg::REF_INTERVAL_PB_CYCLES};
+    int settings_hold[4] = '{0, 1, 0, 1};
     int w_pb = 0;
+    int mr4_bound = 0;
     int refab_fallback[NC];
     $display("[%0t] refresh_rules: per-bank interval too short at the fastest MR4 scale, mode and interval rewrites, MR4 reads",
              $time);
     chn_dv_pkg::ensure_sets();
-    for (int r = 0; r < 3; r++) if (urgent_ref_bound(r, 1) > w_pb) w_pb = urgent_ref_bound(r, 1);
-    $display("refresh_rules: per-bank REF_INTERVAL %0d, a quarter of it %0d, W of REFPB up to %0d cycles", pb_short,
-             pb_short / 4, w_pb);
-    if (pb_short / 4 >= w_pb) report_error("refresh_rules: the per-bank interval is not too short at the fastest MR4 scale");
+    for (int r = 0; r < 3; r++) begin
+      int bound = RR_MR4_INTERVAL + 2 * rr_t_mr4(r) + rr_w_ab_per_bank(r);
+      if (urgent_ref_bound(r, 0) > rr_w_ab_per_bank(r)) bound = RR_MR4_INTERVAL + 2 * rr_t_mr4(r) + urgent_ref_bound(r, 0);
+      if (urgent_ref_bound(r, 1) > w_pb) w_pb = urgent_ref_bound(r, 1);
+      if (bound > mr4_bound) mr4_bound = bound;
+      $display("refresh_rules: rate code %0d, T_MR4 %0d, W_PB %0d, W_AB %0d (PER_BANK clear) and %0d (PER_BANK set)", r,
+               rr_t_mr4(r), urgent_ref_bound(r, 1), urgent_ref_bound(r, 0), rr_w_ab_per_bank(r));
+    end
+    $display("refresh_rules: per-bank REF_INTERVAL %0d, a quarter of it %0d, MR4 read spacing bound %0d cycles", pb_short,
+             pb_short / 4, mr4_bound);
+    if (pb_short / 4 >= w_pb) report_error("refresh_rules: the per-bank interval is not too short for REFPB at the fastest MR4 scale");
+    if (!rr_rules_hold(1, pb_short)) report_error("refresh_rules: the per-bank interval breaks the programming rules");
+    foreach (settings_pb[i])
+      if (!rr_rules_hold(settings_pb[i], settings_interval[i]))
+        report_error($sformatf("refresh_rules: setting %0d breaks the programming rules", i));
+
     program_profiles();
     program_map();
     program_settings(1, 1, 0, 0);
@@ -357,8 +416,8 @@
     start_init();
     wait_init_done();
     dev_old_debt_bound_off();
-    g_ch[0].u_phy.u_device.set_mr4_wait(256);
-    g_ch[NC-1].u_phy.u_device.set_mr4_wait(256);
+    g_ch[0].u_phy.u_device.set_mr4_wait(mr4_bound - RR_MR4_INTERVAL);
+    g_ch[NC-1].u_phy.u_device.set_mr4_wait(mr4_bound - RR_MR4_INTERVAL);
     set_traffic_knobs(0, 100, 16);
     rr_count_on = 1;
     rr_feed_on = 1;
@@ -366,46 +425,36 @@
       rr_feed();
     join_none
 
-    // Per-bank refresh at four times the nominal rate, shorter than W
+    // Per-bank refresh at four times the nominal rate
     rr_clear_counts();
     $display("[%0t] refresh_rules: MR4 code 5, per-bank refresh four times as often", $time);
     rr_set_temperature(5);
-    wait_cycles(RR_MR4_INTERVAL + 256 + RR_PHASE);
-    rr_report("per-bank at the fastest scale");
+    wait_cycles(RR_MR4_INTERVAL + RR_PHASE);
+    rr_report("per-bank at four times the nominal rate");
     for (int c = 0; c < NC; c++) refab_fallback[c] = rr_refab[c];
 
-    // Back to the nominal rate, then rewrite the mode and the interval under traffic
-    rr_set_temperature(3);
-    wait_cycles(RR_MR4_INTERVAL + 256);
-    rr_clear_counts();
-    rr_write_ref(0, chn_dv_pkg::REF_INTERVAL_CYCLES);
-    wait_cycles(RR_PHASE);
-    rr_report("all-bank after a change from per-bank");
-    rr_clear_counts();
-    rr_write_ref(0, chn_dv_pkg::REF_INTERVAL_CYCLES / 4);
-    wait_cycles(RR_PHASE);
-    rr_report("all-bank at a quarter of the interval");
-    rr_clear_counts();
-    rr_write_ref(1, pb_short * 2);
-    wait_cycles(RR_PHASE);
-    rr_report("per-bank after a change from all-bank");
-    rr_clear_counts();
-    rr_write_ref(1, pb_short);
-    wait_cycles(RR_PHASE);
-    rr_report("per-bank at a shorter interval");
+    // Twice the nominal rate, then rewrites of the mode and the interval under traffic
+    rr_set_temperature(4);
+    wait_cycles(RR_MR4_INTERVAL);
+    foreach (settings_pb[i]) begin
+      rr_clear_counts();
+      rr_write_ref(settings_pb[i], settings_interval[i], settings_hold[i]);
+      wait_cycles(RR_PHASE);
+      rr_report($sformatf("setting %0d", i));
+    end
     rr_feed_on = 0;
     wait_idle(200000, "traffic under refresh rewrites");
     rr_count_on = 0;
 
     for (int c = 0; c < NC; c++) begin
       $display("MEASURED refresh_rules_debt_max ch%0d %0d limit %0d", c, dev_debt_max(c), chn_dv_pkg::REF_DEBT_LIMIT);
-      $display("MEASURED refresh_rules_mr4_gap_max ch%0d %0d bound %0d", c, rr_mr4_gap_max[c], RR_MR4_INTERVAL + 256);
+      $display("MEASURED refresh_rules_mr4_gap_max ch%0d %0d bound %0d", c, rr_mr4_gap_max[c], mr4_bound);
       if (rr_mr4_reads[c] < 5) report_error($sformatf("refresh_rules: only %0d MR4 reads on channel %0d", rr_mr4_reads[c], c));
-      if (rr_mr4_gap_max[c] > RR_MR4_INTERVAL + 256)
-        report_error($sformatf("refresh_rules: MR4 reads %0d cycles apart on channel %0d, MR4_INTERVAL %0d plus 256",
-                               rr_mr4_gap_max[c], c, RR_MR4_INTERVAL));
+      if (rr_mr4_gap_max[c] > mr4_bound)
+        report_error($sformatf("refresh_rules: MR4 reads %0d cycles apart on channel %0d, bound %0d",
+                               rr_mr4_gap_max[c], c, mr4_bound));
       if (refab_fallback[c] == 0)
-        report_error($sformatf("refresh_rules: no REFAB on channel %0d while per-bank refresh could not keep up", c));
+        report_error($sformatf("refresh_rules: no REFAB on channel %0d while REFPB could not keep up", c));
       if (dev_overruns(c) > 0)
         report_error($sformatf("refresh_rules: the device counted the debt past DEBT_LIMIT %0d times on channel %0d",
                                dev_overruns(c), c));
