@@ -2594,6 +2594,25 @@ REFAB as a whole round of REFPB, because it refreshes every bank.
        count no debt above DEBT_LIMIT, every read must match the memory
        model, and every blackout must stay within its budget. The test
        reports how often ``switch_at_debt_limit`` was hit.
+   * - ``top_switch_shadow_line``, ``top_switch_shadow_line_small``
+     - large, small
+     - In each of three switches, thirty writes to other rows of one bank
+       are admitted first, then a write of line L in that bank. Once the
+       preparation shows on the DFI, another port reads L, so that the read
+       enters the shadow copy while the write still waits in the active copy.
+       The read must return the written data, and the WR of L must issue
+       after the read was accepted in at least one round.
+   * - ``top_refresh_rules_large``, ``top_refresh_rules_small``
+     - large, small
+     - Per-bank refresh at the tests' per-bank interval, whose quarter is
+       below W for REFPB while the programming rules hold, runs under
+       traffic with MR4 code 101, so refresh must fall back to REFAB. With
+       code 100, PER_BANK and REF_INTERVAL are then rewritten four times under
+       traffic, twice with ENABLE cleared around the change, each setting
+       within the programming rules. The device model restarts its count at
+       each rewrite and must count no debt above DEBT_LIMIT. MR4 reads with an
+       MR4_INTERVAL of 1,000 cycles must come at most MR4_INTERVAL plus two
+       T_MR4 plus one W apart.
 
 Cover points
 ~~~~~~~~~~~~
@@ -2618,7 +2637,7 @@ point of this table.
    * - ``shadow_read_behind_active_write``
      - A read enters the shadow copy while a write of the same line is still
        in the active copy
-     - ``top_switch_shadow_hazard``
+     - ``top_switch_shadow_line``
    * - ``rfm_mid_write_batch``
      - A bank's activation count crosses the RFM threshold during a write
        batch
