@@ -1524,6 +1524,10 @@ module tb_top #(
     for (int c = 0; c < NC; c++)
       if (g_ch_dse(c) == 0) report_error($sformatf("switch_deep_sleep: channel %0d never entered deep sleep", c));
     u_apb.rd_expect(CHN_REG_STATUS, 32'h0, 32'h2);
+    for (int c = 0; c < NC; c++)
+      if (lp_state[c] != CHN_PST_DS)
+        report_error($sformatf("switch_deep_sleep: channel %0d left deep sleep before the request (state %0d on the DFI)", c,
+                               lp_state[c]));
     do_switch(CHN_RATE_1600, 0);
     random_traffic(20, 40, 0, 0, 4096, 0, 7);
     wait_idle(200000, "traffic after the switch");
@@ -2098,6 +2102,7 @@ module tb_top #(
   `include "tests_read_order.svh"
   `include "tests_ds_admission.svh"
   `include "tests_governor2.svh"
+  `include "tests_corner.svh"
 
   // Test selection
   initial begin
@@ -2145,6 +2150,9 @@ module tb_top #(
       "governor_race": test_governor_race();
       "governor_ds_exit": test_governor_ds_exit();
       "governor_queue": test_governor_queue();
+      "switch_debt_limit": test_switch_debt_limit();
+      "switch_shadow_line": test_switch_shadow_line();
+      "refresh_rules": test_refresh_rules();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
