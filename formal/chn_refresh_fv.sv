@@ -54,6 +54,7 @@ module chn_refresh_fv #(
   wire ref_due;
   wire ref_clear;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
+  wire ref_urgent;
   wire mr4_alarm;
   reg [NB-1:0] bank_open_q;
   wire [2*CHN_CD_W-1:0] iss_cd;
@@ -83,6 +84,7 @@ module chn_refresh_fv #(
       .ref_due      (ref_due),
       .ref_clear    (ref_clear),
       .ref_debt     (ref_debt),
+      .ref_urgent   (ref_urgent),
       .mr4_alarm    (mr4_alarm)
   );
 
@@ -125,6 +127,7 @@ module chn_refresh_fv #(
   reg armed_q;
   reg armed_exit_q;
   reg ref_due_q;
+  reg ref_urgent_q;
 
   // Other traffic never refreshes and never activates a blocked or open bank
   genvar ph;
@@ -178,11 +181,13 @@ module chn_refresh_fv #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_due_q <= 1'b0;
+      ref_urgent_q <= 1'b0;
       pst_q <= CHN_PST_ACTIVE;
       armed_q <= 1'b0;
       armed_exit_q <= 1'b0;
     end else begin
       ref_due_q <= ref_due;
+      ref_urgent_q <= ref_urgent;
       pst_q <= pstate;
       armed_q <= sw_armed;
       if (!sw_armed) armed_exit_q <= 1'b0;
@@ -201,9 +206,10 @@ module chn_refresh_fv #(
             if (pstate == CHN_PST_SR) assume (bank_open_q == {NB{1'b0}});
             // The sequencer enters self-refresh only below the limit less its margin
             if (pstate == CHN_PST_SR && sw_armed) assume (ref_debt <= switch_thr);
-            // The power manager parks the device only with nothing due
+            // The power manager enters power-down only with nothing due, and self-refresh with
+            // no urgent refresh, because a walk into self-refresh goes on past a pull-in
             if (pstate == CHN_PST_PD) assume (!ref_due_q && !sw_armed);
-            if (pstate == CHN_PST_SR && !sw_armed) assume (!ref_due_q);
+            if (pstate == CHN_PST_SR && !sw_armed) assume (!ref_urgent_q);
           end
           CHN_PST_PD: assume (pstate == CHN_PST_PD || pstate == CHN_PST_ACTIVE);
           CHN_PST_SR:

@@ -227,6 +227,7 @@ module chn_channel #(
   wire [NB-1:0] ref_block_act;
   wire [NB-1:0] ref_block_col;
   wire ref_due;
+  wire ref_urgent;
 
   // Write data RAM read port
   wire wd_rd_en;
@@ -455,6 +456,7 @@ module chn_channel #(
       .ref_due(ref_due),
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
+      .ref_urgent(ref_urgent),
       .mr4_alarm(mr4_alarm)
   );
 
@@ -473,6 +475,8 @@ module chn_channel #(
       .q_count(q_count),
       .q_latcrit_pending(q_latcrit_pending),
       .ref_due(ref_due),
+      .ref_urgent(ref_urgent),
+      .osc_due(osc_req_valid),
       .upd_hold(upd_hold),
       .iss_cd(iss_cd),
       .tm_cmd_ok(tm_cmd_ok),

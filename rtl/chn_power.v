@@ -14,6 +14,8 @@ module chn_power #(
     q_count,
     q_latcrit_pending,
     ref_due,
+    ref_urgent,
+    osc_due,
     upd_hold,
     iss_cd,
     tm_cmd_ok,
@@ -47,6 +49,8 @@ module chn_power #(
   input wire [7:0] q_count;
   input wire q_latcrit_pending;
   input wire ref_due;
+  input wire ref_urgent;
+  input wire osc_due;
   input wire upd_hold;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
@@ -147,12 +151,14 @@ module chn_power #(
   reg [CHN_PST_W-1:0] goal_d;
   wire goal_self = (goal_q == CHN_PST_SR) | (goal_q == CHN_PST_SRPD) | (goal_q == CHN_PST_DS);
 
-  // Once a walk into self-refresh has started, a due refresh or MR4 read no longer stops it,
-  // because a pull-in refresh in the ACTIVE cycle after PDX would otherwise always win. The
-  // device refreshes itself there, and an MR4 read waits for the next wake.
-  wire ref_wake = ref_due & ~goal_self;
-  wire wake = sw_own_power | ref_wake | upd_hold | traffic_wake;
-  wire idle_run = init_done & q_empty & ~ref_wake & ~upd_hold & ~sw_own_power & ~sw_armed;
+  // Once a walk into self-refresh has started, only an urgent refresh stops it, because a
+  // pull-in refresh in the ACTIVE cycle after PDX would otherwise always win. The device
+  // refreshes itself there, and an MR4 read or oscillator run waits for the next wake.
+  wire ref_wake = ref_due & (~goal_self | ref_urgent);
+  wire osc_wake = osc_due & ~goal_self;
+  wire wake = sw_own_power | ref_wake | osc_wake | upd_hold | traffic_wake;
+  wire idle_run = init_done & q_empty & ~ref_wake & ~osc_wake & ~upd_hold & ~sw_own_power &
+      ~sw_armed;
 
   // Count idle cycles since the entry of the current state
   reg [CHN_CW_IDLE_W-1:0] idle_q;
@@ -314,10 +320,11 @@ module chn_power #(
     end
   end
 
-  // Issue power commands while the scheduler is held
+  // Issue power commands while the scheduler is held. An entry waits in the cycle a wake
+  // appears, before the goal has turned back.
   reg hold_q;
   wire step_ok = tm_cmd_ok[{1'b0, step_cmd}] & ~upd_hold & lp_clear &
-      (~step_entry | (q_empty & tm_bus_idle & ~sw_own_power));
+      (~step_entry | (q_empty & tm_bus_idle & ~sw_own_power & ~ref_wake & ~osc_wake));
   wire issue = hold_q & ~passive & (step_cmd != CHN_CMD_NOP) & step_ok;
 
   always @(posedge clk or negedge rst_n) begin
@@ -344,7 +351,7 @@ module chn_power #(
 
   // Clock enables
   assign sched_clk_en = ~cfg_cg_en | ~init_done | sw_own_power | sw_armed |
-      (~st_parked & (~q_empty | ref_due));
+      (~st_parked & (~q_empty | ref_due | osc_due));
   assign shadow_clk_en = ~cfg_cg_en | sw_armed;
 
 endmodule

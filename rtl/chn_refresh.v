@@ -25,6 +25,7 @@ module chn_refresh #(
     ref_due,
     ref_clear,
     ref_debt,
+    ref_urgent,
     mr4_alarm
 );
 
@@ -56,6 +57,7 @@ module chn_refresh #(
   output wire ref_due;
   output wire ref_clear;
   output wire [CHN_CR_DEBT_W-1:0] ref_debt;
+  output wire ref_urgent;
   output wire mr4_alarm;
 
   localparam integer NB = NUM_BANKS;
@@ -94,6 +96,22 @@ module chn_refresh #(
   wire signed [DEBT_W-1:0] limit_s = $signed({{(DEBT_W - CHN_CR_DEBT_W) {1'b0}}, cfg_limit});
   wire signed [DEBT_W-1:0] credit_s = -$signed({{(DEBT_W - CHN_CR_DEBT_W) {1'b0}}, cfg_credit});
   localparam signed [DEBT_W-1:0] DEBT_MAX = 7'sd63;
+  localparam signed [DEBT_W-1:0] DEBT_MIN = -7'sd48;
+
+  // Restart the count when the unit of the debt changes
+  reg per_bank_q;
+  reg [CHN_CR_INTERVAL_W-1:0] interval_q;
+  wire cfg_change = (cfg_per_bank != per_bank_q) | (cfg_interval != interval_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      per_bank_q <= 1'b0;
+      interval_q <= {CHN_CR_INTERVAL_W{1'b0}};
+    end else begin
+      per_bank_q <= cfg_per_bank;
+      interval_q <= cfg_interval;
+    end
+  end
 
   // Device state views
   wire st_active = (pstate == CHN_PST_ACTIVE);
@@ -136,14 +154,15 @@ module chn_refresh #(
   assign refab_seen = |refab_ph;
   assign refpb_count = {1'b0, refpb_any_ph[0]} + {1'b0, refpb_any_ph[1]};
 
-  // Scale the interval by the MR4 rate
+  // Scale the interval by the MR4 rate, nominal while MR4 reads are off
   reg [2:0] mr4_code_q;
   reg [PERIOD_W-1:0] period_q;
   wire [PERIOD_W-1:0] interval_ext = {2'b00, cfg_interval};
   reg [PERIOD_W-1:0] period_d;
+  wire [2:0] code_now = cfg_mr4_en ? mr4_code_q : MR4_NOMINAL;
 
   always @(*) begin
-    case (mr4_code_q)
+    case (code_now)
       3'b000, 3'b001: period_d = interval_ext << 2;
       3'b010: period_d = interval_ext << 1;
       3'b011: period_d = interval_ext;
@@ -155,7 +174,7 @@ module chn_refresh #(
   // Count the refresh interval
   reg [PERIOD_W-1:0] tick_count_q;
   wire tick_run = cfg_enable & init_done & (period_q != {PERIOD_W{1'b0}});
-  wire tick = tick_run & (tick_count_q >= period_q - 1'b1);
+  wire tick = tick_run & ~cfg_change & (tick_count_q >= period_q - 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,7 +182,7 @@ module chn_refresh #(
       tick_count_q <= {PERIOD_W{1'b0}};
     end else begin
       period_q <= period_d;
-      if (!tick_run || tick) begin
+      if (!tick_run || tick || cfg_change) begin
         tick_count_q <= {PERIOD_W{1'b0}};
       end else begin
         tick_count_q <= tick_count_q + 1'b1;
@@ -177,6 +196,8 @@ module chn_refresh #(
   reg signed  [DEBT_W-1:0] pay;
   wire signed [DEBT_W-1:0] nb_s = NB[DEBT_W-1:0];
 
+  // A REFAB refreshes every bank, so with PER_BANK set it pays a whole round. CREDIT stops only
+  // the pull-in, so such a REFAB can take the debt below minus CREDIT.
   always @(*) begin
     pay = $signed({{(DEBT_W - 2) {1'b0}}, refpb_count});
     if (refab_seen) begin
@@ -193,10 +214,10 @@ module chn_refresh #(
         debt_d = debt_d - 7'sd1;
       end
     end
-    if (!cfg_enable || !init_done) begin
+    if (!cfg_enable || !init_done || cfg_change) begin
       debt_d = 7'sd0;
-    end else if (debt_d < credit_s) begin
-      debt_d = credit_s;
+    end else if (debt_d < DEBT_MIN) begin
+      debt_d = DEBT_MIN;
     end
   end
 
@@ -208,9 +229,28 @@ module chn_refresh #(
     end
   end
 
-  wire mandatory = cfg_enable & init_done & (debt_q >= limit_s);
+  // Per-bank refresh falls back to REFAB, which pays a whole round, while the MR4 code asks for
+  // a faster rate or once the debt has passed the limit. A faster rate makes a REFAB urgent one
+  // or two intervals below the limit, so that it has that many more intervals to issue.
+  function [1:0] rate_shift;
+    input [2:0] code;
+    begin
+      case (code)
+        3'b100: rate_shift = 2'd1;
+        3'b101, 3'b110, 3'b111: rate_shift = 2'd2;
+        default: rate_shift = 2'd0;
+      endcase
+    end
+  endfunction
+
+  wire [1:0] fast_shift = rate_shift(code_now);
+  wire signed [DEBT_W-1:0] urgent_s = cfg_per_bank ? limit_s - $signed(
+      {5'd0, fast_shift}
+  ) : limit_s;
+  wire fallback = cfg_per_bank & ((fast_shift != 2'd0) | (debt_q > limit_s));
+  wire mandatory = cfg_enable & init_done & (debt_q >= urgent_s);
   wire debt_pos = debt_q > 7'sd0;
-  wire near_limit = debt_q >= limit_s - 7'sd1;
+  wire near_limit = debt_q >= urgent_s - 7'sd1;
   wire wake_debt = debt_pos & near_limit;
 
   // A tick that brings the debt to the limit is due in its own cycle, so that no self-refresh
@@ -224,10 +264,18 @@ module chn_refresh #(
   wire mr4_expire = mr4_run & ~mr4_due_q & (mr4_count_q >= cfg_mr4_interval - 1'b1);
   wire mr4_data_in = mrr_valid & (mrr_tag == CHN_MRR_DST_REFRESH);
 
-  // RAA counters
+  // RAA counters, updated from a registered copy of the issued commands
   reg [CHN_CR_RAA_W-1:0] raa_q[0:NB-1];
   reg [NB-1:0] rfm_need_q;
   reg [NB-1:0] raa_block_q;
+  reg [NB-1:0] raa_edge_q;
+  reg [NB-1:0] act_q;
+  reg [NB-1:0] refpb_q;
+  reg [NB-1:0] rfm_q;
+  reg refab_q;
+
+  // An RFMPB in flight has relieved its bank already
+  wire [NB-1:0] rfm_live = rfm_need_q & ~rfm_q;
 
   // Job state
   reg [1:0] job_q;
@@ -249,7 +297,7 @@ module chn_refresh #(
   always @(*) begin
     rfm_pick = {BI_W{1'b0}};
     for (k = NB - 1; k >= 0; k = k - 1) begin
-      if (rfm_need_q[k]) begin
+      if (rfm_live[k]) begin
         rfm_pick = k[BI_W-1:0];
       end
     end
@@ -257,7 +305,7 @@ module chn_refresh #(
 
   // Choose the next job
   wire can_start = init_done & st_active & ~armed_self_q;
-  wire want_rfm = cfg_rfm_en & (|rfm_need_q);
+  wire want_rfm = cfg_rfm_en & (|rfm_live);
   wire want_mr4 = cfg_mr4_en & mr4_due_q;
   // During a drain, refresh is pulled in only while the active copy still holds requests. While
   // a switch prepares, the sequencer pays the debt down to zero and no refresh goes below it, so
@@ -282,13 +330,13 @@ module chn_refresh #(
       if (mandatory) begin
         job_d = JOB_REF;
         job_bank_d = rr_bank_q;
-        job_all_d = ~cfg_per_bank;
+        job_all_d = ~cfg_per_bank | fallback;
+      end else if (want_mr4) begin
+        job_d = JOB_MR4;
       end else if (want_rfm) begin
         job_d = JOB_RFM;
         job_bank_d = rfm_pick;
         job_all_d = 1'b0;
-      end else if (want_mr4) begin
-        job_d = JOB_MR4;
       end else if (want_armed || want_pull) begin
         job_d = JOB_REF;
         job_bank_d = rr_bank_q;
@@ -336,8 +384,10 @@ module chn_refresh #(
   wire drain_stop = (job_q == JOB_REF) & sw_armed & active_empty & ~mandatory;
   // A job taken before the sequencer paid the debt off would go below zero
   wire prep_stop = (job_q == JOB_REF) & sw_own_power & ~sw_armed & ~debt_pos;
-  assign job_cancel = ((job_q == JOB_REF) & (debt_q <= credit_s)) | drain_stop | prep_stop |
-      ((job_q == JOB_RFM) & ~rfm_need_q[job_bank_q]) |
+  // A per-bank job that turns urgent while the fallback holds restarts as a REFAB
+  wire to_all_bank = (job_q == JOB_REF) & ~job_all_q & mandatory & fallback;
+  assign job_cancel = cfg_change | ((job_q == JOB_REF) & (debt_q <= credit_s)) | drain_stop |
+      prep_stop | to_all_bank | ((job_q == JOB_RFM) & ~rfm_live[job_bank_q]) |
       ((job_q != JOB_REF) & (job_q != JOB_NONE) & mandatory);
 
   assign ref_req_valid = (job_q != JOB_NONE) & can_start & ~drain_stop & ~prep_stop;
@@ -386,13 +436,32 @@ module chn_refresh #(
     end
   end
 
+  // Register the issued commands for the RAA counters, which keeps the pick off their paths
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_q   <= {NB{1'b0}};
+      refpb_q <= {NB{1'b0}};
+      rfm_q   <= {NB{1'b0}};
+      refab_q <= 1'b0;
+    end else begin
+      act_q   <= act_hit;
+      refpb_q <= refpb_hit;
+      rfm_q   <= rfm_hit;
+      refab_q <= refab_seen;
+    end
+  end
+
   // Update the RAA counters
+  wire raa_imt_on = cfg_rfm_en & (cfg_raa_imt != {CHN_CR_RAA_W{1'b0}});
+  wire raa_mmt_on = cfg_rfm_en & (cfg_raa_mmt != {CHN_CR_RAA_W{1'b0}});
+  wire [CHN_CR_RAA_W-1:0] raa_mmt_less = cfg_raa_mmt - 1'b1;
+
   generate
     for (b = 0; b < NB; b = b + 1) begin : g_raa
       wire [RAA_SUM_W-1:0] dec_sum =
-          ((refab_seen | refpb_hit[b]) ? {2'b00, cfg_dec_ref} : {RAA_SUM_W{1'b0}}) +
-          (rfm_hit[b] ? {2'b00, cfg_dec_rfm} : {RAA_SUM_W{1'b0}});
-      wire [RAA_SUM_W-1:0] inc_sum = {2'b00, raa_q[b]} + {{(RAA_SUM_W - 1) {1'b0}}, act_hit[b]};
+          ((refab_q | refpb_q[b]) ? {2'b00, cfg_dec_ref} : {RAA_SUM_W{1'b0}}) +
+          (rfm_q[b] ? {2'b00, cfg_dec_rfm} : {RAA_SUM_W{1'b0}});
+      wire [RAA_SUM_W-1:0] inc_sum = {2'b00, raa_q[b]} + {{(RAA_SUM_W - 1) {1'b0}}, act_q[b]};
       wire [RAA_SUM_W-1:0] raa_sub = (inc_sum > dec_sum) ? inc_sum - dec_sum : {RAA_SUM_W{1'b0}};
       wire raa_sat = |raa_sub[RAA_SUM_W-1:CHN_CR_RAA_W];
       wire [CHN_CR_RAA_W-1:0] raa_d = raa_sat ? {CHN_CR_RAA_W{1'b1}} : raa_sub[CHN_CR_RAA_W-1:0];
@@ -402,14 +471,19 @@ module chn_refresh #(
           raa_q[b] <= {CHN_CR_RAA_W{1'b0}};
           rfm_need_q[b] <= 1'b0;
           raa_block_q[b] <= 1'b0;
+          raa_edge_q[b] <= 1'b0;
         end else begin
           raa_q[b] <= init_done ? raa_d : {CHN_CR_RAA_W{1'b0}};
-          rfm_need_q[b] <= cfg_rfm_en & (cfg_raa_imt != {CHN_CR_RAA_W{1'b0}}) & (raa_d >= cfg_raa_imt);
-          raa_block_q[b] <= cfg_rfm_en & (cfg_raa_mmt != {CHN_CR_RAA_W{1'b0}}) & (raa_d >= cfg_raa_mmt);
+          rfm_need_q[b] <= raa_imt_on & (raa_d >= cfg_raa_imt);
+          raa_block_q[b] <= raa_mmt_on & (raa_d >= cfg_raa_mmt);
+          raa_edge_q[b] <= raa_mmt_on & (raa_d >= raa_mmt_less);
         end
       end
     end
   endgenerate
+
+  // Count the ACT of the previous cycle, which the counter has not taken yet
+  wire [NB-1:0] raa_block = raa_block_q | (act_q & raa_edge_q);
 
   // Block ACTs to banks being refreshed or at the RAA maximum
   // An RFM bank is held closed only once precharged, so its ACTs go on up to the RAA maximum.
@@ -434,23 +508,28 @@ module chn_refresh #(
     mand_banks = {NB{1'b0}};
     if (mandatory) begin
       for (m = 0; m < NB; m = m + 1) begin
-        mand_banks[m] = ~cfg_per_bank | (rr_bank_q == m[BI_W-1:0]);
+        mand_banks[m] = ~cfg_per_bank | fallback | (rr_bank_q == m[BI_W-1:0]);
       end
     end
   end
 
-  assign ref_block_act = job_banks | mand_banks | raa_block_q;
+  assign ref_block_act = job_banks | mand_banks | raa_block;
 
   // Stop column commands to the banks of an urgent refresh, so that its PRE or PREA is not
-  // pushed out by page hits. Registered from the next debt, so it matches mand_banks.
-  wire mandatory_d = cfg_enable & init_done & (debt_d >= limit_s);
+  // pushed out by page hits. Registered from the next debt and MR4 code, so it matches
+  // mand_banks.
+  wire [2:0] code_d = ~cfg_mr4_en ? MR4_NOMINAL : mr4_data_in ? mrr_data[2:0] : mr4_code_q;
+  wire [1:0] shift_d = rate_shift(code_d);
+  wire signed [DEBT_W-1:0] urgent_d = cfg_per_bank ? limit_s - $signed({5'd0, shift_d}) : limit_s;
+  wire mandatory_d = cfg_enable & init_done & (debt_d >= urgent_d);
+  wire fallback_d = cfg_per_bank & ((shift_d != 2'd0) | (debt_d > limit_s));
   integer n;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_block_col <= {NB{1'b0}};
     end else begin
       for (n = 0; n < NB; n = n + 1) begin
-        ref_block_col[n] <= mandatory_d & (~cfg_per_bank | (rr_bank_d == n[BI_W-1:0]));
+        ref_block_col[n] <= mandatory_d & (~cfg_per_bank | fallback_d | (rr_bank_d == n[BI_W-1:0]));
       end
     end
   end
@@ -460,6 +539,8 @@ module chn_refresh #(
   // A job left over from the cycle of a power-down entry is dropped and wakes nothing
   assign ref_due = init_done & ((st_active & (job_q != JOB_NONE)) | ((st_active | st_pd) & need_wake));
   assign ref_clear = ~mandatory;
+  // Urgent refresh stops a walk into self-refresh, which a refresh pulled in does not
+  assign ref_urgent = init_done & (st_active | st_pd) & (mandatory | tick_due);
   assign ref_debt = ~debt_pos ? {CHN_CR_DEBT_W{1'b0}} :
       (debt_q > 7'sd15) ? {CHN_CR_DEBT_W{1'b1}} : debt_q[CHN_CR_DEBT_W-1:0];
   assign mr4_alarm = cfg_mr4_en & ((mr4_code_q == 3'b000) | (mr4_code_q == 3'b111));

@@ -11,6 +11,7 @@ module chn_refresh_chk #(
     active_empty,
     pstate,
     debt_q,
+    mr4_code_q,
     job_q,
     rr_bank_q,
     tm_bank_open,
@@ -33,6 +34,7 @@ module chn_refresh_chk #(
   input wire active_empty;
   input wire [CHN_PST_W-1:0] pstate;
   input wire [6:0] debt_q;
+  input wire [2:0] mr4_code_q;
   input wire [1:0] job_q;
   input wire [$clog2(NUM_BANKS)-1:0] rr_bank_q;
   input wire [NUM_BANKS-1:0] tm_bank_open;
@@ -69,15 +71,28 @@ module chn_refresh_chk #(
   )))
   else $error("refresh: debt %0d above its limit %0d", debt, limit);
 
-  // Banks of a refresh at the limit take neither ACT nor column commands
+  // Urgent threshold: DEBT_LIMIT, or with PER_BANK set one interval lower for each doubling of
+  // the rate by MR4, where a REFAB replaces the REFPB. Past DEBT_LIMIT, per-bank refresh also
+  // falls back to a REFAB.
   wire enabled = init_done && cfg_ref[CHN_CR_ENABLE];
-  wire mandatory = enabled && (debt >= $signed({3'b000, limit}));
+  wire per_bank = cfg_ref[CHN_CR_PER_BANK];
+  wire [2:0] code = cfg_ref[CHN_CR_MR4_EN] ? mr4_code_q : 3'b011;
+  wire [1:0] shift = (code == 3'b100) ? 2'd1 : (code > 3'b100) ? 2'd2 : 2'd0;
+  wire signed [6:0] urgent_at = $signed(
+      {3'b000, limit}
+  ) - (per_bank ? $signed(
+      {5'd0, shift}
+  ) : 7'sd0);
+  wire all_bank = !per_bank || shift != 2'd0 || debt > $signed({3'b000, limit});
+  wire mandatory = enabled && (debt >= urgent_at);
   wire [NUM_BANKS-1:0] urgent_banks = !mandatory ? '0 :
-      cfg_ref[CHN_CR_PER_BANK] ? (NUM_BANKS'(1) << rr_bank_q) : '1;
+      all_bank ? '1 : (NUM_BANKS'(1) << rr_bank_q);
 
   a_block_urgent :
   assert property (@(posedge clk) disable iff (!rst_n) (stable_cfg && init_done == $past(
       init_done
+  ) && mr4_code_q == $past(
+      mr4_code_q
   )) |-> (ref_block_col == urgent_banks && (ref_block_act & urgent_banks) == urgent_banks))
   else
     $error(
@@ -87,10 +102,13 @@ module chn_refresh_chk #(
         urgent_banks
     );
 
+  // Only a REFAB with PER_BANK set, worth a whole round, goes below minus CREDIT
   a_debt_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) stable_cfg |-> debt >= -$signed(
+  assert property (@(posedge clk) disable iff (!rst_n) stable_cfg |-> (debt >= -$signed(
       {3'b000, credit}
-  ))
+  ) || (per_bank && debt >= -$signed(
+      NUM_BANKS + 2
+  ))))
   else $error("refresh: debt %0d below its credit", debt);
 
   a_req_active :
@@ -123,9 +141,7 @@ module chn_refresh_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (ref_req_valid && sw_armed && active_empty && stable_cfg &&
         (req_cmd == CHN_CMD_REFAB || req_cmd == CHN_CMD_REFPB))
-        |-> debt >= $signed(
-      {3'b000, limit}
-  ))
+        |-> debt >= urgent_at)
   else $error("refresh: optional refresh after the active copy emptied (debt %0d)", debt);
 
   a_clear_limit :
@@ -146,6 +162,7 @@ bind chn_refresh chn_refresh_chk #(
     .active_empty(active_empty),
     .pstate(pstate),
     .debt_q(debt_q),
+    .mr4_code_q(mr4_code_q),
     .job_q(job_q),
     .rr_bank_q(rr_bank_q),
     .tm_bank_open(tm_bank_open),

@@ -29,6 +29,8 @@ module tb_power;
   reg [7:0] q_count = 8'd0;
   reg q_latcrit_pending = 1'b0;
   reg ref_due = 1'b0;
+  reg ref_urgent = 1'b0;
+  reg osc_due = 1'b0;
   reg upd_hold = 1'b0;
   wire [2*CHN_CD_W-1:0] iss_cd;
   reg [2*CHN_NUM_CMDS-1:0] tm_cmd_ok = '0;
@@ -62,6 +64,8 @@ module tb_power;
       .q_count(q_count),
       .q_latcrit_pending(q_latcrit_pending),
       .ref_due(ref_due),
+      .ref_urgent(ref_urgent),
+      .osc_due(osc_due),
       .upd_hold(upd_hold),
       .iss_cd(iss_cd),
       .tm_cmd_ok(tm_cmd_ok),
@@ -116,7 +120,7 @@ module tb_power;
       cyc <= cyc + 1;
 
       // Clock enables against the state of the cycle just ended
-      if (!sched_clk_en && (dev == CHN_PST_ACTIVE) && (!q_empty || ref_due) && cfg_pwr[CHN_CW_CG_EN]) begin
+      if (!sched_clk_en && (dev == CHN_PST_ACTIVE) && (!q_empty || ref_due || osc_due) && cfg_pwr[CHN_CW_CG_EN]) begin
         fail("scheduler clock off with work due and the device up");
       end
 
@@ -169,6 +173,12 @@ module tb_power;
         if (!q_empty && (cmd == CHN_CMD_PDE || cmd == CHN_CMD_SRE || cmd == CHN_CMD_DSE)) begin
           fail("entry command with requests queued");
         end
+        if (ref_urgent && (cmd == CHN_CMD_PDE || cmd == CHN_CMD_SRE)) begin
+          fail($sformatf("entry command %0d with an urgent refresh", cmd));
+        end
+        if (osc_due && dev == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE) begin
+          fail("power-down entry with an oscillator run due");
+        end
         last_cmd_cyc = cyc;
       end
 
@@ -218,6 +228,18 @@ module tb_power;
     for (int i = 0; i < limit; i++) begin
       @(posedge clk);
       if (dev == want) begin
+        took = i + 1;
+        return;
+      end
+    end
+  endtask
+
+  // Wait, between clock edges, for a cycle in which the power manager issues a command
+  task automatic wait_cmd(input integer cmd, input integer limit, output integer took);
+    took = -1;
+    for (int i = 0; i < limit; i++) begin
+      @(negedge clk);
+      if (pwr_cd[CHN_CD_V] && pwr_cd[CHN_CD_CMD+:CHN_CMD_W] == cmd) begin
         took = i + 1;
         return;
       end
@@ -395,6 +417,80 @@ module tb_power;
     queue_request(1, 1);
     wait_state(CHN_PST_ACTIVE, 200, took);
     if (took < 0) fail("transit: no wake from self-refresh");
+    drain_queue();
+
+    // An urgent refresh stops the walk into self-refresh in the ACTIVE cycle after PDX, in which
+    // SRE could otherwise issue
+    wait_state(CHN_PST_PD, 200, took);
+    if (took < 0) fail("urgent: no power-down");
+    wait_cmd(CHN_CMD_PDX, SR_IDLE + 100, took);
+    if (took < 0) begin
+      fail("urgent: no PDX on the way to self-refresh");
+    end else begin
+      @(negedge clk);
+      ref_due = 1'b1;
+      ref_urgent = 1'b1;
+      hold_for(100, "urgent refresh during the walk into self-refresh");
+      if (pwr_hold) fail("urgent: scheduler still held with an urgent refresh");
+      else $display("[%0d] urgent: the walk into self-refresh stopped, scheduler released", cyc);
+      @(negedge clk);
+      ref_due = 1'b0;
+      ref_urgent = 1'b0;
+      t_state = cyc;
+      wait_state(CHN_PST_SR, SR_IDLE + PD_IDLE + 200, took);
+      if (took < 0) fail("urgent: no self-refresh after the refresh was paid");
+      else if (cyc - t_state < SR_IDLE)
+        fail($sformatf("urgent: self-refresh %0d cycles after the refresh", cyc - t_state));
+      else $display("[%0d] urgent: self-refresh %0d cycles after the refresh", cyc, cyc - t_state);
+    end
+    queue_request(1, 1);
+    wait_state(CHN_PST_ACTIVE, 200, took);
+    if (took < 0) fail("urgent: no wake from self-refresh");
+    drain_queue();
+
+    // An urgent refresh wakes power-down
+    wait_state(CHN_PST_PD, 200, took);
+    @(negedge clk);
+    ref_due = 1'b1;
+    ref_urgent = 1'b1;
+    wait_state(CHN_PST_ACTIVE, 30, took);
+    if (took < 0) fail("urgent: no wake from power-down");
+    hold_for(PD_IDLE + 30, "urgent refresh holds the device up");
+    @(negedge clk);
+    ref_due = 1'b0;
+    ref_urgent = 1'b0;
+
+    // A due oscillator run wakes power-down, keeps the device out of it and enables the clock
+    wait_state(CHN_PST_PD, 200, took);
+    if (took < 0) fail("oscillator: no power-down");
+    @(negedge clk);
+    osc_due = 1'b1;
+    wait_state(CHN_PST_ACTIVE, 30, took);
+    if (took < 0) fail("oscillator: a due run did not wake power-down");
+    else $display("[%0d] oscillator: a due run woke power-down in %0d cycles", cyc, took);
+    hold_for(PD_IDLE + 50, "oscillator run due");
+    if (!sched_clk_en) fail("oscillator: scheduler clock off with a run due");
+    if (pwr_hold) fail("oscillator: scheduler held with a run due");
+    @(negedge clk);
+    osc_due = 1'b0;
+
+    // A run that falls due once the walk into self-refresh has started waits for the next wake
+    wait_state(CHN_PST_PD, 200, took);
+    wait_cmd(CHN_CMD_PDX, SR_IDLE + 100, took);
+    if (took < 0) begin
+      fail("oscillator: no PDX on the way to self-refresh");
+    end else begin
+      @(negedge clk);
+      osc_due = 1'b1;
+      wait_state(CHN_PST_SR, 200, took);
+      if (took < 0) fail("oscillator: a due run stopped the walk into self-refresh");
+      else $display("[%0d] oscillator: self-refresh entered with a run due", cyc);
+      @(negedge clk);
+      osc_due = 1'b0;
+    end
+    queue_request(1, 1);
+    wait_state(CHN_PST_ACTIVE, 200, took);
+    if (took < 0) fail("oscillator: no wake from self-refresh");
     drain_queue();
 
     // PHY that never acknowledges: the request times out and the state still changes

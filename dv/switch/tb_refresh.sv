@@ -40,6 +40,7 @@ module tb_refresh;
   wire ref_due;
   wire ref_clear;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
+  wire ref_urgent;
   wire mr4_alarm;
 
   chn_refresh #(
@@ -67,6 +68,7 @@ module tb_refresh;
       .ref_due(ref_due),
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
+      .ref_urgent(ref_urgent),
       .mr4_alarm(mr4_alarm)
   );
 
@@ -84,8 +86,10 @@ module tb_refresh;
   // Stage-2 stand-in: accepts maintenance requests at random unless stalled
   reg accept_rand = 1'b0;
   integer stall = 0;
+  integer stall_refpb = 0;
   assign ref_req_ready = ref_req_valid & accept_rand &
-      !(stall && (req_cmd == CHN_CMD_RFMPB || req_cmd == CHN_CMD_PRE));
+      !(stall && (req_cmd == CHN_CMD_RFMPB || req_cmd == CHN_CMD_PRE)) &
+      !(stall_refpb && req_cmd == CHN_CMD_REFPB);
 
   // Traffic stand-in
   integer traffic = 0;
@@ -108,6 +112,14 @@ module tb_refresh;
   integer busy_run = 0;
   integer block_seen = 0;
   integer raa_max = 0;
+
+  // Debt at which an urgent refresh may start under traffic, the peak of the debt, and the debt
+  // when a REFAB issued with PER_BANK set
+  integer urgent_at = LIMIT;
+  integer debt_peak = -100;
+  integer refab_pb_debt = -100;
+  integer refab_pb_count = 0;
+  wire signed [6:0] debt_now = u_dut.debt_q;
 
 
   // Issue path: the accepted request on phase 0, a traffic command on phase 1, in the same cycle
@@ -137,6 +149,15 @@ module tb_refresh;
       cyc <= cyc + 1;
       accept_rand <= ($urandom % 2) == 0;
       busy_run = q_empty ? 0 : busy_run + 1;
+      if (debt_now > debt_peak) debt_peak = debt_now;
+
+      // A REFAB with PER_BANK set pays a whole round, less a tick in the same cycle
+      if (refab_pb_debt > -100) begin
+        if (debt_now != refab_pb_debt - NB && debt_now != refab_pb_debt - NB + 1) begin
+          fail($sformatf("per-bank REFAB took the debt from %0d to %0d", refab_pb_debt, debt_now));
+        end
+        refab_pb_debt = -100;
+      end
       if (hammer_bank >= 0 && ref_block_act[hammer_bank]) block_seen = 1;
       if (hammer_bank >= 0 && raa[hammer_bank] > raa_max) raa_max = raa[hammer_bank];
       open_next = tm_bank_open;
@@ -146,13 +167,17 @@ module tb_refresh;
         case (req_cmd)
           CHN_CMD_REFAB: begin
             if (tm_bank_open != '0) fail("REFAB issued with banks open");
-            if (busy_run > 10 && !sw_armed && ref_debt < LIMIT) begin
+            if (busy_run > 10 && !sw_armed && debt_now < urgent_at) begin
               fail($sformatf("REFAB while traffic pending below the limit (debt %0d)", ref_debt));
             end
             if (sw_armed && active_empty && ref_debt < LIMIT) begin
               fail($sformatf("optional REFAB after the active copy emptied (debt %0d)", ref_debt));
             end
             n_ref++;
+            if (cfg_ref[CHN_CR_PER_BANK]) begin
+              refab_pb_debt = debt_now;
+              refab_pb_count++;
+            end
             for (int k = 0; k < NB; k++) raa[k] = (raa[k] > DEC_REF) ? raa[k] - DEC_REF : 0;
           end
           CHN_CMD_REFPB: begin
@@ -397,6 +422,63 @@ module tb_refresh;
     window(40 * INTERVAL / 4, refs);
     expect_range("per-bank refreshes in 40 intervals", refs, 39, 41);
     if (n_ref != 0 && n_refpb == 0) fail("per-bank mode issued no REFPB");
+
+    // A faster MR4 rate turns the urgent per-bank refresh into a REFAB, one interval below the
+    // limit at twice the rate and two below it at four times the rate. REFPB is held back here,
+    // so that every refresh under traffic is such a REFAB.
+    @(negedge clk);
+    cfg_ref[CHN_CR_MR4_EN] = 1'b1;
+    mr4_code = 4;
+    while (u_dut.mr4_code_q != 3'd4) @(posedge clk);
+    @(negedge clk);
+    stall_refpb = 1;
+    urgent_at = LIMIT - 1;
+    debt_peak = -100;
+    refab_pb_count = 0;
+    $display("[%0d] fallback: MR4 code x2 read, REFPB held back", cyc);
+    repeat (2 * NB * (INTERVAL / 8)) @(posedge clk);
+    expect_range("fallback REFAB at x2 in 32 intervals", refab_pb_count, 1, 3);
+    if (debt_peak > LIMIT) fail($sformatf("fallback at x2: debt peaked at %0d", debt_peak));
+    else $display("[%0d] fallback at x2: debt peaked at %0d, limit %0d", cyc, debt_peak, LIMIT);
+    @(negedge clk);
+    mr4_code = 5;
+    while (u_dut.mr4_code_q != 3'd5) @(posedge clk);
+    @(negedge clk);
+    urgent_at = LIMIT - 2;
+    debt_peak = -100;
+    refab_pb_count = 0;
+    repeat (2 * NB * (INTERVAL / 16)) @(posedge clk);
+    expect_range("fallback REFAB at x4 in 32 intervals", refab_pb_count, 1, 3);
+    if (debt_peak > LIMIT) fail($sformatf("fallback at x4: debt peaked at %0d", debt_peak));
+    else $display("[%0d] fallback at x4: debt peaked at %0d, limit %0d", cyc, debt_peak, LIMIT);
+    if (n_ref == 0 || refab_pb_debt != -100) fail("fallback: REFAB not paid as a round");
+    @(negedge clk);
+    stall_refpb = 0;
+    mr4_code = 3;
+    while (u_dut.mr4_code_q != 3'd3) @(posedge clk);
+    @(negedge clk);
+    urgent_at = LIMIT;
+    cfg_ref[CHN_CR_MR4_EN] = 1'b0;
+
+    // A new refresh unit or interval restarts the debt at zero and drops the running job
+    while (ref_debt < LIMIT - 1) @(posedge clk);
+    @(negedge clk);
+    cfg_ref[CHN_CR_PER_BANK] = 1'b0;
+    cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W] = 16'(INTERVAL);
+    @(negedge clk);
+    if (debt_now != 0 || u_dut.job_q != 2'd0)
+      fail($sformatf("unit change: debt %0d, job %0d", debt_now, u_dut.job_q));
+    else $display("[%0d] unit change: debt restarted at zero", cyc);
+    window(LIMIT * INTERVAL - 20, refs);
+    expect_range("all-bank refreshes after the unit change", refs, 0, 0);
+    @(negedge clk);
+    cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W] = 16'(INTERVAL / 2);
+    @(negedge clk);
+    if (debt_now != 0) fail($sformatf("interval change: debt %0d", debt_now));
+    else $display("[%0d] interval change: debt restarted at zero", cyc);
+    @(negedge clk);
+    cfg_ref[CHN_CR_PER_BANK] = 1'b1;
+    cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W] = 16'(INTERVAL / 4);
 
     // RAA counters raise RFM and block ACTs at the maximum
     @(negedge clk);

@@ -28,6 +28,7 @@ module tb_refresh_reset;
   wire ref_due;
   wire ref_clear;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
+  wire ref_urgent;
   wire mr4_alarm;
 
   // Traffic stays pending, so that no refresh is pulled in
@@ -56,6 +57,7 @@ module tb_refresh_reset;
       .ref_due(ref_due),
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
+      .ref_urgent(ref_urgent),
       .mr4_alarm(mr4_alarm)
   );
 
