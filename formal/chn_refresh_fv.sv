@@ -55,6 +55,7 @@ module chn_refresh_fv #(
   wire ref_clear;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
   wire ref_urgent;
+  wire mr4_wake;
   wire mr4_alarm;
   reg [NB-1:0] bank_open_q;
   wire [2*CHN_CD_W-1:0] iss_cd;
@@ -85,6 +86,7 @@ module chn_refresh_fv #(
       .ref_clear    (ref_clear),
       .ref_debt     (ref_debt),
       .ref_urgent   (ref_urgent),
+      .mr4_wake     (mr4_wake),
       .mr4_alarm    (mr4_alarm)
   );
 

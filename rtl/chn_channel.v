@@ -228,6 +228,7 @@ module chn_channel #(
   wire [NB-1:0] ref_block_col;
   wire ref_due;
   wire ref_urgent;
+  wire mr4_wake;
 
   // Write data RAM read port
   wire wd_rd_en;
@@ -457,6 +458,7 @@ module chn_channel #(
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
       .ref_urgent(ref_urgent),
+      .mr4_wake(mr4_wake),
       .mr4_alarm(mr4_alarm)
   );
 
@@ -476,6 +478,7 @@ module chn_channel #(
       .q_latcrit_pending(q_latcrit_pending),
       .ref_due(ref_due),
       .ref_urgent(ref_urgent),
+      .mr4_wake(mr4_wake),
       .osc_due(osc_req_valid),
       .upd_hold(upd_hold),
       .iss_cd(iss_cd),

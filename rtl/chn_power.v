@@ -15,6 +15,7 @@ module chn_power #(
     q_latcrit_pending,
     ref_due,
     ref_urgent,
+    mr4_wake,
     osc_due,
     upd_hold,
     iss_cd,
@@ -50,6 +51,7 @@ module chn_power #(
   input wire q_latcrit_pending;
   input wire ref_due;
   input wire ref_urgent;
+  input wire mr4_wake;
   input wire osc_due;
   input wire upd_hold;
   input wire [2*CHN_CD_W-1:0] iss_cd;
@@ -151,14 +153,14 @@ module chn_power #(
   reg [CHN_PST_W-1:0] goal_d;
   wire goal_self = (goal_q == CHN_PST_SR) | (goal_q == CHN_PST_SRPD) | (goal_q == CHN_PST_DS);
 
-  // Once a walk into self-refresh has started, only an urgent refresh stops it, because a
-  // pull-in refresh in the ACTIVE cycle after PDX would otherwise always win. The device
-  // refreshes itself there, and an MR4 read or oscillator run waits for the next wake.
+  // Once a walk into self-refresh has started, only an urgent refresh or an MR4 read stops it,
+  // because a pull-in refresh in the ACTIVE cycle after PDX would otherwise always win. The
+  // device refreshes itself there, and an oscillator run waits for the next wake.
   wire ref_wake = ref_due & (~goal_self | ref_urgent);
   wire osc_wake = osc_due & ~goal_self;
-  wire wake = sw_own_power | ref_wake | osc_wake | upd_hold | traffic_wake;
-  wire idle_run = init_done & q_empty & ~ref_wake & ~osc_wake & ~upd_hold & ~sw_own_power &
-      ~sw_armed;
+  wire wake = sw_own_power | ref_wake | mr4_wake | osc_wake | upd_hold | traffic_wake;
+  wire idle_run = init_done & q_empty & ~ref_wake & ~mr4_wake & ~osc_wake & ~upd_hold &
+      ~sw_own_power & ~sw_armed;
 
   // Count idle cycles since the entry of the current state
   reg [CHN_CW_IDLE_W-1:0] idle_q;
@@ -324,7 +326,7 @@ module chn_power #(
   // appears, before the goal has turned back.
   reg hold_q;
   wire step_ok = tm_cmd_ok[{1'b0, step_cmd}] & ~upd_hold & lp_clear &
-      (~step_entry | (q_empty & tm_bus_idle & ~sw_own_power & ~ref_wake & ~osc_wake));
+      (~step_entry | (q_empty & tm_bus_idle & ~sw_own_power & ~ref_wake & ~mr4_wake & ~osc_wake));
   wire issue = hold_q & ~passive & (step_cmd != CHN_CMD_NOP) & step_ok;
 
   always @(posedge clk or negedge rst_n) begin

@@ -26,6 +26,7 @@ module chn_refresh #(
     ref_clear,
     ref_debt,
     ref_urgent,
+    mr4_wake,
     mr4_alarm
 );
 
@@ -58,6 +59,7 @@ module chn_refresh #(
   output wire ref_clear;
   output wire [CHN_CR_DEBT_W-1:0] ref_debt;
   output wire ref_urgent;
+  output wire mr4_wake;
   output wire mr4_alarm;
 
   localparam integer NB = NUM_BANKS;
@@ -171,10 +173,12 @@ module chn_refresh #(
     endcase
   end
 
-  // Count the refresh interval
+  // Count the refresh interval. An MR4 read that asks for a faster rate starts a new interval,
+  // so that an urgent refresh always has a whole interval of the new rate.
   reg [PERIOD_W-1:0] tick_count_q;
   wire tick_run = cfg_enable & init_done & (period_q != {PERIOD_W{1'b0}});
-  wire tick = tick_run & ~cfg_change & (tick_count_q >= period_q - 1'b1);
+  wire rate_up;
+  wire tick = tick_run & ~cfg_change & ~rate_up & (tick_count_q >= period_q - 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,7 +186,7 @@ module chn_refresh #(
       tick_count_q <= {PERIOD_W{1'b0}};
     end else begin
       period_q <= period_d;
-      if (!tick_run || tick || cfg_change) begin
+      if (!tick_run || tick || cfg_change || rate_up) begin
         tick_count_q <= {PERIOD_W{1'b0}};
       end else begin
         tick_count_q <= tick_count_q + 1'b1;
@@ -264,6 +268,22 @@ module chn_refresh #(
   wire mr4_expire = mr4_run & ~mr4_due_q & (mr4_count_q >= cfg_mr4_interval - 1'b1);
   wire mr4_data_in = mrr_valid & (mrr_tag == CHN_MRR_DST_REFRESH);
 
+  // Rank the MR4 codes by refresh rate
+  function [2:0] rate_rank;
+    input [2:0] code;
+    begin
+      case (code)
+        3'b000, 3'b001: rate_rank = 3'd0;
+        3'b010: rate_rank = 3'd1;
+        3'b011: rate_rank = 3'd2;
+        3'b100: rate_rank = 3'd3;
+        default: rate_rank = 3'd4;
+      endcase
+    end
+  endfunction
+
+  assign rate_up = cfg_mr4_en & mr4_data_in & (rate_rank(mrr_data[2:0]) > rate_rank(mr4_code_q));
+
   // RAA counters, updated from a registered copy of the issued commands
   reg [CHN_CR_RAA_W-1:0] raa_q[0:NB-1];
   reg [NB-1:0] rfm_need_q;
@@ -342,6 +362,10 @@ module chn_refresh #(
         job_bank_d = rr_bank_q;
         job_all_d = ~cfg_per_bank;
       end
+    end else if ((job_q == JOB_REF) && mandatory && fallback) begin
+      // Turn a per-bank job that becomes urgent under the fallback into a REFAB, and never back,
+      // so that a change of the MR4 code cannot keep restarting it
+      job_all_d = 1'b1;
     end
   end
 
@@ -384,10 +408,8 @@ module chn_refresh #(
   wire drain_stop = (job_q == JOB_REF) & sw_armed & active_empty & ~mandatory;
   // A job taken before the sequencer paid the debt off would go below zero
   wire prep_stop = (job_q == JOB_REF) & sw_own_power & ~sw_armed & ~debt_pos;
-  // A per-bank job that turns urgent while the fallback holds restarts as a REFAB
-  wire to_all_bank = (job_q == JOB_REF) & ~job_all_q & mandatory & fallback;
   assign job_cancel = cfg_change | ((job_q == JOB_REF) & (debt_q <= credit_s)) | drain_stop |
-      prep_stop | to_all_bank | ((job_q == JOB_RFM) & ~rfm_live[job_bank_q]) |
+      prep_stop | ((job_q == JOB_RFM) & ~rfm_live[job_bank_q]) |
       ((job_q != JOB_REF) & (job_q != JOB_NONE) & mandatory);
 
   assign ref_req_valid = (job_q != JOB_NONE) & can_start & ~drain_stop & ~prep_stop;
@@ -541,6 +563,8 @@ module chn_refresh #(
   assign ref_clear = ~mandatory;
   // Urgent refresh stops a walk into self-refresh, which a refresh pulled in does not
   assign ref_urgent = init_done & (st_active | st_pd) & (mandatory | tick_due);
+  // A due MR4 read wakes the device from every parked state, which cannot absorb it
+  assign mr4_wake = init_done & want_mr4;
   assign ref_debt = ~debt_pos ? {CHN_CR_DEBT_W{1'b0}} :
       (debt_q > 7'sd15) ? {CHN_CR_DEBT_W{1'b1}} : debt_q[CHN_CR_DEBT_W-1:0];
   assign mr4_alarm = cfg_mr4_en & ((mr4_code_q == 3'b000) | (mr4_code_q == 3'b111));

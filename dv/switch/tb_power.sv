@@ -30,6 +30,7 @@ module tb_power;
   reg q_latcrit_pending = 1'b0;
   reg ref_due = 1'b0;
   reg ref_urgent = 1'b0;
+  reg mr4_wake = 1'b0;
   reg osc_due = 1'b0;
   reg upd_hold = 1'b0;
   wire [2*CHN_CD_W-1:0] iss_cd;
@@ -65,6 +66,7 @@ module tb_power;
       .q_latcrit_pending(q_latcrit_pending),
       .ref_due(ref_due),
       .ref_urgent(ref_urgent),
+      .mr4_wake(mr4_wake),
       .osc_due(osc_due),
       .upd_hold(upd_hold),
       .iss_cd(iss_cd),
@@ -173,8 +175,8 @@ module tb_power;
         if (!q_empty && (cmd == CHN_CMD_PDE || cmd == CHN_CMD_SRE || cmd == CHN_CMD_DSE)) begin
           fail("entry command with requests queued");
         end
-        if (ref_urgent && (cmd == CHN_CMD_PDE || cmd == CHN_CMD_SRE)) begin
-          fail($sformatf("entry command %0d with an urgent refresh", cmd));
+        if ((ref_urgent || mr4_wake) && (cmd == CHN_CMD_PDE || cmd == CHN_CMD_SRE)) begin
+          fail($sformatf("entry command %0d with an urgent refresh or MR4 read due", cmd));
         end
         if (osc_due && dev == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE) begin
           fail("power-down entry with an oscillator run due");
@@ -459,6 +461,31 @@ module tb_power;
     @(negedge clk);
     ref_due = 1'b0;
     ref_urgent = 1'b0;
+
+    // A due MR4 read wakes self-refresh, which cannot absorb it
+    wait_state(CHN_PST_SR, SR_IDLE + PD_IDLE + 200, took);
+    if (took < 0) fail("MR4: no self-refresh");
+    @(negedge clk);
+    mr4_wake = 1'b1;
+    wait_state(CHN_PST_ACTIVE, 60, took);
+    if (took < 0) fail("MR4: a due read did not wake self-refresh");
+    else $display("[%0d] MR4: a due read woke self-refresh in %0d cycles", cyc, took);
+    hold_for(PD_IDLE + 30, "MR4 read due");
+    @(negedge clk);
+    mr4_wake = 1'b0;
+
+    // A due MR4 read stops a walk into self-refresh
+    wait_state(CHN_PST_PD, 200, took);
+    wait_cmd(CHN_CMD_PDX, SR_IDLE + 100, took);
+    if (took < 0) begin
+      fail("MR4: no PDX on the way to self-refresh");
+    end else begin
+      @(negedge clk);
+      mr4_wake = 1'b1;
+      hold_for(60, "MR4 read due during the walk into self-refresh");
+      @(negedge clk);
+      mr4_wake = 1'b0;
+    end
 
     // A due oscillator run wakes power-down, keeps the device out of it and enables the clock
     wait_state(CHN_PST_PD, 200, took);

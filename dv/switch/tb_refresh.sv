@@ -41,6 +41,7 @@ module tb_refresh;
   wire ref_clear;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
   wire ref_urgent;
+  wire mr4_wake;
   wire mr4_alarm;
 
   chn_refresh #(
@@ -69,6 +70,7 @@ module tb_refresh;
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
       .ref_urgent(ref_urgent),
+      .mr4_wake(mr4_wake),
       .mr4_alarm(mr4_alarm)
   );
 
@@ -269,6 +271,7 @@ module tb_refresh;
 
   integer refs;
   integer start_debt;
+  integer reads_before;
 
   initial begin
     for (int k = 0; k < NB; k++) begin
@@ -360,6 +363,21 @@ module tb_refresh;
     end
     window(20 * INTERVAL, refs);
     if (ref_debt != 0 || ref_due) fail("self-refresh: debt or due left");
+
+    // A due MR4 read asks to wake self-refresh and issues once the device is active
+    @(negedge clk);
+    cfg_ref[CHN_CR_MR4_EN] = 1'b1;
+    for (int i = 0; i < MR4_INTERVAL + 10 && !mr4_wake; i++) @(posedge clk);
+    if (!mr4_wake) fail("self-refresh: no wake for a due MR4 read");
+    else $display("[%0d] self-refresh: a due MR4 read asks for a wake", cyc);
+    reads_before = mr4_reads;
+    @(negedge clk);
+    pstate = CHN_PST_ACTIVE;
+    repeat (50) @(posedge clk);
+    if (mr4_reads == reads_before) fail("self-refresh: no MR4 read after the wake");
+    if (mr4_wake) fail("self-refresh: MR4 wake left after the read");
+    @(negedge clk);
+    cfg_ref[CHN_CR_MR4_EN] = 1'b0;
 
     // Power-down raises ref_due as the debt nears the limit
     @(negedge clk);

@@ -29,6 +29,7 @@ module tb_refresh_limit;
   wire ref_clear;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
   wire ref_urgent;
+  wire mr4_wake;
   wire mr4_alarm;
 
   chn_refresh #(
@@ -57,6 +58,7 @@ module tb_refresh_limit;
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
       .ref_urgent(ref_urgent),
+      .mr4_wake(mr4_wake),
       .mr4_alarm(mr4_alarm)
   );
 

@@ -29,6 +29,7 @@ module tb_refresh_reset;
   wire ref_clear;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
   wire ref_urgent;
+  wire mr4_wake;
   wire mr4_alarm;
 
   // Traffic stays pending, so that no refresh is pulled in
@@ -58,6 +59,7 @@ module tb_refresh_reset;
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
       .ref_urgent(ref_urgent),
+      .mr4_wake(mr4_wake),
       .mr4_alarm(mr4_alarm)
   );
 
