@@ -402,3 +402,63 @@ run plants the failing case and must be caught.
        CNT_BLACKOUT_MAX now reads 312 to 356 cycles in the same runs.
      - Top-level tests ``top_refresh_guarantee_ab_s1`` and
        ``top_refresh_guarantee_pb_s1`` (CNT_BLACKOUT_MAX)
+   * - DR33
+     - Per-bank refresh every 97 cycles under steady traffic while MR4
+       reports twice the nominal rate. The interval falls to 48 cycles, but
+       an urgent REFPB can wait up to 60 cycles at 6400 MT/s (tRFMpb after an
+       RFM, tWRPRE and tRPpb before it), so the next tick came first and the
+       debt stood at DEBT_LIMIT + 1 for about 17 cycles. No register refused
+       the setting and nothing fell back.
+     - high
+     - With PER_BANK set, the urgent refresh is a REFAB, worth a whole round,
+       one interval below DEBT_LIMIT at twice the rate and two below it at
+       four times the rate, and once the debt has passed DEBT_LIMIT. A
+       per-bank job that becomes urgent turns into a REFAB in place. An MR4
+       read that returns a faster code starts a new interval. The Refresh
+       section gives the programming rules for each case.
+     - Refresh unit test (fallback at twice and four times the rate, REFAB
+       worth a round). Proofs ``refresh`` and ``refresh_limit2``. Top-level
+       tests ``top_mixed_large_a``, ``top_mixed_small_a`` and
+       ``top_mixed_small_b``
+   * - DR34
+     - Software switches from per-bank to all-bank refresh under traffic. The
+       debt of up to DEBT_LIMIT REFPB was carried over as REFAB, and a REFAB
+       with PER_BANK set was clamped at minus CREDIT although it refreshed
+       every bank, so the device saw refresh pulled in past CREDIT.
+     - medium
+     - A change of PER_BANK or REF_INTERVAL restarts the debt at zero with a
+       new interval and drops a refresh that has not issued. A REFAB with
+       PER_BANK set lowers the debt by 16, and CREDIT limits only the pull-in.
+       The specification tells you to make the change with no debt.
+     - Refresh unit test (change of unit and of interval). Top-level test
+       ``top_mixed_large_b``
+   * - DR35
+     - Mixed traffic with MR4_INTERVAL of 2,500 cycles. The MR4 read had no
+       bounded wait for a cycle without a column command, an RFM could go
+       ahead of it, and a due MR4 read neither woke self-refresh nor stopped a
+       walk into it. Reads came 3,862 to 5,056 cycles apart, mostly because
+       the read waited in self-refresh or deep sleep for the next traffic.
+     - medium
+     - The scheduler's hold of column commands for a waiting oscillator MRR
+       also covers the MR4 read, which starts ahead of an RFM. A due MR4 read
+       wakes the device from every parked state. The Refresh section gives
+       the bound T_MR4.
+     - Refresh unit test (MR4 wake from self-refresh). Power unit test (MR4
+       read in self-refresh and during the walk into it). Top-level tests
+       ``top_mr4_temperature`` and ``top_mixed_small_a``
+   * - DR36
+     - DEBT_LIMIT 1, CREDIT 0 and SR_EN set. The power manager has started
+       its walk into self-refresh when a tick makes refresh urgent, and the
+       walk goes on because a due refresh was ignored once it had started,
+       so the device entered self-refresh at the limit. A due oscillator run
+       also neither woke power-down nor enabled the scheduler clock, so its
+       commands waited for the next traffic.
+     - high
+     - An urgent refresh stops the walk, and no PDE or SRE issues in the
+       cycle in which a wake appears. A due oscillator run wakes power-down,
+       keeps the channel out of it and enables the scheduler clock. The
+       refresh proofs now assume only what the power manager ensures, that
+       self-refresh is entered with no urgent refresh.
+     - Power unit test (urgent refresh in the ACTIVE cycle after PDX,
+       oscillator run in power-down and on the walk). Proofs ``refresh`` and
+       ``refresh_limit2``

@@ -1784,44 +1784,119 @@ Refresh
 ~~~~~~~
 
 REF_INTERVAL is the spacing of refresh commands in controller cycles, so it
-does not depend on the rate. With PER_BANK set, each command is a REFPB and the
-banks take turns in index order, so you program the per-bank interval. The
-interval is scaled by the MR4 code when MR4_EN is set.
+does not depend on the rate. With PER_BANK set, the refresh manager issues
+REFPB and the banks take turns in index order, so you program the per-bank
+interval. The interval is scaled by the MR4 code when MR4_EN is set, and
+follows the nominal code while MR4_EN is clear.
 
-Each interval adds one to the refresh debt of the channel and each refresh
-command removes one. While traffic is pending the refresh manager postpones
-refresh, up to DEBT_LIMIT. When the channel is idle it pulls refresh in, down
-to a debt of minus CREDIT, or down to zero while a frequency switch prepares.
-While the device is in self-refresh (SR, SRPD or DS) the debt does not grow,
-because the device refreshes itself, and each interval there pays back one
-command of a positive debt. The debt never
+Each interval adds one to the refresh debt of the channel. The debt counts
+commands of the programmed kind, so with PER_BANK set it counts REFPB. The
+commands lower it as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - PER_BANK clear
+     - PER_BANK set
+   * - REFAB
+     - 1
+     - 16, a whole round of REFPB, because every bank is refreshed
+   * - REFPB
+     - not issued
+     - 1
+
+While traffic is pending the refresh manager postpones refresh until the
+refresh becomes urgent, which is at DEBT_LIMIT unless the fallback below
+applies. When the channel is idle it pulls refresh in, down to a debt of
+minus CREDIT, or down to zero while a frequency switch prepares. CREDIT limits
+only the pull-in. A REFAB with PER_BANK set can take the debt below minus
+CREDIT, and the refresh manager then pulls nothing in until the debt has
+risen above minus CREDIT. While the device is in self-refresh (SR, SRPD or
+DS) the debt does not grow, because the device refreshes itself, and each
+interval there pays back one command of a positive debt. The debt never
 exceeds DEBT_LIMIT, also across a switch, as long as you keep to the
 programming rules below.
 
-At DEBT_LIMIT refresh becomes urgent. The refresh manager drops an RFM or MR4
-read that has not issued yet and starts the refresh at once. From the cycle
-after the tick that raised the debt to DEBT_LIMIT, no ACT, RD or WR is issued
-to the banks the refresh needs, which are its bank for REFPB and every bank
-for REFAB. Its PRE or PREA, and then its REFPB or REFAB, issue as soon as the
+A write that changes PER_BANK or REF_INTERVAL restarts the debt at zero and
+starts a new interval, because the old count is in other units. A refresh
+that has not issued yet is dropped. Refresh postponed under the old setting is
+not made up, and refresh pulled in is not credited, so you make such a change
+while the debt is at most zero (STATUS shows the positive part of the debt),
+or while ENABLE is clear. Clearing ENABLE also holds the debt at zero.
+
+With PER_BANK set, per-bank refresh falls back to all-bank refresh when it
+could fall behind. The urgent refresh is then a REFAB, which refreshes every
+bank, pays a whole round and blocks every bank. The table gives the debt at
+which refresh becomes urgent and its command. The rate is the one that the
+last MR4 read gave, relative to the nominal rate of code 011.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PER_BANK
+     - MR4 rate
+     - Urgent at a debt of
+     - Urgent command
+   * - clear
+     - any
+     - DEBT_LIMIT
+     - REFAB
+   * - set
+     - nominal or slower
+     - DEBT_LIMIT
+     - REFPB, or REFAB once the debt is above DEBT_LIMIT
+   * - set
+     - twice nominal (code 100)
+     - DEBT_LIMIT - 1
+     - REFAB
+   * - set
+     - four times nominal (codes 101 to 111)
+     - DEBT_LIMIT - 2
+     - REFAB
+
+When refresh becomes urgent, the refresh manager drops an RFM or MR4 read
+that has not issued yet, and a per-bank refresh that has not issued restarts
+as a REFAB where the table says so. The refresh starts at once. From the cycle
+after the tick that made the refresh urgent, no ACT, RD or WR is issued to the
+banks the refresh needs, which are its bank for REFPB and every bank for
+REFAB. Its PRE or PREA, and then its REFPB or REFAB, issue as soon as the
 timing parameters allow, ahead of any command the scheduler would pick for
 those banks. Only the sequencer's commands go first. An urgent refresh wakes
-the channel from power-down.
+the channel from power-down and stops a walk into self-refresh.
 
 With MR4_EN set, the refresh manager reads MR4 every MR4_INTERVAL cycles. The
 codes above scale the interval by a power of two. Codes 000 and 111 also set
 STATUS.MR4_ALARM and INT_STATUS.MR4, and the interval still follows the code.
+The interval of the MR4 reads runs from the issue of one MRR to the request of
+the next. The MR4 read starts ahead of an RFM. An MRR needs a cycle without a
+column command and a free read slot, so once the MR4 read has waited 8 cycles
+the scheduler issues no new RD, WR or CASWS until it has issued, as for the
+oscillator reads (see PHY maintenance). The MRR then issues within this many
+cycles of its request::
+
+   T_MR4 = 12 + C(max(tWTR_L, tCCD_L, 6))
+
+C(n) is defined in PHY maintenance. With the README's timing sets T_MR4 is 26
+cycles at 6400 MT/s, 30 at 3200 MT/s and 42 at 1600 MT/s. The bound leaves
+out an open PHY-update or controller-update window, an urgent refresh, which
+drops the read and starts it again after its REF command, and the oscillator
+and sequencer commands that issue meanwhile, each with its own spacing to the
+next command.
 
 With RFM_EN set, every bank has a rolling activation count that grows by one
-per ACT. At IMT the refresh manager issues RFMPB to that bank. At MMT, ACTs
-to the bank are blocked until its count falls. A refresh of the bank (REFAB,
-or REFPB of that bank) removes REF_DEC and an RFMPB removes RFM_DEC, never
-below zero.
+per ACT. At IMT the refresh manager issues RFMPB to that bank. A refresh of
+the bank (REFAB, or REFPB of that bank) removes REF_DEC and an RFMPB removes
+RFM_DEC, never below zero. The counters take each command one cycle after it
+issued. An ACT to a bank issues only while its count, including an ACT to the
+bank issued in the cycle before, is below MMT. A REFPB, REFAB or RFMPB lowers
+the count that this rule sees two cycles after the command.
 
 The REF command of an urgent refresh issues at most W controller cycles after
-the tick that raised the debt to DEBT_LIMIT. In the formula, r is the number
-of CK per controller cycle (2 at 6400 MT/s, 1 at 3200 MT/s and 1/2 at 1600
-MT/s), and ceil(t) stands for t / r rounded up to whole cycles, for a timing
-parameter t in CK::
+the tick that made it urgent. In the formula, r is the number of CK per
+controller cycle (2 at 6400 MT/s, 1 at 3200 MT/s and 1/2 at 1600 MT/s), and
+ceil(t) stands for t / r rounded up to whole cycles, for a timing parameter t
+in CK::
 
    W = 4 + X + U + max(ceil(max(tRAS, tRTP, tWRPRE)) + ceil(tRP) + 1, ceil(S))
 
@@ -1856,25 +1931,41 @@ parameter t in CK::
      - The step from the PRE request to the REF request
    * - S
      - max(tpbR2pbR, tRFMpb, tMRR) for REFPB, max(tRFCab, tRFMpb, tMRR) for
-       REFAB
-     - The previous refresh command, an RFMPB to the same bank issued before
-       the refresh started, and an MR4 or oscillator read
+       REFAB with PER_BANK clear, max(tRFCpb, tRFMpb, tMRR) for REFAB with
+       PER_BANK set
+     - The previous refresh command, an RFMPB issued before the refresh
+       started (to the same bank for REFPB), and an MR4 or oscillator read
 
 The terms add up causes that can follow each other, so W is an upper bound,
-not a typical wait.
+not a typical wait. W_PB is W for REFPB and W_AB is W for REFAB, with
+PER_BANK as programmed.
 
 The debt stays within DEBT_LIMIT only if an urgent refresh ends before the
-next tick. You must therefore program
+tick that would raise the debt above DEBT_LIMIT. You must therefore program
 
-* W < P, where P is REF_INTERVAL, or REF_INTERVAL / 4 with MR4_EN set, the
-  shortest interval the MR4 codes produce,
+* with PER_BANK clear, W_AB < P, where P is REF_INTERVAL, or REF_INTERVAL / 4
+  with MR4_EN set, the shortest interval the MR4 codes produce,
+* with PER_BANK set, W_PB < REF_INTERVAL, and with MR4_EN set also
+  W_AB < 3 x REF_INTERVAL / 4, because the REFAB of the fallback has two
+  intervals of REF_INTERVAL / 2, or three of REF_INTERVAL / 4,
 * with SR_EN set, also ceil(tXSR) + 4 + U + ceil(S) < P, because a
-  self-refresh exit can come just before the tick that raises the debt to
-  DEBT_LIMIT, and no command issues for tXSR after it.
+  self-refresh exit can come just before the tick that makes refresh urgent,
+  and no command issues for tXSR after it.
 
-An idle channel pulls refresh in before its self-refresh timer expires, so
-the debt at self-refresh entry is usually far below DEBT_LIMIT. The second
-rule covers the case where it is not.
+In the second rule, tRFCab is left out of S, because a REFAB with PER_BANK set
+comes at least 13 intervals after the previous one (the previous REFAB lowered
+the debt by 16), so you must also keep 13 x REF_INTERVAL / 4 above
+ceil(tRFCab). An idle channel pulls refresh in before its self-refresh timer
+expires, so the debt at self-refresh entry is usually far below DEBT_LIMIT.
+The third rule covers the case where it is not.
+
+The rules hold while the MR4 code stays the same. An MR4 read that returns a
+faster code starts a new interval, so that the next tick comes one whole
+interval of the new rate (P_new) after the read. If the debt is then at or
+above the new urgent threshold, the refresh is urgent at once, and the debt
+stays within DEBT_LIMIT when its REF command issues within P_new, which
+W < P_new ensures. Otherwise the debt passes DEBT_LIMIT by one until it
+issues. A read that returns a slower code takes effect at the next tick.
 
 Power states
 ~~~~~~~~~~~~
@@ -1916,7 +2007,16 @@ the device goes to SR by way of PDX.
 
 New traffic, a refresh or MR4 read that the state cannot absorb, a PHY or
 controller update and a switch bring the device back to ACTIVE, paying every
-exit time. The self-refresh states absorb refresh. The wake hold keeps the
+exit time. The self-refresh states absorb refresh but not an MR4 read, so a
+due MR4 read wakes the device from every parked state. An oscillator run that
+falls due wakes the device from PD and keeps it out of PD.
+
+Once the idle timer of self-refresh has run out, the walk into self-refresh
+goes on through the PDX and PREA that lead there. On that walk, only an urgent
+refresh (see Refresh), a due MR4 read, new traffic, an update and a switch
+bring the device back. A refresh that could only be pulled in and an
+oscillator run wait for the next wake, because the device refreshes itself in
+self-refresh. No PDE or SRE issues in the cycle in which a wake appears. The wake hold keeps the
 device parked until the oldest queued request of the channel is WAKE_AGE
 cycles old or WAKE_COUNT requests are queued. A request of a LAT_CRIT port
 wakes the device at once.
@@ -1941,10 +2041,10 @@ channel::
   every state before it have run out, so the deepest enabled state bounds
   every request.
 * T_OWED is 0 unless something is owed at the exit. A refresh that is
-  mandatory at the exit, or that is running when the request arrives, adds
-  the Refresh section's bound on the time from a refresh becoming mandatory
-  to its command, plus tRFCab (tRFCpb with PER_BANK set). A due MR4 or
-  oscillator read adds tMRR.
+  urgent at the exit, or that is running when the request arrives, adds the
+  Refresh section's bound W on the time from a refresh becoming urgent to its
+  command, plus tRFCab (tRFCpb for a REFPB). A due MR4 or oscillator read adds
+  tMRR.
 * The 6 cycles are two for the release of the hold and the drop of
   ``dfi_lp_req``, and four for the restart of the scheduler after the exit
   command, which overlap the exit time when that is longer.
@@ -1958,7 +2058,8 @@ exit.
 
 The power manager issues the entry and exit commands itself, so the scheduler
 clock can stay off while the channel is parked. With CG_EN set, the scheduler
-clock is enabled only while the active copy holds work or a command is due,
+clock is enabled only while the active copy holds work or a command is due
+(a refresh, MR4 read, RFM or oscillator command),
 and the shadow copy's clock only while a switch is armed. Clock gating has no
 effect that you can see at the ports.
 
@@ -1987,7 +2088,8 @@ the least), so that the run lasts PHY_OSC_RUNTIME cycles at the device also
 when OSCSTART takes phase 1 and the MRR phase 0. The MRR of MR36 follows it. An MRR needs a cycle without a column command and a
 free read slot on the data bus, which steady column traffic would never leave.
 Once an oscillator MRR has waited 8 cycles, the scheduler therefore issues no
-new RD, WR or CASWS until the MRR of MR36 has issued. Row commands go on
+new RD, WR or CASWS until the MRR of MR36 has issued. The MR4 read of the
+refresh manager gets the same hold. Row commands go on
 meanwhile. Both MRRs then issue within this many cycles of OSCSTART::
 
    T_OSC = PHY_OSC_RUNTIME + 12 + C(max(tWTR_L, tCCD_L, 6)) + C(tMRR)

@@ -427,13 +427,13 @@ module chn_sched #(
   // Hold new column commands once a due maintenance MRR, of the oscillator or of MR4, has waited
   // OSC_WAIT cycles, until it has issued (both reads of an oscillator run). An MRR needs a cycle
   // without a column command and read timing in every bank group, which column traffic would
-  // otherwise keep from it.
+  // otherwise keep from it. The wait goes on under sequencer requests, whose commands go first,
+  // because a run of them would otherwise restart it each time.
   localparam integer OSC_WAIT_W = 3;
   localparam [OSC_WAIT_W-1:0] OSC_WAIT = 7;
   reg [OSC_WAIT_W-1:0] osc_wait_q;
-  wire osc_mrr_due = ~seq_req_valid &
-      ((osc_req_valid & (osc_req_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_MRR)) |
-       (ref_req_valid & (ref_req_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_MRR)));
+  wire osc_mrr_due = (osc_req_valid & (osc_req_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_MRR)) |
+      (ref_req_valid & (ref_req_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_MRR));
   wire osc_col_hold = osc_mrr_due & (osc_wait_q == OSC_WAIT);
 
   always @(posedge clk or negedge rst_n) begin
