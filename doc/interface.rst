@@ -1856,8 +1856,8 @@ last MR4 read gave, relative to the nominal rate of code 011.
      - REFAB
 
 When refresh becomes urgent, the refresh manager drops an RFM or MR4 read
-that has not issued yet, and a per-bank refresh that has not issued restarts
-as a REFAB where the table says so. The refresh starts at once. From the cycle
+that has not issued yet, and a per-bank refresh that has not issued turns into
+a REFAB where the table says so. The refresh starts at once. From the cycle
 after the tick that made the refresh urgent, no ACT, RD or WR is issued to the
 banks the refresh needs, which are its bank for REFPB and every bank for
 REFAB. Its PRE or PREA, and then its REFPB or REFAB, issue as soon as the
