@@ -1882,7 +1882,11 @@ cycles at 6400 MT/s, 30 at 3200 MT/s and 42 at 1600 MT/s. The bound leaves
 out an open PHY-update or controller-update window, an urgent refresh, which
 drops the read and starts it again after its REF command, and the oscillator
 and sequencer commands that issue meanwhile, each with its own spacing to the
-next command.
+next command. A read that falls due while the device is parked wakes it (see
+Power states) and is requested once the device is active again, so it comes
+later by up to T_EXIT of that section, which for deep sleep includes
+16 x tXDSM. A read that falls due from the self-refresh entry of a switch to
+its swap is requested after the swap.
 
 With RFM_EN set, every bank has a rolling activation count that grows by one
 per ACT. At IMT the refresh manager issues RFMPB to that bank. A refresh of
