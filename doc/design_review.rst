@@ -409,8 +409,13 @@ run plants the failing case and must be caught.
        RFM, tWRPRE and tRPpb before it), so the next tick came first and the
        debt stood at DEBT_LIMIT + 1 for about 17 cycles. No register refused
        the setting and nothing fell back.
+       Separately, the refresh manager paid back one postponed command per
+       interval in self-refresh, where the device refreshes itself but makes
+       up nothing postponed, so after an idle self-refresh the device was
+       owed up to 3 commands more than the count (10 against 7).
      - high
-     - With PER_BANK set, the urgent refresh is a REFAB, worth a whole round,
+     - The debt is frozen in self-refresh, as the architecture has it.
+       With PER_BANK set, the urgent refresh is a REFAB, worth a whole round,
        one interval below DEBT_LIMIT at twice the rate and two below it at
        four times the rate, and once the debt has passed DEBT_LIMIT. A
        per-bank job that becomes urgent turns into a REFAB in place. An MR4

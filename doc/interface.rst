@@ -1813,8 +1813,8 @@ minus CREDIT, or down to zero while a frequency switch prepares. CREDIT limits
 only the pull-in. A REFAB with PER_BANK set can take the debt below minus
 CREDIT, and the refresh manager then pulls nothing in until the debt has
 risen above minus CREDIT. While the device is in self-refresh (SR, SRPD or
-DS) the debt does not grow, because the device refreshes itself, and each
-interval there pays back one command of a positive debt. The debt never
+DS) the debt is frozen. It does not grow, because the device refreshes
+itself, and nothing postponed before the entry is paid back. The debt never
 exceeds DEBT_LIMIT, also across a switch, as long as you keep to the
 programming rules below.
 

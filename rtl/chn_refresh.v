@@ -208,15 +208,10 @@ module chn_refresh #(
       pay = pay + (cfg_per_bank ? nb_s : 7'sd1);
     end
     debt_d = debt_q - pay;
-    if (tick) begin
-      if (!st_self) begin
-        // Saturate, because a wrap to a large credit would stop refresh
-        if (debt_d < DEBT_MAX) begin
-          debt_d = debt_d + 7'sd1;
-        end
-      end else if (debt_q > 7'sd0) begin
-        debt_d = debt_d - 7'sd1;
-      end
+    // Freeze the debt in self-refresh, where the device refreshes itself but pays back nothing
+    // that was postponed. Saturate, because a wrap to a large credit would stop refresh.
+    if (tick && !st_self && (debt_d < DEBT_MAX)) begin
+      debt_d = debt_d + 7'sd1;
     end
     if (!cfg_enable || !init_done || cfg_change) begin
       debt_d = 7'sd0;

@@ -348,21 +348,22 @@ module tb_refresh;
     @(negedge clk);
     cfg_ref[CHN_CR_MR4_EN] = 1'b0;
 
-    // Self-refresh freezes the debt and pays it back
+    // Self-refresh freezes the debt, neither growing it nor paying it back
     @(negedge clk);
     traffic = 0;
     q_empty = 1'b0;
     repeat (10) @(posedge clk);
     @(negedge clk);
     pstate = CHN_PST_SR;
-    start_debt = ref_debt;
+    start_debt = debt_now;
     window(3 * INTERVAL + 10, refs);
     expect_range("refreshes issued in self-refresh", refs, 0, 0);
-    if (ref_debt > ((start_debt > 3) ? start_debt - 2 : 1)) begin
-      fail($sformatf("debt %0d not paid back in self-refresh (was %0d)", ref_debt, start_debt));
+    if (debt_now != start_debt) begin
+      fail($sformatf("debt %0d changed in self-refresh (was %0d)", debt_now, start_debt));
     end
     window(20 * INTERVAL, refs);
-    if (ref_debt != 0 || ref_due) fail("self-refresh: debt or due left");
+    if (debt_now != start_debt || ref_due) fail("self-refresh: debt changed or refresh due");
+    else $display("[%0d] self-refresh: debt held at %0d for 23 intervals", cyc, start_debt);
 
     // A due MR4 read asks to wake self-refresh and issues once the device is active
     @(negedge clk);
