@@ -252,8 +252,8 @@ module chn_refresh #(
   wire near_limit = debt_q >= urgent_s - 7'sd1;
   wire wake_debt = debt_pos & near_limit;
 
-  // A tick that brings the debt to the limit is due in its own cycle, so that no self-refresh
-  // entry can start in the cycle the debt reaches the limit
+  // A tick that makes refresh urgent is due in its own cycle, so that no self-refresh entry can
+  // start in the cycle the refresh turns urgent
   wire tick_due = cfg_enable & tick & near_limit;
 
   // Read MR4 periodically
