@@ -419,8 +419,9 @@ run plants the failing case and must be caught.
        one interval below DEBT_LIMIT at twice the rate and two below it at
        four times the rate, and once the debt has passed DEBT_LIMIT. A
        per-bank job that becomes urgent turns into a REFAB in place. An MR4
-       read that returns a faster code starts a new interval. The Refresh
-       section gives the programming rules for each case.
+       read that returns a faster code keeps the part of the interval that
+       has passed. The Refresh section gives the programming rules for each
+       case.
      - Refresh unit test (fallback at twice and four times the rate, REFAB
        worth a round). Proofs ``refresh`` and ``refresh_limit2``. Top-level
        tests ``top_mixed_large_a``, ``top_mixed_small_a`` and

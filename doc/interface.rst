@@ -1964,12 +1964,12 @@ expires, so the debt at self-refresh entry is usually far below DEBT_LIMIT.
 The third rule covers the case where it is not.
 
 The rules hold while the MR4 code stays the same. An MR4 read that returns a
-faster code starts a new interval, so that the next tick comes one whole
-interval of the new rate (P_new) after the read. If the debt is then at or
-above the new urgent threshold, the refresh is urgent at once, and the debt
-stays within DEBT_LIMIT when its REF command issues within P_new, which
-W < P_new ensures. Otherwise the debt passes DEBT_LIMIT by one until it
-issues. A read that returns a slower code takes effect at the next tick.
+faster code keeps the part of the running interval that has passed, so the
+next tick comes after the rest of that part at the new rate. If the debt is
+then at or above the new urgent threshold, the refresh is urgent at once, and
+the debt can pass DEBT_LIMIT by one until its REF command issues, at most W
+after the read. A read that returns a slower code lengthens the running
+interval.
 
 Power states
 ~~~~~~~~~~~~

@@ -173,11 +173,13 @@ module chn_refresh #(
     endcase
   end
 
-  // Count the refresh interval. An MR4 read that asks for a faster rate starts a new interval,
-  // so that an urgent refresh always has a whole interval of the new rate.
+  // Count the refresh interval. An MR4 read that asks for a faster rate scales the count down
+  // with the interval, so that the part of the interval that has passed is kept and no tick
+  // follows at once.
   reg [PERIOD_W-1:0] tick_count_q;
   wire tick_run = cfg_enable & init_done & (period_q != {PERIOD_W{1'b0}});
   wire rate_up;
+  wire [2:0] rate_step;
   wire tick = tick_run & ~cfg_change & ~rate_up & (tick_count_q >= period_q - 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
@@ -186,8 +188,10 @@ module chn_refresh #(
       tick_count_q <= {PERIOD_W{1'b0}};
     end else begin
       period_q <= period_d;
-      if (!tick_run || tick || cfg_change || rate_up) begin
+      if (!tick_run || tick || cfg_change) begin
         tick_count_q <= {PERIOD_W{1'b0}};
+      end else if (rate_up) begin
+        tick_count_q <= tick_count_q >> rate_step;
       end else begin
         tick_count_q <= tick_count_q + 1'b1;
       end
@@ -277,7 +281,8 @@ module chn_refresh #(
     end
   endfunction
 
-  assign rate_up = cfg_mr4_en & mr4_data_in & (rate_rank(mrr_data[2:0]) > rate_rank(mr4_code_q));
+  assign rate_up   = cfg_mr4_en & mr4_data_in & (rate_rank(mrr_data[2:0]) > rate_rank(mr4_code_q));
+  assign rate_step = rate_rank(mrr_data[2:0]) - rate_rank(mr4_code_q);
 
   // RAA counters, updated from a registered copy of the issued commands
   reg [CHN_CR_RAA_W-1:0] raa_q[0:NB-1];
