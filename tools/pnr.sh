@@ -41,12 +41,18 @@ while read -r unit top clocks params; do
     param_args+=(-G "$p")
   done
 
+  # A layout harness beside the layout settings joins units across their paths
+  sources=(-f rtl/chn_dmc.f)
+  if [ -f "syn/pnr/$top.v" ]; then
+    sources+=("syn/pnr/$top.v")
+  fi
+
   # Synthesize the unit at the slow corner
   echo "pnr: $unit: synthesis of $top $params at effort $effort"
   if ! gatesyn --top "$top" "${lib_args[@]}" --sdc syn/chn_dmc.sdc --same-polarity \
     --dont-use 'SDF*' --threads "$cores" --effort "$effort" -D CHN_ASAP7_CELLS \
     --stages "$dir/synth/stages" \
-    -f rtl/chn_dmc.f "${param_args[@]}" -o "$dir/synth/$top.v" > "$dir/synth/synth.log" 2>&1; then
+    "${sources[@]}" "${param_args[@]}" -o "$dir/synth/$top.v" > "$dir/synth/synth.log" 2>&1; then
     echo "FAIL $unit synthesis (see $dir/synth/synth.log)"
     failed=$((failed + 1))
     continue
@@ -81,7 +87,7 @@ while read -r unit top clocks params; do
   fi
   cp "$routed" "$dir/eq/in/routed.v"
   echo "pnr: $unit: reference of $top for the equivalence check"
-  if ! gatesyn ref --top "$top" "${lib_args[@]}" -D CHN_ASAP7_CELLS -f rtl/chn_dmc.f \
+  if ! gatesyn ref --top "$top" "${lib_args[@]}" -D CHN_ASAP7_CELLS "${sources[@]}" \
     "${param_args[@]}" -o "$dir/eq/in/ref.v" > "$dir/eq/ref.log" 2>&1; then
     echo "FAIL $unit equivalence (no reference, see $dir/eq/ref.log)"
     failed=$((failed + 1))
