@@ -36,12 +36,16 @@ export PLACE_DENSITY ?= 0.60
 
 # The scheduler's global pick, the admission and the return crossbar are wide datapaths with few
 # cells, so their pins outnumber the places at every second track around a die sized by
-# utilization alone
-ifneq ($(filter sched admit xbar,$(PNR_UNIT)),)
+# utilization alone. The admission's harness carries the six ports' write lines and a whole
+# queue copy's entries as pins, and takes a larger die as well.
+ifneq ($(filter sched admit xbar admit_q_r32,$(PNR_UNIT)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 ifeq ($(PNR_UNIT),admit)
 export CORE_UTILIZATION = 8
+endif
+ifeq ($(PNR_UNIT),admit_q_r32)
+export CORE_UTILIZATION = 25
 endif
 
 # Repair setup with a margin that the routed wires may take back
