@@ -2,15 +2,16 @@
 # The clock gates are read as clock enables: each register behind a gate is read as a register
 # of the free clock that loads at an edge only if the gate's enable was high before it, which
 # is what the latch gate does. The latch's hold branch, undefined while the clock is high, is
-# dropped from the enable, because the enable is sampled only at the rising edge. Both designs start from their own reset state (reset cycles simulated and written
-# back as initial values), and the reset input stays free after it. The stage-1 read valids, the
+# dropped from the enable, because the enable is sampled only at the rising edge. Both designs
+# start from their own reset state (reset cycles simulated and written back as initial
+# values), and the reset input stays free after it. The stage-1 read valids, the
 # freshness registers of stage 2 and the batch's blocked-cycle count are left unmatched, and so
 # are the other nets of stage 2 but its registers, whose partitions are merged into one. The
 # proof then knows that stage 2 uses a valid only once stage 1 has loaded it twice since reset,
 # and that the blocked-cycle count is cleared before a write batch reads it. Partitions that the
 # SAT induction leaves open go to PDR, an unbounded proof.
 [gold]
-read_slang -I gold/rtl/include gold/rtl/chn_clock_gate.v gold/rtl/chn_ram_1r1w.v gold/rtl/chn_queue_tag.v gold/rtl/chn_sched_pick.v gold/rtl/chn_queue.v gold/rtl/chn_admit.v gold/rtl/chn_sched_stage1.v gold/rtl/chn_sched.v gold/rtl/chn_cmdq.v --top chn_cmdq -G NUM_PORTS=1 -G RQ_DEPTH=4 -G WQ_DEPTH=4 -G NUM_BANKS=2
+read_slang -I gold/rtl/include gold/rtl/chn_clock_gate.v gold/rtl/chn_ram_1r1w.v gold/rtl/chn_queue_tag.v gold/rtl/chn_sched_pick.v gold/rtl/chn_queue_entries.v gold/rtl/chn_queue.v gold/rtl/chn_admit_side.v gold/rtl/chn_admit.v gold/rtl/chn_sched_stage1.v gold/rtl/chn_sched.v gold/rtl/chn_cmdq.v --top chn_cmdq -G NUM_PORTS=1 -G RQ_DEPTH=4 -G WQ_DEPTH=4 -G NUM_BANKS=2
 prep -top chn_cmdq
 flatten
 formalff -declockgate
@@ -20,7 +21,7 @@ opt_clean
 sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
 
 [gate]
-read_slang -I gate/rtl/include gate/rtl/chn_clock_gate.v gate/rtl/chn_ram_1r1w.v gate/rtl/chn_queue_tag.v gate/rtl/chn_sched_pick.v gate/rtl/chn_queue.v gate/rtl/chn_admit.v gate/rtl/chn_sched_stage1.v gate/rtl/chn_sched.v gate/rtl/chn_cmdq.v --top chn_cmdq -G NUM_PORTS=1 -G RQ_DEPTH=4 -G WQ_DEPTH=4 -G NUM_BANKS=2
+read_slang -I gate/rtl/include gate/rtl/chn_clock_gate.v gate/rtl/chn_ram_1r1w.v gate/rtl/chn_queue_tag.v gate/rtl/chn_sched_pick.v gate/rtl/chn_queue_entries.v gate/rtl/chn_queue.v gate/rtl/chn_admit_side.v gate/rtl/chn_admit.v gate/rtl/chn_sched_stage1.v gate/rtl/chn_sched.v gate/rtl/chn_cmdq.v --top chn_cmdq -G NUM_PORTS=1 -G RQ_DEPTH=4 -G WQ_DEPTH=4 -G NUM_BANKS=2
 prep -top chn_cmdq
 flatten
 formalff -declockgate
