@@ -1822,8 +1822,8 @@ A write that changes PER_BANK or REF_INTERVAL restarts the debt at zero and
 starts a new interval, because the old count is in other units. A refresh
 that has not issued yet is dropped. Refresh postponed under the old setting is
 not made up, and refresh pulled in is not credited, so you make such a change
-while the debt is at most zero (STATUS shows the positive part of the debt),
-or while ENABLE is clear. Clearing ENABLE also holds the debt at zero.
+while the channel is idle, which pulls the debt down to zero or below, or
+while ENABLE is clear. Clearing ENABLE also holds the debt at zero.
 
 With PER_BANK set, per-bank refresh falls back to all-bank refresh when it
 could fall behind. The urgent refresh is then a REFAB, which refreshes every
