@@ -158,9 +158,9 @@ module chn_power #(
   // device refreshes itself there, and an oscillator run waits for the next wake.
   wire ref_wake = ref_due & (~goal_self | ref_urgent);
   wire osc_wake = osc_due & ~goal_self;
-  wire wake = sw_own_power | ref_wake | mr4_wake | osc_wake | upd_hold | traffic_wake;
-  wire idle_run = init_done & q_empty & ~ref_wake & ~mr4_wake & ~osc_wake & ~upd_hold &
-      ~sw_own_power & ~sw_armed;
+  wire maint_wake = ref_wake | mr4_wake | osc_wake;
+  wire wake = sw_own_power | maint_wake | upd_hold | traffic_wake;
+  wire idle_run = init_done & q_empty & ~maint_wake & ~upd_hold & ~sw_own_power & ~sw_armed;
 
   // Count idle cycles since the entry of the current state
   reg [CHN_CW_IDLE_W-1:0] idle_q;
@@ -326,7 +326,7 @@ module chn_power #(
   // appears, before the goal has turned back.
   reg hold_q;
   wire step_ok = tm_cmd_ok[{1'b0, step_cmd}] & ~upd_hold & lp_clear &
-      (~step_entry | (q_empty & tm_bus_idle & ~sw_own_power & ~ref_wake & ~mr4_wake & ~osc_wake));
+      (~step_entry | (q_empty & tm_bus_idle & ~sw_own_power & ~maint_wake));
   wire issue = hold_q & ~passive & (step_cmd != CHN_CMD_NOP) & step_ok;
 
   always @(posedge clk or negedge rst_n) begin
