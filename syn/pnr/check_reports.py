@@ -15,6 +15,36 @@ def find_one(flow, pattern):
     return hits[0] if hits else None
 
 
+def parse_line(words, seen, figures, faults):
+    """Check one line of signoff.rpt, raising on a short or garbled line."""
+    if words[0] == "timing" and words[1] == "corner":
+        corner, delay = words[2], words[3]
+        worst, count, tns = words[5], int(words[7]), float(words[9])
+        seen.add((corner, delay))
+        kind = "setup" if delay == "max" else "hold"
+        figures.append(f"{corner} {kind} worst {worst} ps, tns {tns:.2f} ps, {count} failing")
+        if worst == "none":
+            faults.append(f"{corner} {kind}: no constrained path found")
+        elif float(worst) < 0 or count > 0:
+            faults.append(f"{corner} {kind}: worst slack {worst} ps")
+    elif words[0] == "constraints":
+        seen.add("constraints")
+        figures.append(f"constraint gaps {words[2]}")
+        if int(words[2]) != 0:
+            faults.append(f"{words[2]} constraint gaps (see check_setup.rpt)")
+    elif words[0] == "route":
+        seen.add("route")
+        nets, unrouted = int(words[2]), int(words[4])
+        figures.append(f"signal nets {nets}, unrouted {unrouted}")
+        if nets == 0 or unrouted != 0:
+            faults.append(f"{unrouted} of {nets} signal nets unrouted")
+    elif words[0] == "design":
+        seen.add("design")
+        figures.append(f"cells {words[2]}, macros {words[4]}")
+    else:
+        raise ValueError("unknown line")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
@@ -36,31 +66,9 @@ def main():
         words = line.split()
         if not words:
             continue
-        if words[0] == "timing" and words[1] == "corner":
-            corner, delay = words[2], words[3]
-            worst, count, tns = words[5], int(words[7]), float(words[9])
-            seen.add((corner, delay))
-            kind = "setup" if delay == "max" else "hold"
-            figures.append(f"{corner} {kind} worst {worst} ps, tns {tns:.2f} ps, {count} failing")
-            if worst == "none":
-                faults.append(f"{corner} {kind}: no constrained path found")
-            elif float(worst) < 0 or count > 0:
-                faults.append(f"{corner} {kind}: worst slack {worst} ps")
-        elif words[0] == "constraints":
-            seen.add("constraints")
-            figures.append(f"constraint gaps {words[2]}")
-            if int(words[2]) != 0:
-                faults.append(f"{words[2]} constraint gaps (see check_setup.rpt)")
-        elif words[0] == "route":
-            seen.add("route")
-            nets, unrouted = int(words[2]), int(words[4])
-            figures.append(f"signal nets {nets}, unrouted {unrouted}")
-            if nets == 0 or unrouted != 0:
-                faults.append(f"{unrouted} of {nets} signal nets unrouted")
-        elif words[0] == "design":
-            seen.add("design")
-            figures.append(f"cells {words[2]}, macros {words[4]}")
-        else:
+        try:
+            parse_line(words, seen, figures, faults)
+        except (IndexError, ValueError):
             faults.append(f"unparsed line in signoff.rpt: {line}")
     for corner in CORNERS:
         for delay in ("max", "min"):
