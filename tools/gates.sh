@@ -11,6 +11,14 @@ if [ ! -f "$netlist" ]; then
   echo "FAIL gates_$build: no netlist at $netlist"
   exit 1
 fi
+
+# Refuse a netlist that is older than the RTL it stands for
+newer=$(find rtl -type f -newer "$netlist" | head -3 | tr '\n' ' ')
+if [ -n "$newer" ]; then
+  echo "FAIL gates_$build: $netlist is older than the RTL (${newer}...); synthesize it again"
+  exit 1
+fi
+
 case "$build" in
   large) small=0 channels=2 ports=6 ;;
   small) small=1 channels=1 ports=3 ;;
@@ -34,7 +42,8 @@ echo "gates: $build: smoke test of tb_top on $netlist"
 if poppy sim "${common[@]}" +define+CHN_GATE_LEVEL dv/models/chn_dv_pkg.sv \
   dv/models/chn_lpddr5_model.sv dv/models/chn_phy_model.sv dv/tb/chn_mem_model.sv \
   dv/tb/chn_axi_bfm.sv dv/tb/chn_apb_bfm.sv dv/tb/tb_top.sv --top tb_top -G SMALL=$small \
-  --seed 1 +TEST=smoke +SEED=1 > "$out/smoke.log" 2>&1; then
+  --seed 1 +TEST=smoke +SEED=1 > "$out/smoke.log" 2>&1 &&
+  grep -q "^PASS smoke" "$out/smoke.log"; then
   echo "PASS gates_smoke_$build"
 else
   echo "FAIL gates_smoke_$build (see $out/smoke.log)"
