@@ -65,10 +65,14 @@ synth:
 pnr:
 	@bash tools/pnr.sh $(BUILD)/pnr $(UNIT)
 
-# Smoke test and reset check on the synthesized netlists, outside CI
+# Smoke test and reset check on the synthesized netlists, synthesized again where the RTL is newer
 gates:
-	@test -f $(BUILD)/synth_large/chn_dmc.v || bash tools/synth.sh large $(BUILD)/synth_large
-	@test -f $(BUILD)/synth_small/chn_dmc.v || bash tools/synth.sh small $(BUILD)/synth_small
+	@for b in $(BUILDS); do \
+	  netlist=$(BUILD)/synth_$$b/chn_dmc.v; \
+	  if [ ! -f $$netlist ] || [ -n "$$(find rtl -type f -newer $$netlist)" ]; then \
+	    bash tools/synth.sh $$b $(BUILD)/synth_$$b || exit 1; \
+	  fi; \
+	done
 	@status=0; \
 	bash tools/gates.sh large $(BUILD)/synth_large/chn_dmc.v $(BUILD)/gates_large || status=1; \
 	bash tools/gates.sh small $(BUILD)/synth_small/chn_dmc.v $(BUILD)/gates_small || status=1; \
