@@ -10,7 +10,6 @@ module tb_gates_reset #(
   localparam int CLK_PS = 2500;
   localparam int PCLK_PS = 10000;
   localparam int RESET_CYCLES = 16;
-  localparam int SETTLE_CYCLES = 8;
   localparam int CHECK_CYCLES = 200;
 
   // Clocks and resets
@@ -181,10 +180,11 @@ module tb_gates_reset #(
   };
 
   int unknown_cycles = 0;
+  int reset_unknown_cycles = 0;
 
   // Report which outputs are unknown
-  task automatic report_unknown(int cycle);
-    $display("[%0t] cycle %0d after reset: unknown control outputs", $time, cycle);
+  task automatic report_unknown(string phase, int cycle);
+    $display("[%0t] cycle %0d %s: unknown control outputs", $time, cycle, phase);
     for (int p = 0; p < NP; p++) begin
       if ($isunknown(s_axi_awready[p])) $display("  s_axi_awready[%0d]", p);
       if ($isunknown(s_axi_wready[p])) $display("  s_axi_wready[%0d]", p);
@@ -203,27 +203,36 @@ module tb_gates_reset #(
 
   initial begin
     $display("[%0t] reset check: %0d channels, %0d ports, registers start unknown", $time, NC, NP);
-    repeat (RESET_CYCLES) @(posedge clk);
+
+    // Check every control output during reset
+    for (int cycle = 0; cycle < RESET_CYCLES; cycle++) begin
+      @(negedge clk);
+      if ($isunknown(controls)) begin
+        if (reset_unknown_cycles < 5) report_unknown("in reset", cycle);
+        reset_unknown_cycles++;
+      end
+    end
+    @(posedge clk);
     #100;
     rst_n   = 1'b1;
     presetn = 1'b1;
     $display("[%0t] resets released", $time);
-    repeat (SETTLE_CYCLES) @(posedge clk);
 
-    // Check every control output on each cycle
-    for (int cycle = SETTLE_CYCLES; cycle < SETTLE_CYCLES + CHECK_CYCLES; cycle++) begin
+    // Check every control output from the first cycle after reset
+    for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(negedge clk);
       if ($isunknown(controls)) begin
-        if (unknown_cycles < 5) report_unknown(cycle);
+        if (unknown_cycles < 5) report_unknown("after reset", cycle);
         unknown_cycles++;
       end
     end
-    if (unknown_cycles != 0) begin
-      $error("reset check: control outputs unknown on %0d of %0d cycles", unknown_cycles,
-             CHECK_CYCLES);
+    if (reset_unknown_cycles != 0 || unknown_cycles != 0) begin
+      $error(
+          "reset check: control outputs unknown on %0d of %0d cycles in reset and %0d of %0d after",
+          reset_unknown_cycles, RESET_CYCLES, unknown_cycles, CHECK_CYCLES);
     end else begin
-      $display("[%0t] reset check: %0d control bits known on all %0d cycles", $time,
-               $bits(controls), CHECK_CYCLES);
+      $display("[%0t] reset check: %0d control bits known on all %0d cycles in reset and %0d after",
+               $time, $bits(controls), RESET_CYCLES, CHECK_CYCLES);
       $display("PASS gates_reset");
     end
     $finish;
