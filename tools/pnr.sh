@@ -26,6 +26,13 @@ for lib in "${libs[@]}"; do
   lib_args+=(--lib "$lib")
 done
 
+# Name the sources that the layouts are made from
+commit=$(git rev-parse --short HEAD 2>/dev/null || echo unknown)
+if [ -n "$(git status --porcelain -- rtl syn 2>/dev/null)" ]; then
+  commit="$commit with local changes"
+fi
+echo "pnr: RTL and layout settings of commit $commit"
+
 failed=0
 passed=0
 while read -r unit top clocks params; do
