@@ -18,6 +18,7 @@ rtl/chn_rob.v
 rtl/chn_port_wr.v
 rtl/chn_port.v
 rtl/chn_return_xbar.v
+rtl/chn_port_array.v
 rtl/chn_queue_tag.v
 rtl/chn_queue_entries.v
 rtl/chn_sched_pick.v
