@@ -6,6 +6,7 @@ rtl/chn_ram_1r1w.v
 rtl/chn_apb_bridge.v
 rtl/chn_regfile_prof.v
 rtl/chn_regfile_cnt.v
+rtl/chn_regfile_cfg.v
 rtl/chn_regfile.v
 rtl/chn_regulator.v
 rtl/chn_governor.v
