@@ -30,6 +30,8 @@ setundef -anyseq
 [files]
 rtl/include/chn_defs.vh ../rtl/include/chn_defs.vh
 rtl/include/chn_regs.vh ../rtl/include/chn_regs.vh
+rtl/chn_cmdq_ctrl.v ../rtl/chn_cmdq_ctrl.v
+rtl/chn_cmdq_wdata.v ../rtl/chn_cmdq_wdata.v
 rtl/chn_cmdq.v ../rtl/chn_cmdq.v
 rtl/chn_admit_side.v ../rtl/chn_admit_side.v
 rtl/chn_admit.v ../rtl/chn_admit.v
@@ -45,6 +47,8 @@ formal/chn_cmdq_fv.sv chn_cmdq_fv.sv
 dv/cmdq/cmdq_dut.svh ../dv/cmdq/cmdq_dut.svh
 
 [file files.f]
+rtl/chn_cmdq_ctrl.v
+rtl/chn_cmdq_wdata.v
 rtl/chn_cmdq.v
 rtl/chn_admit_side.v
 rtl/chn_admit.v

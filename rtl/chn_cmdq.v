@@ -155,18 +155,9 @@ module chn_cmdq #(
   genvar c;
 
   // Queue roles
-  reg  active_sel_q;
-  reg  sched_en_q;
-  reg  swap_q;
-  wire adm_copy = (sw_armed | sw_swap) ? ~active_sel_q : active_sel_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_sel_q <= 1'b0;
-    end else if (sw_swap) begin
-      active_sel_q <= ~active_sel_q;
-    end
-  end
+  wire active_sel_q;
+  wire active_nonempty;
+  wire adm_copy;
 
   // Per-copy views
   wire [1:0] copy_nonempty;
@@ -212,85 +203,45 @@ module chn_cmdq #(
   wire [2*WQ-1:0] copy_wr_open;
   wire [2*WQ-1:0] copy_wr_hit;
 
-  wire active_nonempty = copy_nonempty[active_sel_q];
-
-  // Clock gating. Each copy's entries run on their own gate (sched_clk_en while active,
-  // shadow_clk_en while shadow), kept on while the copy holds entries so that ages, tags and
-  // links stay current. Stage 1 and stage 2 run on the scheduler gate, kept on while the
-  // active copy holds entries or a maintenance request waits. Admission, the role and the
-  // write-row release state run on the free clock.
-  wire gate_test_en = 1'b0;
-  wire adm_pending = (|rd_req_valid) | (|wr_req_valid);
-
-  // A parked channel under the wake hold keeps admitting into its active copy, so that the
-  // hold sees queue count and age, while stage 1 and stage 2 stay off until the wake.
-  wire sched_en = sched_clk_en | (active_nonempty & ~pwr_hold) | seq_req_valid |
-      ref_req_valid | osc_req_valid;
-  wire active_role_en = sched_clk_en | adm_pending;
-  wire [1:0] copy_role_en = active_sel_q ? {active_role_en, shadow_clk_en} :
-      {shadow_clk_en, active_role_en};
-  wire [1:0] copy_en = copy_role_en | copy_nonempty | copy_settling;
+  // Clock gates and stage-1 freshness
+  wire sched_en;
+  wire [1:0] copy_en;
   wire [1:0] copy_clk;
   wire sched_clk;
+  wire s1_fresh;
 
-  generate
-    for (c = 0; c < 2; c = c + 1) begin : g_copy_gate
-      chn_clock_gate u_gate (
-          .clk(clk),
-          .en(copy_en[c]),
-          .test_en(gate_test_en),
-          .gclk(copy_clk[c])
-      );
-    end
-  endgenerate
-
-  chn_clock_gate u_sched_gate (
+  chn_cmdq_ctrl #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_ctrl (
       .clk(clk),
-      .en(sched_en),
-      .test_en(gate_test_en),
-      .gclk(sched_clk)
+      .rst_n(rst_n),
+      .sched_clk_en(sched_clk_en),
+      .shadow_clk_en(shadow_clk_en),
+      .sw_armed(sw_armed),
+      .sw_swap(sw_swap),
+      .rd_req_valid(rd_req_valid),
+      .wr_req_valid(wr_req_valid),
+      .pwr_hold(pwr_hold),
+      .seq_req_valid(seq_req_valid),
+      .ref_req_valid(ref_req_valid),
+      .osc_req_valid(osc_req_valid),
+      .copy_nonempty(copy_nonempty),
+      .copy_settling(copy_settling),
+      .active_sel(active_sel_q),
+      .active_nonempty(active_nonempty),
+      .adm_copy(adm_copy),
+      .sched_en(sched_en),
+      .copy_en(copy_en),
+      .copy_clk(copy_clk),
+      .sched_clk(sched_clk),
+      .s1_fresh(s1_fresh)
   );
 
-  // Stage-1 results are void for two cycles after a gated cycle or a swap
-  reg sched_en_qq;
-  reg swap_qq;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sched_en_q <= 1'b0;
-      sched_en_qq <= 1'b0;
-      swap_q <= 1'b0;
-      swap_qq <= 1'b0;
-    end else begin
-      sched_en_q <= sched_en;
-      sched_en_qq <= sched_en_q;
-      swap_q <= sw_swap;
-      swap_qq <= swap_q;
-    end
-  end
-
-  wire s1_fresh = sched_en_q & sched_en_qq & ~swap_q & ~swap_qq;
-
-  // Write-data rows held until the PHY interface has read them
-  reg [WD_ROWS-1:0] wd_held_q;
+  // Stage-2 issue
   wire sch_iss_wr_en;
   wire [WQ_IDX_W-1:0] sch_iss_wr_slot;
   wire sch_iss_rd_en;
   wire [RQ_IDX_W-1:0] sch_iss_rd_slot;
-  wire [WD_ROW_W-1:0] wd_issue_row = {active_sel_q, sch_iss_wr_slot};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wd_held_q <= {WD_ROWS{1'b0}};
-    end else begin
-      if (wd_release) begin
-        wd_held_q[wd_release_row] <= 1'b0;
-      end
-      if (sch_iss_wr_en) begin
-        wd_held_q[wd_issue_row] <= 1'b1;
-      end
-    end
-  end
 
   // Admission into the admission copy
   wire adm_rd_en;
@@ -338,46 +289,28 @@ module chn_cmdq #(
   );
 
   // Write data and enables, one row per write slot of both copies
-  wire [WD_W-1:0] wd_rd_line;
+  wire [WD_ROWS-1:0] wd_held_q;
 
-  // Write the line one cycle after admission, which keeps the free-slot search and the port
-  // arbitration off the RAM inputs. A write issues no earlier than four cycles after its
-  // admission and its row was released before it was allocated, so nothing reads the row
-  // in between.
-  reg wd_wr_en_q;
-  reg [WD_ROW_W-1:0] wd_wr_row_q;
-  reg [WD_W-1:0] wd_wr_line_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wd_wr_en_q <= 1'b0;
-    end else begin
-      wd_wr_en_q <= adm_wr_en;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (adm_wr_en) begin
-      wd_wr_row_q  <= {adm_copy, adm_wr_slot};
-      wd_wr_line_q <= adm_wr_line;
-    end
-  end
-
-  chn_ram_1r1w #(
-      .WIDTH(WD_W),
-      .DEPTH(WD_ROWS)
+  chn_cmdq_wdata #(
+      .WQ_DEPTH(WQ_DEPTH)
   ) u_wdata (
       .clk(clk),
-      .wr_en(wd_wr_en_q),
-      .wr_addr(wd_wr_row_q),
-      .wr_data(wd_wr_line_q),
-      .rd_en(wd_rd_en),
-      .rd_addr(wd_rd_row),
-      .rd_data(wd_rd_line)
+      .rst_n(rst_n),
+      .active_sel(active_sel_q),
+      .adm_copy(adm_copy),
+      .adm_wr_en(adm_wr_en),
+      .adm_wr_slot(adm_wr_slot),
+      .adm_wr_line(adm_wr_line),
+      .iss_wr_en(sch_iss_wr_en),
+      .iss_wr_slot(sch_iss_wr_slot),
+      .wd_rd_en(wd_rd_en),
+      .wd_rd_row(wd_rd_row),
+      .wd_rd_data(wd_rd_data),
+      .wd_rd_be(wd_rd_be),
+      .wd_release(wd_release),
+      .wd_release_row(wd_release_row),
+      .wd_held(wd_held_q)
   );
-
-  assign wd_rd_data = wd_rd_line[CHN_LINE_W-1:0];
-  assign wd_rd_be   = wd_rd_line[CHN_LINE_W+:CHN_LINE_BE_W];
 
   // Queue copies
   generate

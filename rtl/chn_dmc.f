@@ -28,6 +28,8 @@ rtl/chn_admit_side.v
 rtl/chn_admit.v
 rtl/chn_sched_stage1.v
 rtl/chn_sched.v
+rtl/chn_cmdq_ctrl.v
+rtl/chn_cmdq_wdata.v
 rtl/chn_cmdq.v
 rtl/chn_timing_cnt.v
 rtl/chn_timing_bus.v
