@@ -18,6 +18,9 @@ def unit_of(name):
     parts = name.split("/")[0].split(".")[:-1]
     if not parts:
         return "(top level)"
+    # Count the port array's ports, regulators and crossbar as units of their own
+    if parts[0] == "u_port_array" and len(parts) > 1:
+        parts = parts[1:]
     if parts[0].startswith("g_ch[") or parts[0].startswith("g_port["):
         return ".".join(parts[:3])
     return parts[0]
