@@ -648,6 +648,9 @@ module chn_timing_fv #(
       i_odd : assert (dut.odd_q == odd_q && (!odd_q || cur_rate == CHN_RATE_1600));
       i_act_age : assert (s_act_any != 0);
       i_rate : assert (dut.u_ready.rate_q == cur_rate || !run_q);
+      i_rate_decode :
+      assert (!run_q || (dut.rate_6400_q == (cur_rate == CHN_RATE_6400) &&
+                         dut.rate_1600_q == (cur_rate == CHN_RATE_1600)));
       i_set : assert (!dut.active_set);
       i_pst : assert (dut.pst_q == pst_q);
       i_spill : assert (dut.spill_q == (s_act_any == 1));

@@ -81,7 +81,9 @@ module chn_timing #(
   reg active_set;
   wire [CHN_TP_W-1:0] tp[0:NV-1];
 
-  // Rate stepping
+  // Rate stepping; the CK phase follows the rate itself, as in the PHY interface
+  reg rate_6400_q;
+  reg rate_1600_q;
   wire rate_6400;
   wire rate_1600;
   reg odd_q;
@@ -218,9 +220,21 @@ module chn_timing #(
   assign tm_rd_lat = tp[CHN_TP_PHYRDEN];
   assign tm_wr_lat = tp[CHN_TP_PHYWRDATA];
 
+  // Decode the rate one cycle late. The rate changes only at the swap, and the readiness
+  // tables block every command in that cycle and the next, which were computed for the old rate.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_6400_q <= 1'b1;
+      rate_1600_q <= 1'b0;
+    end else begin
+      rate_6400_q <= (cur_rate == CHN_RATE_6400);
+      rate_1600_q <= (cur_rate == CHN_RATE_1600);
+    end
+  end
+
   // Controller-cycle to CK stepping
-  assign rate_6400 = (cur_rate == CHN_RATE_6400);
-  assign rate_1600 = (cur_rate == CHN_RATE_1600);
+  assign rate_6400 = rate_6400_q;
+  assign rate_1600 = rate_1600_q;
   assign cmd_cycle = ~rate_1600 | ~odd_q;
   assign odd_next = rate_1600 & ~odd_q;
   assign step = rate_6400 ? 2'd2 : (cmd_cycle ? 2'd1 : 2'd0);
@@ -231,7 +245,7 @@ module chn_timing #(
     if (!rst_n) begin
       odd_q <= 1'b0;
     end else begin
-      odd_q <= odd_next;
+      odd_q <= (cur_rate == CHN_RATE_1600) & ~odd_q;
     end
   end
 

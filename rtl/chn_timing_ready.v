@@ -180,6 +180,10 @@ module chn_timing_ready #(
   endgenerate
 
   assign tm_cmd_ok = tm_cmd_ok_q & {2 * CHN_NUM_CMDS{~rate_changed}};
+
+  // Register no readiness for the cycle after a rate change, because the engine decodes the
+  // rate one cycle late
+  wire [1:0] mask_live = mask_next & {2{~rate_changed}};
   assign tm_phase_mask = tm_phase_mask_q & {2{~rate_changed}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -217,7 +221,7 @@ module chn_timing_ready #(
     rfm_ok_next = {2 * NB{1'b0}};
     for (q = 0; q < 2; q = q + 1) begin
       cmd_ok_ph[q] = {CHN_NUM_CMDS{1'b0}};
-      common[q] = mask_next[q] & any_rdy[q] & mrd_rdy[q];
+      common[q] = mask_live[q] & any_rdy[q] & mrd_rdy[q];
       wck_ready[q] = wck_on_next & wck_rdy[q] & ~bus_lost_next;
       bus_idle_next[q] = span_rdy[q];
       all_idle[q] = 1'b1;
@@ -241,10 +245,10 @@ module chn_timing_ready #(
       for (i = 0; i < NBG; i = i + 1) begin
         rdbg_all[q] = rdbg_all[q] & rdbg_rdy[2*i+q];
       end
-      cmd_ok_ph[q][CHN_CMD_NOP] = mask_next[q];
+      cmd_ok_ph[q][CHN_CMD_NOP] = mask_live[q];
       cmd_ok_ph[q][CHN_CMD_PREA] = common[q] & st_active & prea_fit[q];
       cmd_ok_ph[q][CHN_CMD_REFAB] = common[q] & st_active & all_idle[q];
-      cmd_ok_ph[q][CHN_CMD_MRW] = mask_next[q] & any_rdy[q] & mrw_rdy[q] & (st_active | st_sr);
+      cmd_ok_ph[q][CHN_CMD_MRW] = mask_live[q] & any_rdy[q] & mrw_rdy[q] & (st_active | st_sr);
       cmd_ok_ph[q][CHN_CMD_MRR] = common[q] & (st_active | st_sr) & rdbg_all[q] &
           bus_mrr_rdy[q] & ~bus_lost_next;
       cmd_ok_ph[q][CHN_CMD_CASWS] = common[q] & st_active & ~wck_on_next;
@@ -284,7 +288,7 @@ module chn_timing_ready #(
       tm_refpb_ok_q <= refpb_ok_next;
       tm_rfm_ok_q <= rfm_ok_next;
       tm_cmd_ok_q <= cmd_ok_next;
-      tm_phase_mask_q <= mask_next;
+      tm_phase_mask_q <= mask_live;
       tm_bus_idle <= bus_idle_next[0];
       tm_data_slots <= {bus_slots[1] & rate_6400, bus_slots[0] & ~odd_next};
       banks_closed <= ~|(open_next | closing_next);

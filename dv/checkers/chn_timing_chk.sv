@@ -6,6 +6,7 @@ module chn_timing_chk #(
     clk,
     rst_n,
     cur_rate,
+    engine_rate,
     iss_cd,
     tm_act_ok,
     tm_rd_ok,
@@ -28,6 +29,7 @@ module chn_timing_chk #(
   input wire clk;
   input wire rst_n;
   input wire [CHN_RATE_W-1:0] cur_rate;
+  input wire [CHN_RATE_W-1:0] engine_rate;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [2*NB-1:0] tm_act_ok;
   input wire [2*NB-1:0] tm_rd_ok;
@@ -97,6 +99,26 @@ module chn_timing_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !issue_check_en) act_pair_ok)
   else $error("timing: command on the second phase of an ACT");
 
+  // No command in the cycle of a rate change or the next, which the engine steps at the old rate
+  logic rate_settle_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rate_settle_q <= 1'b0;
+    else rate_settle_q <= (cur_rate != engine_rate);
+  end
+
+  function automatic bit issues(input int q);
+    logic [CHN_CD_W-1:0] cd;
+    cd = iss_cd[q*CHN_CD_W+:CHN_CD_W];
+    return cd[CHN_CD_V] && (cd[CHN_CD_CMD+:CHN_CMD_W] != CHN_CMD_NOP);
+  endfunction
+
+  wire any_issue = issues(0) || issues(1);
+
+  a_rate_settle :
+  assert property (@(posedge clk) disable iff (!rst_n || !issue_check_en)
+      !((cur_rate != engine_rate || rate_settle_q) && any_issue))
+  else $error("timing: command issued while the engine settles on a new rate");
+
   // No two bursts on one data slot
   a_slot_collision :
   assert property (@(posedge clk) disable iff (!rst_n || !issue_check_en) (bus_busy & bus_new) == 64'd0)
@@ -114,6 +136,7 @@ bind chn_timing chn_timing_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .cur_rate(cur_rate),
+    .engine_rate(u_ready.rate_q),
     .iss_cd(iss_cd),
     .tm_act_ok(tm_act_ok),
     .tm_rd_ok(tm_rd_ok),
