@@ -190,6 +190,7 @@ module chn_port #(
   wire rsv_valid;
   wire [LINES_W-1:0] rsv_lines;
   wire [CHN_ROB_SLOT_W:0] rsv_avail;
+  wire [1:0] rsv_freed;
   wire [CHN_ROB_SLOT_W-1:0] free_slot;
   wire free_pop;
   wire start_valid;
@@ -233,6 +234,7 @@ module chn_port #(
       .rsv_valid(rsv_valid),
       .rsv_lines(rsv_lines),
       .rsv_avail(rsv_avail),
+      .rsv_freed(rsv_freed),
       .free_slot(free_slot),
       .free_pop(free_pop),
       .start_valid(start_valid),
@@ -260,6 +262,7 @@ module chn_port #(
       .rsv_valid(rsv_valid),
       .rsv_lines(rsv_lines),
       .rsv_avail(rsv_avail),
+      .rsv_freed(rsv_freed),
       .free_slot(free_slot),
       .free_pop(free_pop),
       .start_valid(start_valid),

@@ -24,6 +24,7 @@ module chn_port_rd #(
     rsv_valid,
     rsv_lines,
     rsv_avail,
+    rsv_freed,
     free_slot,
     free_pop,
     start_valid,
@@ -78,6 +79,7 @@ module chn_port_rd #(
   output wire rsv_valid;
   output wire [LINES_W-1:0] rsv_lines;
   input wire [SLOT_W:0] rsv_avail;
+  input wire [1:0] rsv_freed;
   input wire [SLOT_W-1:0] free_slot;
   output wire free_pop;
 
@@ -116,6 +118,7 @@ module chn_port_rd #(
   wire [STAMP_W-1:0] dec_stamp;
   wire [LINES_W-1:0] ar_lines;
   wire ar_fits;
+  wire dec_in_valid;
 
   chn_port_dec #(
       .STAMP_W(STAMP_W)
@@ -123,7 +126,7 @@ module chn_port_rd #(
       .clk(clk),
       .rst_n(rst_n),
       .capacity(cfg_map[CHN_CM_CAPACITY+:CHN_CM_CAPACITY_W]),
-      .in_valid(s_axi_arvalid & accept_en & ar_fits),
+      .in_valid(dec_in_valid),
       .in_ready(dec_in_ready),
       .in_id(s_axi_arid),
       .in_addr(s_axi_araddr),
@@ -162,12 +165,38 @@ module chn_port_rd #(
     end
   end
 
+  // Register the room left after the decoded burst, which reserves its lines as it leaves the
+  // decode stage. A burst taken into the decode stage in this cycle is left out of the room and
+  // counted in the next cycle from its registered line count, so that no sum follows the decode
+  // of the AR fields.
+  assign dec_in_valid = s_axi_arvalid & accept_en & ar_fits;
+  wire dec_take = dec_in_ready & dec_in_valid;
+  wire [SLOT_W:0] dec_lines_w = {{(SLOT_W + 1 - LINES_W) {1'b0}}, dec_lines};
+  wire [SLOT_W:0] rsv_sub = (dec_valid & dec_ready) ? dec_lines_w : {(SLOT_W + 1) {1'b0}};
+  wire [SLOT_W:0] hold_sub = (dec_valid & ~dec_in_ready) ? dec_lines_w : {(SLOT_W + 1) {1'b0}};
+  wire [SLOT_W:0] room_next = rsv_avail - rsv_sub - hold_sub + {{(SLOT_W - 1) {1'b0}}, rsv_freed};
+  reg [SLOT_W:0] room_q;
+  reg taken_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q  <= CHN_ROB_LINES[SLOT_W:0];
+      taken_q <= 1'b0;
+    end else begin
+      room_q  <= room_next;
+      taken_q <= dec_take;
+    end
+  end
+
   // Accept a burst only with room for all its lines. AR ready comes from registers alone, so a
-  // burst first seen this cycle needs room for the largest burst. The decoded burst reserves its
-  // lines as it leaves the decode stage, so the room left counts it as already taken.
-  wire [SLOT_W:0] rsv_left = rsv_avail - (dec_valid ? {1'b0, dec_lines} : {(SLOT_W + 1) {1'b0}});
+  // burst first seen this cycle needs room for the largest burst. A burst taken in the last
+  // cycle needs its lines and the largest burst's, a sum that a line count of at most
+  // MAX_BURST_LINES forms without a carry.
+  wire [SLOT_W:0] taken_need = {
+    dec_lines[LINES_W-1], ~dec_lines[LINES_W-1], dec_lines[LINES_W-2:0]
+  };
   wire [LINES_W-1:0] ar_need = peek_valid_q ? peek_lines_q : MAX_BURST_LINES[LINES_W-1:0];
-  assign ar_fits = (rsv_left >= {1'b0, ar_need});
+  assign ar_fits = (room_q >= (taken_q ? taken_need : {{(SLOT_W + 1 - LINES_W) {1'b0}}, ar_need}));
   assign s_axi_arready = accept_en & dec_in_ready & ar_fits;
 
   // Reserve reorder lines for the whole burst

@@ -9,6 +9,7 @@ module chn_rob #(
     rsv_valid,
     rsv_lines,
     rsv_avail,
+    rsv_freed,
     free_slot,
     free_pop,
     start_valid,
@@ -62,6 +63,7 @@ module chn_rob #(
   input wire rsv_valid;
   input wire [LINES_W-1:0] rsv_lines;
   output wire [AVAIL_W-1:0] rsv_avail;
+  output wire [1:0] rsv_freed;
 
   // Free slot list
   output wire [SLOT_W-1:0] free_slot;
@@ -368,6 +370,7 @@ module chn_rob #(
 
   // Count unreserved lines
   assign rsv_avail = avail_q;
+  assign rsv_freed = free_count;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       avail_q <= SLOTS[AVAIL_W-1:0];

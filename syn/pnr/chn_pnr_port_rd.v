@@ -89,6 +89,7 @@ module chn_pnr_port_rd #(
   wire rsv_valid;
   wire [LINES_W-1:0] rsv_lines;
   wire [CHN_ROB_SLOT_W:0] rsv_avail;
+  wire [1:0] rsv_freed;
   wire [CHN_ROB_SLOT_W-1:0] free_slot;
   wire free_pop;
   wire start_valid;
@@ -131,6 +132,7 @@ module chn_pnr_port_rd #(
       .rsv_valid(rsv_valid),
       .rsv_lines(rsv_lines),
       .rsv_avail(rsv_avail),
+      .rsv_freed(rsv_freed),
       .free_slot(free_slot),
       .free_pop(free_pop),
       .start_valid(start_valid),
@@ -158,6 +160,7 @@ module chn_pnr_port_rd #(
       .rsv_valid(rsv_valid),
       .rsv_lines(rsv_lines),
       .rsv_avail(rsv_avail),
+      .rsv_freed(rsv_freed),
       .free_slot(free_slot),
       .free_pop(free_pop),
       .start_valid(start_valid),
