@@ -36,6 +36,7 @@ rtl/chn_admit.v ../rtl/chn_admit.v
 rtl/chn_queue.v ../rtl/chn_queue.v
 rtl/chn_queue_tag.v ../rtl/chn_queue_tag.v
 rtl/chn_queue_entries.v ../rtl/chn_queue_entries.v
+rtl/chn_sched_global.v ../rtl/chn_sched_global.v
 rtl/chn_sched.v ../rtl/chn_sched.v
 rtl/chn_sched_pick.v ../rtl/chn_sched_pick.v
 rtl/chn_sched_stage1.v ../rtl/chn_sched_stage1.v
@@ -51,6 +52,7 @@ rtl/chn_admit.v
 rtl/chn_queue.v
 rtl/chn_queue_tag.v
 rtl/chn_queue_entries.v
+rtl/chn_sched_global.v
 rtl/chn_sched.v
 rtl/chn_sched_pick.v
 rtl/chn_sched_stage1.v

@@ -9,6 +9,7 @@ rtl/chn_queue.v
 rtl/chn_admit_side.v
 rtl/chn_admit.v
 rtl/chn_sched_stage1.v
+rtl/chn_sched_global.v
 rtl/chn_sched.v
 rtl/chn_cmdq.v
 -f dv/models/macros.f

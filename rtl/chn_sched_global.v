@@ -1,0 +1,626 @@
+// Scheduler stage 2, global pick
+
+module chn_sched_global #(
+    parameter integer NUM_PORTS = 6,
+    parameter integer RQ_DEPTH  = 64,
+    parameter integer WQ_DEPTH  = 32,
+    parameter integer NUM_BANKS = 16
+) (
+    clk,
+    rst_n,
+    cfg_sched,
+    sw_armed,
+    active_sel,
+    sched_en,
+    s1_fresh,
+    s1_rd_v,
+    s1_rd_slot,
+    s1_rd_key,
+    s1_rd_open,
+    s1_rd_row,
+    s1_rd_col,
+    s1_rd_bl16,
+    s1_rd_half,
+    s1_rd_port,
+    s1_rd_tag,
+    s1_rd_rank,
+    s1_wr_v,
+    s1_wr_slot,
+    s1_wr_key,
+    s1_wr_open,
+    s1_wr_row,
+    s1_wr_col,
+    s1_wr_bl16,
+    s1_wr_half,
+    s1_wr_port,
+    s1_wr_rank,
+    s1_multi_hit,
+    s1_bank_busy,
+    seq_req_valid,
+    seq_req_cd,
+    seq_req_ready,
+    ref_req_valid,
+    ref_req_cd,
+    ref_req_ready,
+    osc_req_valid,
+    osc_req_cd,
+    osc_req_ready,
+    ref_block_act,
+    ref_block_col,
+    pwr_hold,
+    upd_hold,
+    tm_act_ok,
+    tm_rd_ok,
+    tm_wr_ok,
+    tm_pre_ok,
+    tm_refpb_ok,
+    tm_rfm_ok,
+    tm_cmd_ok,
+    tm_bank_open,
+    tm_phase_mask,
+    tm_wck_synced,
+    rrb_avail,
+    spill_q,
+    touched_q,
+    batch_wr_q,
+    batch_v,
+    last_bg_q,
+    last_bg_v_q,
+    prep_v_q,
+    prep_oh_q,
+    prep_row_q,
+    sch_cd,
+    iss_rd_en,
+    iss_rd_slot,
+    iss_wr_en,
+    iss_wr_slot,
+    rd_issue,
+    wr_issue,
+    go,
+    c_issue,
+    c_bg,
+    col_elig,
+    row_none,
+    spill_new
+);
+
+  `include "chn_defs.vh"
+  `include "chn_regs.vh"
+
+  localparam integer NB = NUM_BANKS;
+  localparam integer NB_IDX_W = (NB > 1) ? $clog2(NB) : 1;
+  localparam integer RQ_IDX_W = $clog2(RQ_DEPTH);
+  localparam integer WQ_IDX_W = $clog2(WQ_DEPTH);
+  localparam integer AGE_W = CHN_CP_AGE_W;
+  localparam integer KEY_W = AGE_W + 4;
+  localparam integer K_HIT = AGE_W;
+  localparam integer BUCKET_W = 4;
+  localparam integer RANK_W = 3 + BUCKET_W;
+  localparam integer PKEY_W = RANK_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CHN_CS_W-1:0] cfg_sched;
+  input wire sw_armed;
+  input wire active_sel;
+  input wire sched_en;
+  input wire s1_fresh;
+  input wire [NB-1:0] s1_rd_v;
+  input wire [NB*RQ_IDX_W-1:0] s1_rd_slot;
+  input wire [NB*KEY_W-1:0] s1_rd_key;
+  input wire [NB-1:0] s1_rd_open;
+  input wire [NB*CHN_ROW_W-1:0] s1_rd_row;
+  input wire [NB*CHN_COL_W-1:0] s1_rd_col;
+  input wire [NB-1:0] s1_rd_bl16;
+  input wire [NB-1:0] s1_rd_half;
+  input wire [NB*CHN_PORT_W-1:0] s1_rd_port;
+  input wire [NB*CHN_ROB_SLOT_W-1:0] s1_rd_tag;
+  input wire [NB*RANK_W-1:0] s1_rd_rank;
+  input wire [NB-1:0] s1_wr_v;
+  input wire [NB*WQ_IDX_W-1:0] s1_wr_slot;
+  input wire [NB*KEY_W-1:0] s1_wr_key;
+  input wire [NB-1:0] s1_wr_open;
+  input wire [NB*CHN_ROW_W-1:0] s1_wr_row;
+  input wire [NB*CHN_COL_W-1:0] s1_wr_col;
+  input wire [NB-1:0] s1_wr_bl16;
+  input wire [NB-1:0] s1_wr_half;
+  input wire [NB*CHN_PORT_W-1:0] s1_wr_port;
+  input wire [NB*RANK_W-1:0] s1_wr_rank;
+  input wire [NB-1:0] s1_multi_hit;
+  input wire [NB-1:0] s1_bank_busy;
+  input wire seq_req_valid;
+  input wire [CHN_CD_W-1:0] seq_req_cd;
+  output wire seq_req_ready;
+  input wire ref_req_valid;
+  input wire [CHN_CD_W-1:0] ref_req_cd;
+  output wire ref_req_ready;
+  input wire osc_req_valid;
+  input wire [CHN_CD_W-1:0] osc_req_cd;
+  output wire osc_req_ready;
+  input wire [NB-1:0] ref_block_act;
+  input wire [NB-1:0] ref_block_col;
+  input wire pwr_hold;
+  input wire upd_hold;
+  input wire [2*NB-1:0] tm_act_ok;
+  input wire [2*NB-1:0] tm_rd_ok;
+  input wire [2*NB-1:0] tm_wr_ok;
+  input wire [2*NB-1:0] tm_pre_ok;
+  input wire [2*NB-1:0] tm_refpb_ok;
+  input wire [2*NB-1:0] tm_rfm_ok;
+  input wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
+  input wire [NB-1:0] tm_bank_open;
+  input wire [1:0] tm_phase_mask;
+  input wire tm_wck_synced;
+  input wire rrb_avail;
+  input wire spill_q;
+  input wire [NB-1:0] touched_q;
+  input wire batch_wr_q;
+  input wire [NB-1:0] batch_v;
+  input wire [CHN_BG_W-1:0] last_bg_q;
+  input wire last_bg_v_q;
+  input wire prep_v_q;
+  input wire [NB-1:0] prep_oh_q;
+  input wire [CHN_ROW_W-1:0] prep_row_q;
+  output reg [2*CHN_CD_W-1:0] sch_cd;
+  output wire iss_rd_en;
+  output wire [RQ_IDX_W-1:0] iss_rd_slot;
+  output wire iss_wr_en;
+  output wire [WQ_IDX_W-1:0] iss_wr_slot;
+  output wire [NUM_PORTS-1:0] rd_issue;
+  output wire [NUM_PORTS-1:0] wr_issue;
+  output wire go;
+  output wire c_issue;
+  output wire [CHN_BG_W-1:0] c_bg;
+  output reg [NB-1:0] col_elig;
+  output reg [NB-1:0] row_none;
+  output wire spill_new;
+
+  integer b;
+  integer p;
+
+  // Command slots of this cycle
+  wire two_phase = tm_phase_mask[1];
+  wire [1:0] free = tm_phase_mask & {1'b1, ~spill_q};
+  assign go = sched_en & ~pwr_hold & ~upd_hold;
+  wire close_policy = cfg_sched[CHN_CS_CLOSE_PAGE] | sw_armed;
+  wire bg_interleave = cfg_sched[CHN_CS_BG_INTERLEAVE];
+
+  // Pick the maintenance request by source priority
+  wire osc_pass;
+  wire ref_first = ref_req_valid & ~osc_pass;
+  wire m_valid = seq_req_valid | ref_req_valid | osc_req_valid;
+  wire [CHN_CD_W-1:0] m_cd = seq_req_valid ? seq_req_cd : ref_first ? ref_req_cd : osc_req_cd;
+  wire [CHN_CMD_W-1:0] m_cmd = m_cd[CHN_CD_CMD+:CHN_CMD_W];
+  wire [NB_IDX_W-1:0] m_bank = m_cd[CHN_CD_BANK+:NB_IDX_W];
+  wire m_is_pre = (m_cmd == CHN_CMD_PRE);
+  wire m_is_refpb = (m_cmd == CHN_CMD_REFPB);
+  wire m_is_rfm = (m_cmd == CHN_CMD_RFMPB);
+  wire m_bank_type = m_is_pre | m_is_refpb | m_is_rfm;
+  wire [NB-1:0] pre_ok0 = tm_pre_ok[0+:NB];
+  wire [NB-1:0] pre_ok1 = tm_pre_ok[NB+:NB];
+  wire [NB-1:0] refpb_ok0 = tm_refpb_ok[0+:NB];
+  wire [NB-1:0] refpb_ok1 = tm_refpb_ok[NB+:NB];
+  wire [NB-1:0] rfm_ok0 = tm_rfm_ok[0+:NB];
+  wire [NB-1:0] rfm_ok1 = tm_rfm_ok[NB+:NB];
+  localparam integer CMD_SPAN = 1 << CHN_CMD_W;
+  wire [CMD_SPAN-1:0] cmd_ok0 = {{(CMD_SPAN - CHN_NUM_CMDS) {1'b0}}, tm_cmd_ok[0+:CHN_NUM_CMDS]};
+  wire [CMD_SPAN-1:0] cmd_ok1 = {
+    {(CMD_SPAN - CHN_NUM_CMDS) {1'b0}}, tm_cmd_ok[CHN_NUM_CMDS+:CHN_NUM_CMDS]
+  };
+  // Look up each source's readiness before the priority select, which keeps the table
+  // reads off the path through the select
+  wire [3*CHN_CMD_W-1:0] src_cmd = {
+    osc_req_cd[CHN_CD_CMD+:CHN_CMD_W],
+    ref_req_cd[CHN_CD_CMD+:CHN_CMD_W],
+    seq_req_cd[CHN_CD_CMD+:CHN_CMD_W]
+  };
+  wire [3*NB_IDX_W-1:0] src_bank = {
+    osc_req_cd[CHN_CD_BANK+:NB_IDX_W],
+    ref_req_cd[CHN_CD_BANK+:NB_IDX_W],
+    seq_req_cd[CHN_CD_BANK+:NB_IDX_W]
+  };
+  wire [5:0] src_ok;
+
+  genvar s;
+  generate
+    for (s = 0; s < 3; s = s + 1) begin : g_src_ok
+      wire [CHN_CMD_W-1:0] cmd = src_cmd[s*CHN_CMD_W+:CHN_CMD_W];
+      wire [ NB_IDX_W-1:0] bank = src_bank[s*NB_IDX_W+:NB_IDX_W];
+      assign src_ok[2*s+:2] = (cmd == CHN_CMD_PRE) ? {pre_ok1[bank], pre_ok0[bank]} :
+          (cmd == CHN_CMD_REFPB) ? {refpb_ok1[bank], refpb_ok0[bank]} :
+          (cmd == CHN_CMD_RFMPB) ? {rfm_ok1[bank], rfm_ok0[bank]} :
+          {cmd_ok1[cmd], cmd_ok0[cmd]};
+    end
+  endgenerate
+
+  // An oscillator command takes the slot of a refresh request that cannot issue in this cycle
+  assign osc_pass = osc_req_valid & ~(|(src_ok[3:2] & free)) & (|(src_ok[5:4] & free));
+
+  wire [1:0] m_ok_raw = seq_req_valid ? src_ok[1:0] : ref_first ? src_ok[3:2] : src_ok[5:4];
+  wire [1:0] m_ok = m_ok_raw & free;
+
+  // The sequencer issues while it owns the power state, so pwr_hold does not stop it
+  wire m_go = sched_en & ~upd_hold & (seq_req_valid | ~pwr_hold);
+  wire m_fire = m_go & m_valid & (|m_ok);
+  wire m_phase = ~m_ok[0];
+  wire [1:0] m_phase_oh = m_fire ? (m_ok[0] ? 2'b01 : 2'b10) : 2'b00;
+
+  // Bank group of each bank
+  wire [NB*CHN_BG_W-1:0] bank_bg;
+  genvar g;
+  generate
+    for (g = 0; g < NB; g = g + 1) begin : g_bank_bg
+      localparam integer BANK_GROUP = g >> CHN_BA_W;
+      assign bank_bg[g*CHN_BG_W+:CHN_BG_W] = BANK_GROUP[CHN_BG_W-1:0];
+    end
+  endgenerate
+
+  // Column candidates of the batch direction
+  wire col_wr = batch_wr_q;
+  reg [NB-1:0] col_ready;
+  reg [NB-1:0] col_ok0;
+  reg [NB-1:0] col_ok1;
+  reg [NB-1:0] bg_other;
+  reg [KEY_W-1:0] key_col;
+  reg hit_cand;
+  reg base_ok;
+
+  always @(*) begin
+    key_col  = {KEY_W{1'b0}};
+    hit_cand = 1'b0;
+    base_ok  = 1'b0;
+    for (b = 0; b < NB; b = b + 1) begin
+      key_col = col_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
+      hit_cand = (col_wr ? s1_wr_v[b] : s1_rd_v[b]) & key_col[K_HIT];
+      base_ok = hit_cand & s1_fresh & ~touched_q[b] & ~ref_block_col[b] & (col_wr | rrb_avail);
+      col_ok0[b] = free[0] & (col_wr ? tm_wr_ok[b] : tm_rd_ok[b]);
+      col_ok1[b] = free[1] & (col_wr ? tm_wr_ok[NB+b] : tm_rd_ok[NB+b]);
+      col_elig[b] = base_ok & (~tm_wck_synced | col_ok0[b] | col_ok1[b]);
+      col_ready[b] = base_ok & (col_wr ? (tm_wr_ok[b] | tm_wr_ok[NB+b]) :
+          (tm_rd_ok[b] | tm_rd_ok[NB+b]));
+      bg_other[b] = bg_interleave & last_bg_v_q & (bank_bg[b*CHN_BG_W+:CHN_BG_W] != last_bg_q);
+    end
+  end
+
+  // A second bank group with a ready column command can take the next cycle's slot of the
+  // same phase, which pairs the halves of two BL32 bursts on the data bus
+  localparam integer NBG = (NB + (1 << CHN_BA_W) - 1) >> CHN_BA_W;
+  reg [NBG-1:0] bg_ready;
+  reg pair_next;
+  integer k;
+
+  always @(*) begin
+    bg_ready  = {NBG{1'b0}};
+    pair_next = 1'b0;
+    for (b = 0; b < NB; b = b + 1) begin
+      bg_ready[b>>CHN_BA_W] = bg_ready[b>>CHN_BA_W] | col_ready[b];
+    end
+    for (b = 0; b < NBG; b = b + 1) begin
+      for (k = b + 1; k < NBG; k = k + 1) begin
+        pair_next = pair_next | (bg_ready[b] & bg_ready[k]);
+      end
+    end
+  end
+
+  // Order the banks pairwise in both directions at once and let the batch direction choose
+  // the order, so that its fan-out runs beside the compares. Ties go to the lower bank.
+  wire [NB*NB-1:0] col_beats;
+  wire [NB*NB-1:0] row_beats;
+  reg [NB-1:0] rd_miss;
+  reg [NB-1:0] wr_miss;
+
+  always @(*) begin
+    for (b = 0; b < NB; b = b + 1) begin
+      rd_miss[b] = s1_rd_v[b] & ~s1_rd_key[b*KEY_W+K_HIT] & s1_fresh & ~touched_q[b];
+      wr_miss[b] = s1_wr_v[b] & ~s1_wr_key[b*KEY_W+K_HIT] & s1_fresh & ~touched_q[b];
+    end
+  end
+
+  wire [NB*PKEY_W-1:0] rd_col_key;
+  wire [NB*PKEY_W-1:0] wr_col_key;
+  wire [NB*PKEY_W-1:0] rd_row_key;
+  wire [NB*PKEY_W-1:0] wr_row_key;
+
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < NB; i = i + 1) begin : g_key
+      wire [RANK_W-1:0] rd_rank = s1_rd_rank[i*RANK_W+:RANK_W];
+      wire [RANK_W-1:0] wr_rank = s1_wr_rank[i*RANK_W+:RANK_W];
+      assign rd_col_key[i*PKEY_W+:PKEY_W] = {
+        rd_rank[RANK_W-1-:3], bg_other[i], rd_rank[BUCKET_W-1:0]
+      };
+      assign wr_col_key[i*PKEY_W+:PKEY_W] = {
+        wr_rank[RANK_W-1-:3], bg_other[i], wr_rank[BUCKET_W-1:0]
+      };
+      assign rd_row_key[i*PKEY_W+:PKEY_W] = rd_miss[i] ?
+          {rd_rank[RANK_W-1-:3], 1'b1, rd_rank[BUCKET_W-1:0]} : {PKEY_W{1'b0}};
+      assign wr_row_key[i*PKEY_W+:PKEY_W] = wr_miss[i] ?
+          {wr_rank[RANK_W-1-:3], 1'b1, wr_rank[BUCKET_W-1:0]} : {PKEY_W{1'b0}};
+    end
+
+    for (i = 0; i < NB; i = i + 1) begin : g_order
+      assign col_beats[i*NB+i] = 1'b1;
+      assign row_beats[i*NB+i] = 1'b1;
+      for (j = i + 1; j < NB; j = j + 1) begin : g_pair
+        wire col_first = col_wr ?
+            (wr_col_key[i*PKEY_W+:PKEY_W] >= wr_col_key[j*PKEY_W+:PKEY_W]) :
+            (rd_col_key[i*PKEY_W+:PKEY_W] >= rd_col_key[j*PKEY_W+:PKEY_W]);
+        wire row_first = col_wr ?
+            (wr_row_key[i*PKEY_W+:PKEY_W] >= wr_row_key[j*PKEY_W+:PKEY_W]) :
+            (rd_row_key[i*PKEY_W+:PKEY_W] >= rd_row_key[j*PKEY_W+:PKEY_W]);
+        assign col_beats[i*NB+j] = col_first;
+        assign col_beats[j*NB+i] = ~col_first;
+        assign row_beats[i*NB+j] = row_first;
+        assign row_beats[j*NB+i] = ~row_first;
+      end
+    end
+  endgenerate
+
+  // Pick the column command's bank
+  wire [NB-1:0] c_oh;
+  reg [NB_IDX_W-1:0] c_bank;
+  wire c_found = |col_elig;
+
+  generate
+    for (i = 0; i < NB; i = i + 1) begin : g_col_win
+      assign c_oh[i] = col_elig[i] & (&(col_beats[i*NB+:NB] | ~col_elig));
+    end
+  endgenerate
+
+  always @(*) begin
+    c_bank = {NB_IDX_W{1'b0}};
+    for (b = 0; b < NB; b = b + 1) begin
+      c_bank = c_bank | ({NB_IDX_W{c_oh[b]}} & b[NB_IDX_W-1:0]);
+    end
+  end
+
+  // Read the picked bank's fields through one-hot selects
+  reg [1:0] c_ok_bank;
+  reg c_m_bank;
+  reg [CHN_ROW_W-1:0] c_row;
+  reg [CHN_COL_W-1:0] c_col;
+  reg c_bl16;
+  reg c_half;
+  reg c_multi_hit;
+  reg [CHN_PORT_W-1:0] c_port;
+  reg [WQ_IDX_W-1:0] c_wr_slot;
+  reg [RQ_IDX_W-1:0] c_rd_slot;
+  reg [CHN_ROB_SLOT_W-1:0] c_rd_tag;
+
+  always @(*) begin
+    c_ok_bank = 2'b00;
+    c_m_bank = 1'b0;
+    c_row = {CHN_ROW_W{1'b0}};
+    c_col = {CHN_COL_W{1'b0}};
+    c_bl16 = 1'b0;
+    c_half = 1'b0;
+    c_multi_hit = 1'b0;
+    c_port = {CHN_PORT_W{1'b0}};
+    c_wr_slot = {WQ_IDX_W{1'b0}};
+    c_rd_slot = {RQ_IDX_W{1'b0}};
+    c_rd_tag = {CHN_ROB_SLOT_W{1'b0}};
+    for (b = 0; b < NB; b = b + 1) begin
+      c_ok_bank = c_ok_bank | ({2{c_oh[b]}} & {col_ok1[b], col_ok0[b]});
+      c_m_bank = c_m_bank | (c_oh[b] & (m_bank == b[NB_IDX_W-1:0]));
+      c_row = c_row | ({CHN_ROW_W{c_oh[b]}} & (col_wr ? s1_wr_row[b*CHN_ROW_W+:CHN_ROW_W] :
+          s1_rd_row[b*CHN_ROW_W+:CHN_ROW_W]));
+      c_col = c_col | ({CHN_COL_W{c_oh[b]}} & (col_wr ? s1_wr_col[b*CHN_COL_W+:CHN_COL_W] :
+          s1_rd_col[b*CHN_COL_W+:CHN_COL_W]));
+      c_bl16 = c_bl16 | (c_oh[b] & (col_wr ? s1_wr_bl16[b] : s1_rd_bl16[b]));
+      c_half = c_half | (c_oh[b] & (col_wr ? s1_wr_half[b] : s1_rd_half[b]));
+      c_multi_hit = c_multi_hit | (c_oh[b] & s1_multi_hit[b]);
+      c_port = c_port | ({CHN_PORT_W{c_oh[b]}} & (col_wr ?
+          s1_wr_port[b*CHN_PORT_W+:CHN_PORT_W] : s1_rd_port[b*CHN_PORT_W+:CHN_PORT_W]));
+      c_wr_slot = c_wr_slot | ({WQ_IDX_W{c_oh[b]}} & s1_wr_slot[b*WQ_IDX_W+:WQ_IDX_W]);
+      c_rd_slot = c_rd_slot | ({RQ_IDX_W{c_oh[b]}} & s1_rd_slot[b*RQ_IDX_W+:RQ_IDX_W]);
+      c_rd_tag = c_rd_tag | ({CHN_ROB_SLOT_W{c_oh[b]}} &
+          s1_rd_tag[b*CHN_ROB_SLOT_W+:CHN_ROB_SLOT_W]);
+    end
+  end
+
+  // Hold new column commands once a due maintenance MRR, of the oscillator or of MR4, has waited
+  // OSC_WAIT cycles, until it has issued (both reads of an oscillator run). An MRR needs a cycle
+  // without a column command and read timing in every bank group, which column traffic would
+  // otherwise keep from it. The wait goes on under sequencer requests, whose commands go first,
+  // because a run of them would otherwise restart it each time.
+  localparam integer OSC_WAIT_W = 3;
+  localparam [OSC_WAIT_W-1:0] OSC_WAIT = 7;
+  reg [OSC_WAIT_W-1:0] osc_wait_q;
+  wire osc_mrr_due = (osc_req_valid & (osc_req_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_MRR)) |
+      (ref_req_valid & (ref_req_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_MRR));
+  wire osc_col_hold = osc_mrr_due & (osc_wait_q == OSC_WAIT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      osc_wait_q <= {OSC_WAIT_W{1'b0}};
+    end else if (!osc_mrr_due) begin
+      osc_wait_q <= {OSC_WAIT_W{1'b0}};
+    end else if (!osc_col_hold) begin
+      osc_wait_q <= osc_wait_q + {{(OSC_WAIT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // The pick gives way to a maintenance command on its bank, or one that needs the cycle
+  wire m_conflict = m_fire & (~m_bank_type | c_m_bank);
+  wire [1:0] casws_ok = free & {cmd_ok1[CHN_CMD_CASWS], cmd_ok0[CHN_CMD_CASWS]};
+  wire c_cas = ~tm_wck_synced;
+  wire [1:0] c_ok = (c_cas ? casws_ok : c_ok_bank) & ~m_phase_oh;
+  wire act_first;
+  wire c_fire = go & c_found & ~m_conflict & (|c_ok) & ~act_first & ~osc_col_hold;
+  wire c_phase = ~c_ok[0];
+  assign c_issue = c_fire & ~c_cas;
+
+  // Row candidates of the batch direction, and idle open banks
+  reg [NB-1:0] want_act;
+  reg [NB-1:0] want_pre;
+  reg [NB-1:0] act0;
+  reg [NB-1:0] row_c0;
+  reg [NB-1:0] row_c1;
+  reg [NB-1:0] row_ph1;
+  reg [KEY_W-1:0] key_row;
+  reg miss_cand;
+  reg open_cand;
+
+  always @(*) begin
+    key_row   = {KEY_W{1'b0}};
+    miss_cand = 1'b0;
+    open_cand = 1'b0;
+    for (b = 0; b < NB; b = b + 1) begin
+      key_row = col_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
+      miss_cand = (col_wr ? s1_wr_v[b] : s1_rd_v[b]) & ~key_row[K_HIT] & s1_fresh & ~touched_q[b];
+      open_cand = col_wr ? s1_wr_open[b] : s1_rd_open[b];
+      want_act[b] = miss_cand & ~open_cand & ~ref_block_act[b];
+      want_pre[b] = (miss_cand & open_cand) |
+          (close_policy & tm_bank_open[b] & ~s1_bank_busy[b] & s1_fresh & ~touched_q[b]);
+      act0[b] = want_act[b] & tm_act_ok[b] & free[0];
+      row_c0[b] = free[1] & ((want_act[b] & tm_act_ok[NB+b] & ~pair_next) |
+          (want_pre[b] & tm_pre_ok[NB+b]));
+      row_c1[b] = free[0] & want_pre[b] & tm_pre_ok[b];
+      row_none[b] = act0[b] | row_c0[b] | row_c1[b];
+      row_ph1[b] = ~(act0[b] | row_c1[b]);
+    end
+  end
+
+  // Pick the row command's bank, once per placement of the column command
+  wire rn_found = |row_none;
+  wire r0_found = |row_c0;
+  wire r1_found = |row_c1;
+  wire [NB-1:0] rn_oh;
+  wire [NB-1:0] r0_oh;
+  wire [NB-1:0] r1_oh;
+
+  generate
+    for (i = 0; i < NB; i = i + 1) begin : g_row_win
+      assign rn_oh[i] = row_none[i] & (&(row_beats[i*NB+:NB] | ~row_none));
+      assign r0_oh[i] = row_c0[i] & (&(row_beats[i*NB+:NB] | ~row_c0));
+      assign r1_oh[i] = row_c1[i] & (&(row_beats[i*NB+:NB] | ~row_c1));
+    end
+  endgenerate
+
+  // A column command that fits only on phase 1 gives way to an ACT on phase 0, because the
+  // ACT rate, not the column slots, bounds bank-spread traffic
+  assign act_first = two_phase & ~c_cas & (c_ok_bank == 2'b10) & ~m_fire & rn_found &
+      (|(rn_oh & act0)) & ~seq_req_valid;
+
+  // Place the row command around the column command
+  wire use_r0 = c_fire & ~c_phase;
+  wire use_r1 = c_fire & c_phase;
+  wire r_found = use_r0 ? r0_found : use_r1 ? r1_found : rn_found;
+  wire [NB-1:0] r_oh = use_r0 ? r0_oh : use_r1 ? r1_oh : rn_oh;
+  wire r_phase = use_r0 | (~use_r1 & (|(rn_oh & row_ph1)));
+
+  // Hold new ACTs while the sequencer waits, so that its PREA or MRW is not starved
+  wire r_act = |(r_oh & want_act);
+  wire r_fire = go & ~m_fire & r_found & ~(r_act & seq_req_valid);
+
+  // Open the row of the other direction's registered choice in a row slot that the batch
+  // direction leaves empty. The bank must still be closed, untouched and without a candidate of
+  // the batch direction, so that the pair rules hold as for the batch direction's own ACT.
+  wire [NB-1:0] prep_bank_ok = prep_oh_q & ~tm_bank_open & ~ref_block_act & ~touched_q & ~batch_v;
+  wire prep_ok0 = free[0] & (|(prep_bank_ok & tm_act_ok[0+:NB]));
+  wire prep_ok1 = free[1] & ~pair_next & (|(prep_bank_ok & tm_act_ok[NB+:NB]));
+  wire prep_phase = c_fire | ~prep_ok0;
+  wire prep_fire = go & ~m_fire & ~r_fire & ~seq_req_valid & prep_v_q & s1_fresh &
+      ~use_r1 & ((~use_r0 & prep_ok0) | prep_ok1);
+  assign spill_new = (r_fire & r_act & (r_phase | ~two_phase)) |
+      (prep_fire & (prep_phase | ~two_phase));
+
+  // Read the row command's bank and row
+  reg [ NB_IDX_W-1:0] r_bank;
+  reg [CHN_ROW_W-1:0] r_row;
+
+  always @(*) begin
+    r_bank = {NB_IDX_W{1'b0}};
+    r_row  = {CHN_ROW_W{1'b0}};
+    for (b = 0; b < NB; b = b + 1) begin
+      r_bank = r_bank | ({NB_IDX_W{r_oh[b]}} & b[NB_IDX_W-1:0]);
+      r_row = r_row | ({CHN_ROW_W{r_oh[b]}} & (col_wr ? s1_wr_row[b*CHN_ROW_W+:CHN_ROW_W] :
+          s1_rd_row[b*CHN_ROW_W+:CHN_ROW_W]));
+    end
+  end
+
+  reg [NB_IDX_W-1:0] prep_bank;
+
+  always @(*) begin
+    prep_bank = {NB_IDX_W{1'b0}};
+    for (b = 0; b < NB; b = b + 1) begin
+      prep_bank = prep_bank | ({NB_IDX_W{prep_oh_q[b]}} & b[NB_IDX_W-1:0]);
+    end
+  end
+
+  // Column command descriptor
+  wire [CHN_BANK_W-1:0] c_bank_full = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, c_bank};
+  assign c_bg = c_bank_full[CHN_BANK_W-1:CHN_BA_W];
+  wire [CHN_BANK_W-1:0] r_bank_full = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, r_bank};
+  wire [CHN_TAG_W-1:0] c_tag = col_wr ?
+      {{(CHN_TAG_W - WQ_IDX_W - 1) {1'b0}}, active_sel, c_wr_slot} :
+      c_rd_tag;
+  reg [CHN_CD_W-1:0] col_cd;
+  reg [CHN_CD_W-1:0] row_cd;
+  reg [CHN_CD_W-1:0] prep_cd;
+
+  always @(*) begin
+    col_cd = {CHN_CD_W{1'b0}};
+    col_cd[CHN_CD_V] = 1'b1;
+    if (c_cas) begin
+      col_cd[CHN_CD_CMD+:CHN_CMD_W] = CHN_CMD_CASWS;
+      col_cd[CHN_CD_OP] = col_wr;
+    end else begin
+      col_cd[CHN_CD_CMD+:CHN_CMD_W] = col_wr ? CHN_CMD_WR : CHN_CMD_RD;
+      col_cd[CHN_CD_BANK+:CHN_BANK_W] = c_bank_full;
+      col_cd[CHN_CD_ROW+:CHN_ROW_W] = c_row;
+      col_cd[CHN_CD_COL+:CHN_COL_W] = c_col;
+      col_cd[CHN_CD_BL16] = c_bl16;
+      col_cd[CHN_CD_HALF] = c_half;
+      col_cd[CHN_CD_AP] = close_policy & ~c_multi_hit;
+      col_cd[CHN_CD_PORT+:CHN_PORT_W] = c_port;
+      col_cd[CHN_CD_TAG+:CHN_TAG_W] = c_tag;
+    end
+    row_cd = {CHN_CD_W{1'b0}};
+    row_cd[CHN_CD_V] = 1'b1;
+    row_cd[CHN_CD_CMD+:CHN_CMD_W] = r_act ? CHN_CMD_ACT : CHN_CMD_PRE;
+    row_cd[CHN_CD_BANK+:CHN_BANK_W] = r_bank_full;
+    row_cd[CHN_CD_ROW+:CHN_ROW_W] = r_row;
+    prep_cd = {CHN_CD_W{1'b0}};
+    prep_cd[CHN_CD_V] = 1'b1;
+    prep_cd[CHN_CD_CMD+:CHN_CMD_W] = CHN_CMD_ACT;
+    prep_cd[CHN_CD_BANK+:CHN_BANK_W] = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, prep_bank};
+    prep_cd[CHN_CD_ROW+:CHN_ROW_W] = prep_row_q;
+  end
+
+  // Merge the picks onto the phases
+  always @(*) begin
+    for (p = 0; p < 2; p = p + 1) begin
+      if (m_fire && (m_phase == p[0])) begin
+        sch_cd[p*CHN_CD_W+:CHN_CD_W] = m_cd | {{(CHN_CD_W - 1) {1'b0}}, 1'b1};
+      end else if (c_fire && (c_phase == p[0])) begin
+        sch_cd[p*CHN_CD_W+:CHN_CD_W] = col_cd;
+      end else if (r_fire && (r_phase == p[0])) begin
+        sch_cd[p*CHN_CD_W+:CHN_CD_W] = row_cd;
+      end else if (prep_fire && (prep_phase == p[0])) begin
+        sch_cd[p*CHN_CD_W+:CHN_CD_W] = prep_cd;
+      end else begin
+        sch_cd[p*CHN_CD_W+:CHN_CD_W] = {CHN_CD_W{1'b0}};
+      end
+    end
+  end
+
+  // Queue and regulator outputs
+  assign iss_rd_en   = c_issue & ~col_wr;
+  assign iss_wr_en   = c_issue & col_wr;
+  assign iss_rd_slot = c_rd_slot;
+  assign iss_wr_slot = c_wr_slot;
+
+  generate
+    for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_take
+      assign rd_issue[g] = iss_rd_en & (c_port == g);
+      assign wr_issue[g] = iss_wr_en & (c_port == g);
+    end
+  endgenerate
+
+  assign seq_req_ready = m_fire & seq_req_valid;
+  assign ref_req_ready = m_fire & ~seq_req_valid & ref_first;
+  assign osc_req_ready = m_fire & ~seq_req_valid & ~ref_first;
+
+endmodule
