@@ -41,6 +41,7 @@ rtl/chn_timing.v ../rtl/chn_timing.v
 rtl/chn_timing_glob.v ../rtl/chn_timing_glob.v
 rtl/chn_timing_ready.v ../rtl/chn_timing_ready.v
 rtl/chn_timing_bank.v ../rtl/chn_timing_bank.v
+rtl/chn_timing_banks.v ../rtl/chn_timing_banks.v
 rtl/chn_timing_bus.v ../rtl/chn_timing_bus.v
 rtl/chn_timing_cnt.v ../rtl/chn_timing_cnt.v
 formal/chn_timing_fv.sv chn_timing_fv.sv
@@ -50,5 +51,6 @@ rtl/chn_timing.v
 rtl/chn_timing_glob.v
 rtl/chn_timing_ready.v
 rtl/chn_timing_bank.v
+rtl/chn_timing_banks.v
 rtl/chn_timing_bus.v
 rtl/chn_timing_cnt.v

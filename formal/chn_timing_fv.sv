@@ -694,26 +694,26 @@ module chn_timing_fv #(
       integer o;
       always @(posedge clk) begin
         if (rst_n && !init_q) begin
-          i_open : assert (dut.g_bank[gb].u_bank.bank_open == open_q[gb]);
+          i_open : assert (dut.u_banks.g_bank[gb].u_bank.bank_open == open_q[gb]);
           i_open_rfm : assert (!open_q[gb] || s_rfm[gb] >= t_rfmpb);
-          i_closing : assert (!dut.g_bank[gb].u_bank.bank_closing || !open_q[gb]);
-          i_act_rc : assert (covers(dut.g_bank[gb].u_bank.u_act.remain_q, x(s_act[gb]), x(t_rc)));
+          i_closing : assert (!dut.u_banks.g_bank[gb].u_bank.bank_closing || !open_q[gb]);
+          i_act_rc : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_act.remain_q, x(s_act[gb]), x(t_rc)));
           for (o = 0; o < NB; o = o + 1) begin
-            if (o != gb) assert (covers(dut.g_bank[gb].u_bank.u_act.remain_q, x(s_refpb[o]), x(t_pbr2act)));
+            if (o != gb) assert (covers(dut.u_banks.g_bank[gb].u_bank.u_act.remain_q, x(s_refpb[o]), x(t_pbr2act)));
           end
-          i_prech_pb : assert (covers(dut.g_bank[gb].u_bank.u_prech.remain_q, x(s_pre[gb]), x(t_rppb)));
-          i_prech_ab : assert (covers(dut.g_bank[gb].u_bank.u_prech.remain_q, x(s_prea), x(t_rpab)));
-          if (ap_closed_q[gb] && !dut.g_bank[gb].u_bank.bank_closing) begin
-            i_prech_rtp : assert (covers(dut.g_bank[gb].u_bank.u_prech.remain_q, x(s_rd[gb]), x(t_rtp) + x(t_rppb)));
-            i_prech_wr : assert (covers(dut.g_bank[gb].u_bank.u_prech.remain_q, x(s_wr[gb]), x(t_wrpre) + x(t_rppb)));
-            i_prech_ras : assert (covers(dut.g_bank[gb].u_bank.u_prech.remain_q, x(s_act[gb]), x(t_ras) + x(t_rppb)));
+          i_prech_pb : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_pre[gb]), x(t_rppb)));
+          i_prech_ab : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_prea), x(t_rpab)));
+          if (ap_closed_q[gb] && !dut.u_banks.g_bank[gb].u_bank.bank_closing) begin
+            i_prech_rtp : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_rd[gb]), x(t_rtp) + x(t_rppb)));
+            i_prech_wr : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_wr[gb]), x(t_wrpre) + x(t_rppb)));
+            i_prech_ras : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_act[gb]), x(t_ras) + x(t_rppb)));
           end
-          i_busy_rfm : assert (covers(dut.g_bank[gb].u_bank.u_busy.remain_q, x(s_rfm[gb]), x(t_rfmpb)));
-          i_busy_rfc : assert (covers(dut.g_bank[gb].u_bank.u_busy.remain_q, x(s_refpb[gb]), x(t_rfcpb)));
-          i_rcd : assert (covers(dut.g_bank[gb].u_bank.u_rcd.remain_q, x(s_act[gb]), x(t_rcd)));
-          i_pre_ras : assert (covers(dut.g_bank[gb].u_bank.u_pre.remain_q, x(s_act[gb]), x(t_ras)));
-          i_pre_rtp : assert (covers(dut.g_bank[gb].u_bank.u_pre.remain_q, x(s_rd[gb]), x(t_rtp)));
-          i_pre_wr : assert (covers(dut.g_bank[gb].u_bank.u_pre.remain_q, x(s_wr[gb]), x(t_wrpre)));
+          i_busy_rfm : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_busy.remain_q, x(s_rfm[gb]), x(t_rfmpb)));
+          i_busy_rfc : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_busy.remain_q, x(s_refpb[gb]), x(t_rfcpb)));
+          i_rcd : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_rcd.remain_q, x(s_act[gb]), x(t_rcd)));
+          i_pre_ras : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_pre.remain_q, x(s_act[gb]), x(t_ras)));
+          i_pre_rtp : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_pre.remain_q, x(s_rd[gb]), x(t_rtp)));
+          i_pre_wr : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_pre.remain_q, x(s_wr[gb]), x(t_wrpre)));
         end
       end
     end
@@ -723,15 +723,15 @@ module chn_timing_fv #(
         if (rst_n && !init_q) begin
           for (o = 0; o < NBG; o = o + 1) begin
             if (o == gb) begin
-              assert (covers(dut.g_bg[gb].u_rdbg.remain_q, x(s_rd_bg[o]), x(t_ccdl)));
-              assert (covers(dut.g_bg[gb].u_rdbg.remain_q, x(s_wr_bg[o]), x(t_wtrl)));
-              assert (covers(dut.g_bg[gb].u_wrbg.remain_q, x(s_wr_bg[o]), x(t_ccdl)));
+              assert (covers(dut.u_banks.g_bg[gb].u_rdbg.remain_q, x(s_rd_bg[o]), x(t_ccdl)));
+              assert (covers(dut.u_banks.g_bg[gb].u_rdbg.remain_q, x(s_wr_bg[o]), x(t_wtrl)));
+              assert (covers(dut.u_banks.g_bg[gb].u_wrbg.remain_q, x(s_wr_bg[o]), x(t_ccdl)));
             end else begin
-              assert (covers(dut.g_bg[gb].u_rdbg.remain_q, x(s_rd_bg[o]), x(t_ccds)));
-              assert (covers(dut.g_bg[gb].u_rdbg.remain_q, x(s_wr_bg[o]), x(t_wtrs)));
-              assert (covers(dut.g_bg[gb].u_wrbg.remain_q, x(s_wr_bg[o]), x(t_ccds)));
+              assert (covers(dut.u_banks.g_bg[gb].u_rdbg.remain_q, x(s_rd_bg[o]), x(t_ccds)));
+              assert (covers(dut.u_banks.g_bg[gb].u_rdbg.remain_q, x(s_wr_bg[o]), x(t_wtrs)));
+              assert (covers(dut.u_banks.g_bg[gb].u_wrbg.remain_q, x(s_wr_bg[o]), x(t_ccds)));
             end
-            assert (covers(dut.g_bg[gb].u_wrbg.remain_q, x(s_rd_bg[o]), x(t_rtw)));
+            assert (covers(dut.u_banks.g_bg[gb].u_wrbg.remain_q, x(s_rd_bg[o]), x(t_rtw)));
           end
         end
       end

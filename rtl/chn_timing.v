@@ -43,7 +43,6 @@ module chn_timing #(
   localparam integer TP_RDSPAN = CHN_TP_NUM;
   localparam integer TP_WRSPAN = CHN_TP_NUM + 1;
   localparam integer NV = CHN_TP_NUM + 2;
-  localparam integer NBS = 10;
 
   input wire clk;
   input wire rst_n;
@@ -174,7 +173,6 @@ module chn_timing #(
 
   integer i;
   genvar g;
-  genvar b;
 
   // Write the free set, swap on request
   always @(posedge clk or negedge rst_n) begin
@@ -399,71 +397,6 @@ module chn_timing #(
       .faw_rdy(faw_rdy)
   );
 
-  // Space column commands per bank group
-  generate
-    for (g = 0; g < NBG; g = g + 1) begin : g_bg
-      wire [1:0] same;
-      assign same[0] = (cmd_bank[CHN_BA_W+:CHN_BG_W] == g[CHN_BG_W-1:0]);
-      assign same[1] = (cmd_bank[CHN_BANK_W+CHN_BA_W+:CHN_BG_W] == g[CHN_BG_W-1:0]);
-
-      chn_timing_cnt #(
-          .NSRC(4),
-          .W(W)
-      ) u_rdbg (
-          .clk(clk),
-          .rst_n(rst_n),
-          .step(step),
-          .src_val0({
-            val0[CHN_TP_TWTRS*W+:W],
-            val0[CHN_TP_TWTRL*W+:W],
-            val0[CHN_TP_TCCDS*W+:W],
-            val0[CHN_TP_TCCDL*W+:W]
-          }),
-          .src_val1({
-            val1[CHN_TP_TWTRS*W+:W],
-            val1[CHN_TP_TWTRL*W+:W],
-            val1[CHN_TP_TCCDS*W+:W],
-            val1[CHN_TP_TCCDL*W+:W]
-          }),
-          .src_le0({
-            le0[2*CHN_TP_TWTRS+:2],
-            le0[2*CHN_TP_TWTRL+:2],
-            le0[2*CHN_TP_TCCDS+:2],
-            le0[2*CHN_TP_TCCDL+:2]
-          }),
-          .src_le1({
-            le1[2*CHN_TP_TWTRS+:2],
-            le1[2*CHN_TP_TWTRL+:2],
-            le1[2*CHN_TP_TCCDS+:2],
-            le1[2*CHN_TP_TCCDL+:2]
-          }),
-          .src_hit0({
-            hit_wr[0] & ~same[0], hit_wr[0] & same[0], hit_rd[0] & ~same[0], hit_rd[0] & same[0]
-          }),
-          .src_hit1({
-            hit_wr[1] & ~same[1], hit_wr[1] & same[1], hit_rd[1] & ~same[1], hit_rd[1] & same[1]
-          }),
-          .rdy_next(rdbg_rdy[2*g+:2])
-      );
-
-      chn_timing_cnt #(
-          .NSRC(3),
-          .W(W)
-      ) u_wrbg (
-          .clk(clk),
-          .rst_n(rst_n),
-          .step(step),
-          .src_val0({val0[CHN_TP_TRTW*W+:W], val0[CHN_TP_TCCDS*W+:W], val0[CHN_TP_TCCDL*W+:W]}),
-          .src_val1({val1[CHN_TP_TRTW*W+:W], val1[CHN_TP_TCCDS*W+:W], val1[CHN_TP_TCCDL*W+:W]}),
-          .src_le0({le0[2*CHN_TP_TRTW+:2], le0[2*CHN_TP_TCCDS+:2], le0[2*CHN_TP_TCCDL+:2]}),
-          .src_le1({le1[2*CHN_TP_TRTW+:2], le1[2*CHN_TP_TCCDS+:2], le1[2*CHN_TP_TCCDL+:2]}),
-          .src_hit0({hit_rd[0] | hit_mrr[0], hit_wr[0] & ~same[0], hit_wr[0] & same[0]}),
-          .src_hit1({hit_rd[1] | hit_mrr[1], hit_wr[1] & ~same[1], hit_wr[1] & same[1]}),
-          .rdy_next(wrbg_rdy[2*g+:2])
-      );
-    end
-  endgenerate
-
   // Data-bus slot maps at the device and at the DFI
   wire [1:0] dev_rd_rdy;
   wire [1:0] dev_wr_rdy;
@@ -532,115 +465,43 @@ module chn_timing #(
     end
   end
 
-  // Per-bank state and counters
-  wire [NBS*W-1:0] bank_val0 = {
-    val0[CHN_TP_TWRPRE*W+:W],
-    val0[CHN_TP_TRTP*W+:W],
-    val0[CHN_TP_TRAS*W+:W],
-    val0[CHN_TP_TRCD*W+:W],
-    val0[CHN_TP_TRFMPB*W+:W],
-    val0[CHN_TP_TRFCPB*W+:W],
-    val0[CHN_TP_TRPAB*W+:W],
-    val0[CHN_TP_TRPPB*W+:W],
-    val0[CHN_TP_TPBR2ACT*W+:W],
-    val0[CHN_TP_TRC*W+:W]
-  };
-  wire [NBS*W-1:0] bank_val1 = {
-    val1[CHN_TP_TWRPRE*W+:W],
-    val1[CHN_TP_TRTP*W+:W],
-    val1[CHN_TP_TRAS*W+:W],
-    val1[CHN_TP_TRCD*W+:W],
-    val1[CHN_TP_TRFMPB*W+:W],
-    val1[CHN_TP_TRFCPB*W+:W],
-    val1[CHN_TP_TRPAB*W+:W],
-    val1[CHN_TP_TRPPB*W+:W],
-    val1[CHN_TP_TPBR2ACT*W+:W],
-    val1[CHN_TP_TRC*W+:W]
-  };
-  wire [2*NBS-1:0] bank_le0 = {
-    le0[2*CHN_TP_TWRPRE+:2],
-    le0[2*CHN_TP_TRTP+:2],
-    le0[2*CHN_TP_TRAS+:2],
-    le0[2*CHN_TP_TRCD+:2],
-    le0[2*CHN_TP_TRFMPB+:2],
-    le0[2*CHN_TP_TRFCPB+:2],
-    le0[2*CHN_TP_TRPAB+:2],
-    le0[2*CHN_TP_TRPPB+:2],
-    le0[2*CHN_TP_TPBR2ACT+:2],
-    le0[2*CHN_TP_TRC+:2]
-  };
-  wire [2*NBS-1:0] bank_le1 = {
-    le1[2*CHN_TP_TWRPRE+:2],
-    le1[2*CHN_TP_TRTP+:2],
-    le1[2*CHN_TP_TRAS+:2],
-    le1[2*CHN_TP_TRCD+:2],
-    le1[2*CHN_TP_TRFMPB+:2],
-    le1[2*CHN_TP_TRFCPB+:2],
-    le1[2*CHN_TP_TRPAB+:2],
-    le1[2*CHN_TP_TRPPB+:2],
-    le1[2*CHN_TP_TPBR2ACT+:2],
-    le1[2*CHN_TP_TRC+:2]
-  };
-
-  // PREA against an internal precharge, by phase of each: {PREA phase, precharge phase}
-  wire [3:0] prea_wins = {
-    val1[CHN_TP_TRPAB*W+:W] >= val1[CHN_TP_TRPPB*W+:W],
-    val1[CHN_TP_TRPAB*W+:W] >= val0[CHN_TP_TRPPB*W+:W],
-    val0[CHN_TP_TRPAB*W+:W] >= val1[CHN_TP_TRPPB*W+:W],
-    val0[CHN_TP_TRPAB*W+:W] >= val0[CHN_TP_TRPPB*W+:W]
-  };
-
-  generate
-    for (b = 0; b < NB; b = b + 1) begin : g_bank
-      wire [1:0] a_rdy;
-      wire [1:0] pc_rdy;
-      wire [1:0] bz_rdy;
-      wire [1:0] rc_rdy;
-      wire [1:0] pr_rdy;
-
-      chn_timing_bank #(
-          .BANK_ID(b * BANK_STEP),
-          .W(W)
-      ) u_bank (
-          .clk(clk),
-          .rst_n(rst_n),
-          .step(step),
-          .rate_mask(rate_mask),
-          .cmd_v(cmd_v),
-          .cmd_code(cmd_code),
-          .cmd_bank(cmd_bank),
-          .cmd_row(cmd_row),
-          .cmd_ap(cmd_ap),
-          .val0(bank_val0),
-          .val1(bank_val1),
-          .le0(bank_le0),
-          .le1(bank_le1),
-          .prea_wins(prea_wins),
-          .bank_open(tm_bank_open[b]),
-          .bank_row(tm_bank_row[b*CHN_ROW_W+:CHN_ROW_W]),
-          .bank_closing(bank_closing[b]),
-          .open_next(open_next[b]),
-          .idle_next(idle_next[b]),
-          .closing_next(closing_next[b]),
-          .act_rdy(a_rdy),
-          .prech_rdy(pc_rdy),
-          .busy_rdy(bz_rdy),
-          .rcd_rdy(rc_rdy),
-          .pre_rdy(pr_rdy)
-      );
-
-      assign act_rdy[b] = a_rdy[0];
-      assign act_rdy[NB+b] = a_rdy[1];
-      assign prech_rdy[b] = pc_rdy[0];
-      assign prech_rdy[NB+b] = pc_rdy[1];
-      assign busy_rdy[b] = bz_rdy[0];
-      assign busy_rdy[NB+b] = bz_rdy[1];
-      assign rcd_rdy[b] = rc_rdy[0];
-      assign rcd_rdy[NB+b] = rc_rdy[1];
-      assign pre_rdy[b] = pr_rdy[0];
-      assign pre_rdy[NB+b] = pr_rdy[1];
-    end
-  endgenerate
+  // Per-bank and per-bank-group counters
+  chn_timing_banks #(
+      .NUM_BANKS(NB),
+      .BANK_STEP(BANK_STEP),
+      .NV(NV),
+      .W(W)
+  ) u_banks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .step(step),
+      .rate_mask(rate_mask),
+      .val0(val0),
+      .val1(val1),
+      .le0(le0),
+      .le1(le1),
+      .hit_rd(hit_rd),
+      .hit_wr(hit_wr),
+      .hit_mrr(hit_mrr),
+      .cmd_v(cmd_v),
+      .cmd_code(cmd_code),
+      .cmd_bank(cmd_bank),
+      .cmd_row(cmd_row),
+      .cmd_ap(cmd_ap),
+      .rdbg_rdy(rdbg_rdy),
+      .wrbg_rdy(wrbg_rdy),
+      .tm_bank_open(tm_bank_open),
+      .tm_bank_row(tm_bank_row),
+      .bank_closing(bank_closing),
+      .open_next(open_next),
+      .idle_next(idle_next),
+      .closing_next(closing_next),
+      .act_rdy(act_rdy),
+      .prech_rdy(prech_rdy),
+      .busy_rdy(busy_rdy),
+      .rcd_rdy(rcd_rdy),
+      .pre_rdy(pre_rdy)
+  );
 
   // WCK runs from CAS-WS until the idle time passes without data
   assign wck_stop = wck_on_q & tm_wck_synced & bus_empty_next & ~bus_lost_next & ~|hit_rd & ~|hit_wr &

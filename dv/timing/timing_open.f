@@ -2,6 +2,7 @@
 rtl/chn_timing_cnt.v
 rtl/chn_timing_bus.v
 rtl/chn_timing_bank.v
+rtl/chn_timing_banks.v
 rtl/chn_timing_glob.v
 rtl/chn_timing_ready.v
 rtl/chn_timing.v
