@@ -172,6 +172,7 @@ module chn_sched #(
   reg spill_q;
   reg [NB-1:0] touched_q;
   reg batch_wr_q;
+  reg [2:0] batch_wr_copy_q;
   reg [LEN_W-1:0] batch_len_q;
   reg [STALL_W-1:0] batch_stall_q;
   reg [BLOCK_W-1:0] batch_block_q;
@@ -255,6 +256,7 @@ module chn_sched #(
       .spill_q(spill_q),
       .touched_q(touched_q),
       .batch_wr_q(batch_wr_q),
+      .batch_wr_copy_q(batch_wr_copy_q),
       .batch_v(batch_v),
       .last_bg_q(last_bg_q),
       .last_bg_v_q(last_bg_v_q),
@@ -397,6 +399,7 @@ module chn_sched #(
       spill_q <= 1'b0;
       touched_q <= {NB{1'b0}};
       batch_wr_q <= 1'b0;
+      batch_wr_copy_q <= 3'b000;
       batch_len_q <= {LEN_W{1'b0}};
       batch_stall_q <= {STALL_W{1'b0}};
       batch_block_q <= {BLOCK_W{1'b0}};
@@ -413,6 +416,7 @@ module chn_sched #(
       touched_q <= touched_d;
       if (to_write || to_read) begin
         batch_wr_q <= ~batch_wr_q;
+        batch_wr_copy_q <= ~batch_wr_copy_q;
         batch_len_q <= {LEN_W{1'b0}};
         batch_stall_q <= {STALL_W{1'b0}};
         batch_block_q <= {BLOCK_W{1'b0}};
