@@ -27,6 +27,7 @@ rtl/chn_queue.v
 rtl/chn_admit_side.v
 rtl/chn_admit.v
 rtl/chn_sched_stage1.v
+rtl/chn_sched_global.v
 rtl/chn_sched.v
 rtl/chn_cmdq_ctrl.v
 rtl/chn_cmdq_wdata.v
@@ -34,6 +35,7 @@ rtl/chn_cmdq.v
 rtl/chn_timing_cnt.v
 rtl/chn_timing_bus.v
 rtl/chn_timing_bank.v
+rtl/chn_timing_banks.v
 rtl/chn_timing_glob.v
 rtl/chn_timing_ready.v
 rtl/chn_timing.v
