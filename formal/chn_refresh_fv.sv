@@ -8,7 +8,8 @@ module chn_refresh_fv #(
     parameter integer PERIOD_MIN = 24,
     parameter integer MARGIN = 2,
     parameter integer LIMIT_MIN = 1,
-    parameter integer LIMIT_MAX = 15
+    parameter integer LIMIT_MAX = 15,
+    parameter integer TICK_LEMMA = 0
 ) (
     clk,
     rst_n,
@@ -249,11 +250,67 @@ module chn_refresh_fv #(
     assume (wait_swap_q < SWAP_MAX);
   end
 
+  // Tick spacing. The debt proofs replace the interval counter by a free value and assume
+  // these two bounds on the ticks, which the tick proofs show on the real counter. The first
+  // counts cycles since the last tick. The second weighs each cycle by the MR4 rate, in
+  // sixteenths of the shortest period, because a faster rate keeps the part of the interval
+  // that has passed and a slower one stretches the rest.
+  localparam integer PROGRESS_MIN = 16 * (PERIOD_MIN - 1);
+  localparam integer PROGRESS_MAX = 16 * PERIOD_MIN;
+  wire [2:0] code_now = dut.code_now;
+  wire [2:0] rank = (code_now <= 3'd1) ? 3'd0 : (code_now >= 3'd5) ? 3'd4 : code_now - 3'd1;
+  wire [4:0] weight = 5'd1 << rank;
+  reg  [2:0] rank_q;
+  reg  [7:0] since_tick_q;
+  reg  [9:0] progress_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_q <= 3'd2;
+      since_tick_q <= PERIOD_MIN;
+      progress_q <= 10'd0;
+    end else begin
+      rank_q <= rank;
+      if (dut.tick) since_tick_q <= 8'd1;
+      else if (since_tick_q < PERIOD_MIN) since_tick_q <= since_tick_q + 8'd1;
+      if (dut.tick) progress_q <= 10'd0;
+      else if (progress_q < PROGRESS_MAX) progress_q <= progress_q + {5'd0, weight};
+    end
+  end
+
+  generate
+    if (TICK_LEMMA) begin : g_tick_lemma
+      // Relate the counter to both bounds: its count weighed by the rate of this cycle and of
+      // the one before, and its period to the rate of the cycle before
+      wire [17:0] count = dut.tick_count_q;
+      wire [17:0] period = dut.period_q;
+      wire [17:0] period_then = {cfg_interval, 2'b00} >> rank_q;
+      wire [22:0] count_now = {5'd0, count} << rank;
+      wire [22:0] count_then = {5'd0, count} << rank_q;
+      always @(posedge clk) begin
+        if (rst_n) begin
+          a_tick_spacing : assert (!dut.tick || since_tick_q >= PERIOD_MIN);
+          a_tick_progress : assert (!dut.tick || progress_q >= PROGRESS_MIN);
+          a_count_since : assert (since_tick_q >= PERIOD_MIN || count < since_tick_q);
+          a_count_now : assert (progress_q >= PROGRESS_MAX || count_now <= progress_q);
+          a_count_then : assert (progress_q >= PROGRESS_MAX || count_then <= progress_q);
+          a_period : assert (period == 18'd0 || period == period_then);
+        end
+      end
+    end else begin : g_tick_bound
+      always @(*) begin
+        if (rst_n && dut.tick) begin
+          assume (since_tick_q >= PERIOD_MIN);
+          assume (progress_q >= PROGRESS_MIN);
+        end
+      end
+    end
+  endgenerate
+
   wire signed [6:0] debt = dut.debt_q;
 
   // Debt never passes its limit
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !TICK_LEMMA) begin
       a_debt_limit : assert (debt <= $signed({3'b000, cfg_limit}));
       a_debt_status : assert (ref_debt <= cfg_limit);
     end
