@@ -531,3 +531,36 @@ run plants the failing case and must be caught.
        before the hold.
      - Top-level test ``top_mixed_large_a`` (all read data returns; the run
        stays a known failure for its refresh debt)
+   * - DR45
+     - After the refresh manager gained the all-bank fallback, the debt
+       restart and the registered activation count, the refresh proof at
+       DEBT_LIMIT 2 to 15 timed out at its 30-minute limit in ``make formal``
+       in CI, where it shares the machine, and the proof at DEBT_LIMIT 1 took
+       about 20 minutes there. PDR had to relate an 18-bit interval count to
+       a period scaled by the MR4 code, over every debt value.
+     - medium
+     - The debt proofs cut the interval counter, its period, the MR4 timer and
+       the activation counters to free values and assume two tick bounds in
+       their place, the shortest interval between ticks and the same interval
+       weighed by the MR4 code. Two tick proofs show both bounds on the real
+       counter, and the bound checker checks them at the programmed interval.
+       Every property, DEBT_LIMIT range and interval range is kept, and the
+       proofs stay unbounded. The Formal proofs section gives the settings.
+     - Proofs ``refresh``, ``refresh_limit2``, ``refresh_tick`` and
+       ``refresh_tick_limit2``. Channel test ``channel_refresh_debt`` and
+       every top-level test (tick bounds in ``chn_refresh_formal_chk``)
+   * - DR46
+     - DEBT_LIMIT 1, per-bank refresh, and tXSR plus tZQLAT longer than
+       REF_INTERVAL / 4, so the switch's self-refresh room is two intervals.
+       The sequencer enters self-refresh at a debt of zero, two ticks fall
+       between the exit and the swap, and the debt reaches 2. The refresh
+       proofs pass because their harness lets at most one tick fall in that
+       window, which a room of one interval gives.
+     - high
+     - The Formal proofs section states the refresh proofs' assumptions on
+       the sequencer, so that the debt at self-refresh entry plus the ticks
+       before the swap must stay within DEBT_LIMIT. The sequencer must keep
+       to that rule at a DEBT_LIMIT below its room as well, which is a fix
+       in the sequencer.
+     - Top-level test ``top_switch_debt_limit_pb`` (a known failure until
+       the sequencer keeps the rule)

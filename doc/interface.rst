@@ -2871,6 +2871,95 @@ The bound checker states the same properties for every reorder slot and every
 line at once. Several writes to one line may be outstanding in the simulator,
 and the writes held for each line must then equal its outstanding writes.
 
+Refresh debt
+~~~~~~~~~~~~
+
+The refresh proofs show that the debt of the refresh manager never exceeds
+DEBT_LIMIT, and that the debt it reports to the sequencer and the status
+registers never does either, from reset on, with and without a frequency
+switch through self-refresh. The proofs are unbounded. The debt proofs use
+property-directed reachability (PDR), and the tick proofs below use
+k-induction in 3 steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - DEBT_LIMIT
+     - Shortest interval
+     - Grant within
+     - Wake within
+     - Swap within
+   * - ``refresh``
+     - 1
+     - 24 cycles
+     - 4 cycles
+     - 4 cycles
+     - 16 cycles
+   * - ``refresh_limit2``
+     - 2 to 15
+     - 12 cycles
+     - 2 cycles
+     - 2 cycles
+     - 4 cycles
+
+The shortest interval is REF_INTERVAL / 4, the interval at the fastest MR4
+code, and the proof takes every REF_INTERVAL from four times the table's
+value up to the largest that the register holds. Every other refresh setting
+(ENABLE, PER_BANK, MR4_EN, RFM_EN, CREDIT, MR4_INTERVAL and the RAA fields)
+is an arbitrary value, and every setting is fixed after reset. MR4 reads
+return any code at any time, and initialization completes at any time, once.
+The harness models its environment as follows:
+
+- The scheduler grants a refresh request within the table's grant bound, on
+  phase 0, with no other command on that phase. Other traffic issues no
+  refresh or RFM, and an ACT only in the active state, to a bank that is
+  closed and that the refresh manager does not block.
+- The power manager takes only legal power-state steps, and enters
+  self-refresh with every bank closed. It enters power-down only with no
+  refresh due and no switch armed, and self-refresh outside a switch only
+  with no urgent refresh in the cycle before. It wakes the device from
+  power-down within the table's wake bound once refresh is due.
+- The switch sequencer arms and swaps only with the device active. While a
+  switch is armed, it enters self-refresh once, with a reported debt of at
+  most DEBT_LIMIT - 2, or 0 when DEBT_LIMIT is 2 or less. No ACT issues from
+  that entry to the swap. The device stays active from the self-refresh exit
+  to the swap, and the swap comes within the table's swap bound of the exit.
+  That bound is shorter than the shortest interval, so at most one tick falls
+  between the exit and the swap. The drain and preparation inputs (the switch
+  holding the power state, the queues empty and the active copy empty) take
+  any value in any cycle.
+
+The debt proofs do not run the interval counter. Its count and period are cut
+to free values, and the harness assumes two bounds on the ticks in their
+place. A tick comes at least the shortest interval after the previous one.
+When each cycle is weighed by its MR4 code (1 for codes 000 and 001, then 2,
+4 and 8, up to 16 for codes 101 to 111), the weights since the previous tick
+add up to at least 16 times the shortest interval less one. The second bound
+holds because a faster code keeps the part of the interval that has passed
+and a slower code lengthens the rest. The tick proofs (``refresh_tick`` and
+``refresh_tick_limit2``) show both bounds on the real counter at each debt
+proof's settings, with invariants that relate the count to the cycles since
+the last tick, the weighed count to the weights added up, and the period to
+the interval and the code of the cycle before. The MR4 timer and the
+activation counters are also cut to free values, because they only decide
+when an MR4 read or an RFM is wanted and which banks an ACT may not open. A
+cut register can take every value that the real one takes, so the proofs
+hold for the refresh manager as built.
+
+The top-level test ``top_switch_debt_limit_pb`` lies outside the switch
+assumptions above. It runs DEBT_LIMIT 1 with a self-refresh room of two
+intervals, because tXSR plus tZQLAT spans more than REF_INTERVAL / 4. The
+sequencer can leave no room below a debt of zero, so it enters self-refresh
+at zero, and two ticks fall between the exit and the swap, which takes the
+debt to 2. The proofs allow one tick in that window, which is what a room of
+one interval gives. Together the assumptions require the debt at self-refresh
+entry plus the ticks that can fall before the swap to stay within
+DEBT_LIMIT, and the sequencer must keep to that rule at every DEBT_LIMIT.
+The cover run, on the real counter at the settings of ``refresh_limit2``,
+reaches a debt at a limit above 2 and a switch whose self-refresh exit
+finds the debt above the sequencer's threshold.
+
 Checkers in the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2889,7 +2978,8 @@ of ``dv/checkers/``.
    * - Queue swap loses and duplicates nothing
      - ``chn_cmdq_formal_chk``
      - ``cmdq_formal_chk``, ``channel_formal_chk`` and every top-level test
-   * - Refresh debt within its limit
+   * - Refresh debt within its limit, and the tick bounds at the programmed
+       REF_INTERVAL
      - ``chn_refresh_formal_chk``
      - ``channel_refresh_debt`` and every top-level test
    * - Bucket counts within their burst size
