@@ -246,11 +246,24 @@ module chn_refresh #(
     end
   endfunction
 
-  wire [1:0] fast_shift = rate_shift(code_now);
-  wire signed [DEBT_W-1:0] urgent_s = cfg_per_bank ? limit_s - $signed(
-      {5'd0, fast_shift}
-  ) : limit_s;
-  wire fallback = cfg_per_bank & ((fast_shift != 2'd0) | (debt_q > limit_s));
+  // Give the urgent threshold and the fallback for a debt and an MR4 code
+  function [DEBT_W:0] urgency;
+    input per_bank;
+    input signed [DEBT_W-1:0] limit;
+    input signed [DEBT_W-1:0] debt;
+    input [2:0] code;
+    reg [1:0] shift;
+    reg signed [DEBT_W-1:0] threshold;
+    begin
+      shift = rate_shift(code);
+      threshold = per_bank ? limit - $signed({5'd0, shift}) : limit;
+      urgency = {per_bank & ((shift != 2'd0) | (debt > limit)), threshold};
+    end
+  endfunction
+
+  wire [DEBT_W:0] urgency_q = urgency(cfg_per_bank, limit_s, debt_q, code_now);
+  wire signed [DEBT_W-1:0] urgent_s = $signed(urgency_q[DEBT_W-1:0]);
+  wire fallback = urgency_q[DEBT_W];
   wire mandatory = cfg_enable & init_done & (debt_q >= urgent_s);
   wire debt_pos = debt_q > 7'sd0;
   wire near_limit = debt_q >= urgent_s - 7'sd1;
@@ -541,10 +554,9 @@ module chn_refresh #(
   // pushed out by page hits. Registered from the next debt and MR4 code, so it matches
   // mand_banks.
   wire [2:0] code_d = ~cfg_mr4_en ? MR4_NOMINAL : mr4_data_in ? mrr_data[2:0] : mr4_code_q;
-  wire [1:0] shift_d = rate_shift(code_d);
-  wire signed [DEBT_W-1:0] urgent_d = cfg_per_bank ? limit_s - $signed({5'd0, shift_d}) : limit_s;
-  wire mandatory_d = cfg_enable & init_done & (debt_d >= urgent_d);
-  wire fallback_d = cfg_per_bank & ((shift_d != 2'd0) | (debt_d > limit_s));
+  wire [DEBT_W:0] urgency_d = urgency(cfg_per_bank, limit_s, debt_d, code_d);
+  wire mandatory_d = cfg_enable & init_done & (debt_d >= $signed(urgency_d[DEBT_W-1:0]));
+  wire fallback_d = urgency_d[DEBT_W];
   integer n;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
