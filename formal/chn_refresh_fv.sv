@@ -9,7 +9,7 @@ module chn_refresh_fv #(
     parameter integer MARGIN = 2,
     parameter integer LIMIT_MIN = 1,
     parameter integer LIMIT_MAX = 15,
-    parameter integer TICK_LEMMA = 0
+    parameter integer TICK_BOUND = 1
 ) (
     clk,
     rst_n,
@@ -251,10 +251,10 @@ module chn_refresh_fv #(
   end
 
   // Tick spacing. The debt proofs replace the interval counter by a free value and assume
-  // these two bounds on the ticks, which the tick proofs show on the real counter. The first
-  // counts cycles since the last tick. The second weighs each cycle by the MR4 rate, in
-  // sixteenths of the shortest period, because a faster rate keeps the part of the interval
-  // that has passed and a slower one stretches the rest.
+  // these two bounds on the ticks (TICK_BOUND 1), which the tick proofs show on the real counter
+  // (TICK_BOUND 2). The first counts cycles since the last tick. The second weighs each cycle by
+  // the MR4 rate, in sixteenths of the shortest period, because a faster rate keeps the part of
+  // the interval that has passed and a slower one stretches the rest.
   localparam integer PROGRESS_MIN = 16 * (PERIOD_MIN - 1);
   localparam integer PROGRESS_MAX = 16 * PERIOD_MIN;
   wire [2:0] code_now = dut.code_now;
@@ -278,7 +278,7 @@ module chn_refresh_fv #(
   end
 
   generate
-    if (TICK_LEMMA) begin : g_tick_lemma
+    if (TICK_BOUND == 2) begin : g_tick_lemma
       // Relate the counter to both bounds: its count weighed by the rate of this cycle and of
       // the one before, and its period to the rate of the cycle before
       wire [17:0] count = dut.tick_count_q;
@@ -296,7 +296,7 @@ module chn_refresh_fv #(
           a_period : assert (period == 18'd0 || period == period_then);
         end
       end
-    end else begin : g_tick_bound
+    end else if (TICK_BOUND == 1) begin : g_tick_bound
       always @(*) begin
         if (rst_n && dut.tick) begin
           assume (since_tick_q >= PERIOD_MIN);
@@ -310,7 +310,7 @@ module chn_refresh_fv #(
 
   // Debt never passes its limit
   always @(posedge clk) begin
-    if (rst_n && !TICK_LEMMA) begin
+    if (rst_n && TICK_BOUND != 2) begin
       a_debt_limit : assert (debt <= $signed({3'b000, cfg_limit}));
       a_debt_status : assert (ref_debt <= cfg_limit);
     end
