@@ -58,37 +58,41 @@ module chn_refresh_fv #(
   wire ref_urgent;
   wire mr4_wake;
   wire mr4_alarm;
+  wire ref_refab_issued;
+  wire ref_refpb_issued;
   reg [NB-1:0] bank_open_q;
   wire [2*CHN_CD_W-1:0] iss_cd;
 
   chn_refresh #(
       .NUM_BANKS(NB)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg_ref      (cfg_ref),
-      .init_done    (init_done),
-      .sw_armed     (sw_armed),
-      .sw_own_power (sw_own_power),
-      .pstate       (pstate),
-      .q_empty      (q_empty),
-      .active_empty (active_empty),
-      .iss_cd       (iss_cd),
-      .tm_bank_open (bank_open_q),
-      .mrr_valid    (mrr_valid),
-      .mrr_tag      (mrr_tag),
-      .mrr_data     (mrr_data),
-      .ref_req_valid(ref_req_valid),
-      .ref_req_cd   (ref_req_cd),
-      .ref_req_ready(ref_req_ready),
-      .ref_block_act(ref_block_act),
-      .ref_block_col(ref_block_col),
-      .ref_due      (ref_due),
-      .ref_clear    (ref_clear),
-      .ref_debt     (ref_debt),
-      .ref_urgent   (ref_urgent),
-      .mr4_wake     (mr4_wake),
-      .mr4_alarm    (mr4_alarm)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_ref         (cfg_ref),
+      .init_done       (init_done),
+      .sw_armed        (sw_armed),
+      .sw_own_power    (sw_own_power),
+      .pstate          (pstate),
+      .q_empty         (q_empty),
+      .active_empty    (active_empty),
+      .iss_cd          (iss_cd),
+      .tm_bank_open    (bank_open_q),
+      .mrr_valid       (mrr_valid),
+      .mrr_tag         (mrr_tag),
+      .mrr_data        (mrr_data),
+      .ref_req_valid   (ref_req_valid),
+      .ref_req_cd      (ref_req_cd),
+      .ref_req_ready   (ref_req_ready),
+      .ref_block_act   (ref_block_act),
+      .ref_block_col   (ref_block_col),
+      .ref_due         (ref_due),
+      .ref_clear       (ref_clear),
+      .ref_debt        (ref_debt),
+      .ref_urgent      (ref_urgent),
+      .mr4_wake        (mr4_wake),
+      .mr4_alarm       (mr4_alarm),
+      .ref_refab_issued(ref_refab_issued),
+      .ref_refpb_issued(ref_refpb_issued)
   );
 
   // Start in reset

@@ -27,7 +27,9 @@ module chn_refresh #(
     ref_debt,
     ref_urgent,
     mr4_wake,
-    mr4_alarm
+    mr4_alarm,
+    ref_refab_issued,
+    ref_refpb_issued
 );
 
   `include "chn_defs.vh"
@@ -61,6 +63,8 @@ module chn_refresh #(
   output wire ref_urgent;
   output wire mr4_wake;
   output wire mr4_alarm;
+  output wire ref_refab_issued;
+  output wire ref_refpb_issued;
 
   localparam integer NB = NUM_BANKS;
   localparam integer BI_W = (NB > 1) ? $clog2(NB) : 1;
@@ -155,6 +159,8 @@ module chn_refresh #(
   assign rfm_hit = rfm_ph[0] | rfm_ph[1];
   assign refab_seen = |refab_ph;
   assign refpb_count = {1'b0, refpb_any_ph[0]} + {1'b0, refpb_any_ph[1]};
+  assign ref_refab_issued = refab_seen;
+  assign ref_refpb_issued = |refpb_any_ph;
 
   // Scale the interval by the MR4 rate, nominal while MR4 reads are off
   reg [2:0] mr4_code_q;

@@ -43,6 +43,8 @@ module tb_refresh;
   wire ref_urgent;
   wire mr4_wake;
   wire mr4_alarm;
+  wire ref_refab_issued;
+  wire ref_refpb_issued;
 
   chn_refresh #(
       .NUM_BANKS(NB)
@@ -71,7 +73,9 @@ module tb_refresh;
       .ref_debt(ref_debt),
       .ref_urgent(ref_urgent),
       .mr4_wake(mr4_wake),
-      .mr4_alarm(mr4_alarm)
+      .mr4_alarm(mr4_alarm),
+      .ref_refab_issued(ref_refab_issued),
+      .ref_refpb_issued(ref_refpb_issued)
   );
 
   integer errors = 0;
@@ -123,6 +127,29 @@ module tb_refresh;
   integer refab_pb_count = 0;
   wire signed [6:0] debt_now = u_dut.debt_q;
 
+
+  // Check the issued REFAB and REFPB flags against the command on either phase
+  integer n_flag_refab = 0;
+  integer n_flag_refpb = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic refab_expected;
+      logic refpb_expected;
+      refab_expected = 1'b0;
+      refpb_expected = 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        if (iss_cd[p*CHN_CD_W+CHN_CD_V]) begin
+          if (iss_cd[p*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB) refab_expected = 1'b1;
+          if (iss_cd[p*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFPB) refpb_expected = 1'b1;
+        end
+      end
+      if (ref_refab_issued !== refab_expected || ref_refpb_issued !== refpb_expected) begin
+        fail("issued REFAB or REFPB flag differs from the command path");
+      end
+      n_flag_refab += ref_refab_issued;
+      n_flag_refpb += ref_refpb_issued;
+    end
+  end
 
   // Issue path: the accepted request on phase 0, a traffic command on phase 1, in the same cycle
   reg cand_valid = 1'b0;
@@ -529,6 +556,12 @@ module tb_refresh;
     traffic = 0;
     q_empty = 1'b1;
     repeat (400) @(posedge clk);
+
+    if (n_flag_refab != n_ref || n_flag_refpb != n_refpb) begin
+      fail($sformatf("issued flags counted %0d REFAB, %0d REFPB", n_flag_refab, n_flag_refpb));
+    end else begin
+      $display("[%0d] issued flags: %0d REFAB and %0d REFPB", cyc, n_flag_refab, n_flag_refpb);
+    end
 
     if (errors == 0) begin
       $display("PASS tb_refresh");
