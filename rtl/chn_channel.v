@@ -469,7 +469,9 @@ module chn_channel #(
       .ref_debt(ref_debt),
       .ref_urgent(ref_urgent),
       .mr4_wake(mr4_wake),
-      .mr4_alarm(mr4_alarm)
+      .mr4_alarm(mr4_alarm),
+      .ref_refab_issued(refab_issued),
+      .ref_refpb_issued(refpb_issued)
   );
 
   // Power manager
@@ -515,10 +517,6 @@ module chn_channel #(
   assign banks_open = |tm_bank_open;
   assign data_busy = |tm_data_slots;
   assign bus_slots = tm_data_slots;
-  assign refab_issued = (iss_cd[CHN_CD_V] & (iss_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB)) |
-      (iss_cd[CHN_CD_W+CHN_CD_V] & (iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB));
-  assign refpb_issued = (iss_cd[CHN_CD_V] & (iss_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFPB)) |
-      (iss_cd[CHN_CD_W+CHN_CD_V] & (iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFPB));
   assign busy = q_busy | ~tm_bus_idle;
   assign queue_occ = q_count;
   assign hs_timeout = phy_hs_timeout | lp_timeout;
