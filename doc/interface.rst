@@ -2978,8 +2978,8 @@ of ``dv/checkers/``.
    * - Queue swap loses and duplicates nothing
      - ``chn_cmdq_formal_chk``
      - ``cmdq_formal_chk``, ``channel_formal_chk`` and every top-level test
-   * - Refresh debt within its limit, and the tick bounds at the programmed
-       REF_INTERVAL
+   * - Refresh debt within its limit, and the tick bounds with the tick
+       proofs' invariants at the programmed REF_INTERVAL
      - ``chn_refresh_formal_chk``
      - ``channel_refresh_debt`` and every top-level test
    * - Bucket counts within their burst size

@@ -11,7 +11,9 @@ module chn_refresh_formal_chk #(
     input logic [6:0] debt_q,
     input logic [3:0] ref_debt,
     input logic tick,
-    input logic [2:0] code_now
+    input logic [2:0] code_now,
+    input logic [17:0] tick_count_q,
+    input logic [17:0] period_q
 );
 
   wire [3:0] limit = cfg_ref[LIMIT_POS+:4];
@@ -61,6 +63,31 @@ module chn_refresh_formal_chk #(
     end
   end
 
+  // Invariants of the tick proofs, which relate the counter to the bounds
+  logic [2:0] rank_prev;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rank_prev <= 3'd2;
+    else rank_prev <= rank;
+  end
+  wire [22:0] count_now = {5'd0, tick_count_q} << rank;
+  wire [22:0] count_then = {5'd0, tick_count_q} << rank_prev;
+  wire [17:0] period_then = {interval, 2'b00} >> rank_prev;
+
+  a_count_since :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (counting && stable_cfg) |-> int'(tick_count_q) < since_tick)
+  else $error("refresh: interval count ahead of the cycles since the last tick");
+
+  a_count_weighed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (counting && stable_cfg) |-> (int'(count_now) <= progress && int'(count_then) <= progress))
+  else $error("refresh: weighed interval count ahead of the weighed cycles");
+
+  a_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stable_cfg |-> (period_q == '0 || period_q == period_then))
+  else $error("refresh: period does not follow the interval and the MR4 code");
+
   a_tick_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
     (tick && counting && stable_cfg) |-> since_tick >= quarter)
@@ -84,5 +111,7 @@ bind chn_refresh chn_refresh_formal_chk #(
     .debt_q(debt_q),
     .ref_debt(ref_debt),
     .tick(tick),
-    .code_now(code_now)
+    .code_now(code_now),
+    .tick_count_q(tick_count_q),
+    .period_q(period_q)
 );
