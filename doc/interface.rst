@@ -2922,13 +2922,13 @@ The harness models its environment as follows:
   power-down within the table's wake bound once refresh is due.
 - The switch sequencer arms and swaps only with the device active. While a
   switch is armed, it enters self-refresh once, with a reported debt of at
-  most DEBT_LIMIT - 2, or 0 when DEBT_LIMIT is 2 or less. No ACT issues from
-  that entry to the swap. The device stays active from the self-refresh exit
-  to the swap, and the swap comes within the table's swap bound of the exit.
-  That bound is shorter than the shortest interval, so at most one tick falls
-  between the exit and the swap. The drain and preparation inputs (the switch
-  holding the power state, the queues empty and the active copy empty) take
-  any value in any cycle.
+  most DEBT_LIMIT - 1. No ACT issues from that entry to the swap. The device
+  stays active from the self-refresh exit to the swap, and the swap comes
+  within the table's swap bound of the exit. That bound is shorter than the
+  shortest interval, so at most one tick falls between the exit and the
+  swap. This is the sequencer's rule for a self-refresh room of one interval.
+  The drain and preparation inputs (the switch holding the power state, the
+  queues empty and the active copy empty) take any value in any cycle.
 
 The debt proofs do not run the interval counter. Its count and period are cut
 to free values, and the harness assumes two bounds on the ticks in their
@@ -2957,8 +2957,8 @@ one interval gives. Together the assumptions require the debt at self-refresh
 entry plus the ticks that can fall before the swap to stay within
 DEBT_LIMIT, and the sequencer must keep to that rule at every DEBT_LIMIT.
 The cover run, on the real counter at the settings of ``refresh_limit2``,
-reaches a debt at a limit above 2 and a switch whose self-refresh exit
-finds the debt above the sequencer's threshold.
+reaches a debt at a limit above 2, and a switch that enters self-refresh at
+a debt of at most DEBT_LIMIT - 2 and finds a higher debt after the exit.
 
 Checkers in the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~

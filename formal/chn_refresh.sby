@@ -36,7 +36,7 @@ prove_limit1: read_slang -I rtl/include rtl/chn_refresh.v formal/chn_refresh_fv.
 prove_limit2: read_slang -I rtl/include rtl/chn_refresh.v formal/chn_refresh_fv.sv --top chn_refresh_fv -G LIMIT_MIN=2 -G PERIOD_MIN=12 -G GRANT_MAX=2 -G WAKE_MAX=2 -G SWAP_MAX=4
 tick_limit1: read_slang -I rtl/include rtl/chn_refresh.v formal/chn_refresh_fv.sv --top chn_refresh_fv -G LIMIT_MAX=1 -G TICK_BOUND=2
 tick_limit2: read_slang -I rtl/include rtl/chn_refresh.v formal/chn_refresh_fv.sv --top chn_refresh_fv -G LIMIT_MIN=2 -G PERIOD_MIN=12 -G GRANT_MAX=2 -G WAKE_MAX=2 -G SWAP_MAX=4 -G TICK_BOUND=2
-cover: read_slang -I rtl/include rtl/chn_refresh.v formal/chn_refresh_fv.sv --top chn_refresh_fv -G LIMIT_MIN=2 -G PERIOD_MIN=12 -G GRANT_MAX=2 -G WAKE_MAX=2 -G SWAP_MAX=4 -G TICK_BOUND=0
+cover: read_slang -I rtl/include rtl/chn_refresh.v formal/chn_refresh_fv.sv --top chn_refresh_fv -G LIMIT_MIN=2 -G PERIOD_MIN=12 -G GRANT_MAX=2 -G WAKE_MAX=2 -G SWAP_MAX=4 -G TICK_BOUND=0 -G MARGIN=2
 prep -top chn_refresh_fv
 prove_limit1: flatten
 prove_limit1: cutpoint w:dut.tick_count_q w:dut.period_q w:dut.mr4_count_q w:dut.raa_q w:dut.rfm_need_q w:dut.raa_block_q w:dut.raa_edge_q

@@ -6,7 +6,7 @@ module chn_refresh_fv #(
     parameter integer WAKE_MAX = 4,
     parameter integer SWAP_MAX = 16,
     parameter integer PERIOD_MIN = 24,
-    parameter integer MARGIN = 2,
+    parameter integer MARGIN = 1,
     parameter integer LIMIT_MIN = 1,
     parameter integer LIMIT_MAX = 15,
     parameter integer TICK_BOUND = 1
