@@ -41,6 +41,7 @@ rtl/chn_phy_if.v
 rtl/chn_refresh.v
 rtl/chn_power.v
 rtl/chn_switch_chan.v
+rtl/chn_switch_times.v
 rtl/chn_switch.v
 rtl/chn_channel.v
 rtl/chn_dmc.v

@@ -135,36 +135,6 @@ module chn_switch #(
   wire [CHN_CR_DEBT_W-1:0] cfg_limit = cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W];
   wire cfg_ref_enable = cfg_ref[CHN_CR_ENABLE];
   wire cfg_per_bank = cfg_ref[CHN_CR_PER_BANK];
-  wire [15:0] cfg_hs_timeout = cfg_phy[CHN_CY_HS_TIMEOUT+:16];
-
-  // Convert a CK count of a rate into controller cycles
-  function automatic [CYC_W-1:0] ck_to_cycles;
-    input [CHN_TP_W-1:0] ck;
-    input [CHN_RATE_W-1:0] rate;
-    begin
-      case (rate)
-        CHN_RATE_6400: ck_to_cycles = ({2'b00, ck} + 1'b1) >> 1;
-        CHN_RATE_3200: ck_to_cycles = {2'b00, ck};
-        default: ck_to_cycles = {1'b0, ck, 1'b0};
-      endcase
-    end
-  endfunction
-
-  // Cycles to load into the wait counter so that the next command issues exactly a CK count after
-  // the one just issued. The slack is the pipeline from the load to that command, and one cycle
-  // more is kept at 6400, where the command just issued may sit on phase 1.
-  function automatic [CYC_W-1:0] wait_load;
-    input [CHN_TP_W-1:0] ck;
-    input [CHN_RATE_W-1:0] rate;
-    input phase_margin;
-    input [1:0] slack;
-    reg [CYC_W-1:0] full;
-    begin
-      full = ck_to_cycles(ck, rate) + {{(CYC_W - 1) {1'b0}}, phase_margin};
-      wait_load = (full > {{(CYC_W - 2) {1'b0}}, slack}) ? full - {{(CYC_W - 2) {1'b0}}, slack} :
-          {CYC_W{1'b0}};
-    end
-  endfunction
 
   reg [ST_W-1:0] state_q;
   reg init_mode_q;
@@ -183,22 +153,7 @@ module chn_switch #(
   reg [CHN_TP_IDX_W-1:0] tp_idx_q;
   reg [CHN_MR_IDX_W-1:0] mr_idx_q;
   reg [16:0] mr_entry_q;
-  reg [NC-1:0] hs_low_q;
-  reg [15:0] hs_timer_q;
-  reg hs_timeout_q;
   reg parity_q;
-
-  // Captured timing parameters of the profile being loaded
-  reg [CHN_TP_W-1:0] tp_xsr_q;
-  reg [CHN_TP_W-1:0] tp_zqlat_q;
-  reg [CHN_TP_W-1:0] tp_fc_q;
-  reg [CHN_TP_W-1:0] tp_zqcal_q;
-
-  // Refresh times of the profile being loaded and of the active set
-  reg [CHN_TP_W-1:0] tp_rfcab_q;
-  reg [CHN_TP_W-1:0] tp_rfcpb_q;
-  reg [CHN_TP_W-1:0] act_rfcab_q;
-  reg [CHN_TP_W-1:0] act_rfcpb_q;
 
   // Timing-set write stage
   reg tset_en_q;
@@ -307,22 +262,48 @@ module chn_switch #(
   wire step_gate = ((state_q != ST_SRX) && (state_q != ST_ZQLATCH)) ||
       (slot_ok && ((state_q != ST_SRX) || fc_done));
 
-  // A command issued at 6400 may sit on phase 1, so a wait that starts there keeps one cycle
-  // more. The FSP-OP write goes out at the old rate, SRX and ZQLATCH at the target rate.
-  wire fast_margin = (rate_q == CHN_RATE_6400);
-  wire target_margin = (target_q == CHN_RATE_6400);
-
   // DFI handshake progress
-  wire [NC-1:0] hs_done = hs_low_q & dfi_init_complete;
+  wire [NC-1:0] hs_done;
   wire hs_wait = (state_q == ST_INIT_DFI) || (state_q == ST_FREQ);
+
+  // Exit and refresh times of the loaded and active sets
+  wire [CYC_W-1:0] zqcal_wait;
+  wire [CYC_W-1:0] fc_wait;
+  wire [CYC_W-1:0] xsr_wait;
+  wire [CYC_W-1:0] zqlat_wait;
+  wire [CYC_W-1:0] exit_window;
+  wire [CYC_W-1:0] rfcab_cycles;
+  wire [CYC_W-1:0] rfcpb_cycles;
+  wire [CYC_W-1:0] rfc_cycles = cfg_per_bank ? rfcpb_cycles : rfcab_cycles;
+
+  chn_switch_times #(
+      .NUM_CH(NC)
+  ) u_times (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_en(state_q == ST_LOAD),
+      .load_idx(tp_idx_q),
+      .load_data(prof_tp_data),
+      .swap(sw_swap),
+      .rate(rate_q),
+      .target(target_q),
+      .zqcal_wait(zqcal_wait),
+      .fc_wait(fc_wait),
+      .xsr_wait(xsr_wait),
+      .zqlat_wait(zqlat_wait),
+      .exit_window(exit_window),
+      .rfcab_cycles(rfcab_cycles),
+      .rfcpb_cycles(rfcpb_cycles),
+      .hs_limit(cfg_phy[CHN_CY_HS_TIMEOUT+:16]),
+      .hs_wait(hs_wait),
+      .hs_start(init_start_q),
+      .dfi_init_complete(dfi_init_complete),
+      .hs_done(hs_done),
+      .hs_timeout(hs_timeout)
+  );
 
   // Margin arithmetic
   wire [CYC_W-1:0] interval_min = {2'b00, cfg_interval} >> 2;
-  wire [CYC_W-1:0] exit_window = ck_to_cycles(
-      tp_xsr_q, target_q
-  ) + ck_to_cycles(
-      tp_zqlat_q, target_q
-  );
   wire margin_full = (margin_q == {MARGIN_W{1'b1}});
   wire margin_end = (margin_rem_q == {CYC_W{1'b0}}) | margin_full;
 
@@ -354,15 +335,6 @@ module chn_switch #(
       tp_idx_q <= {CHN_TP_IDX_W{1'b0}};
       mr_idx_q <= {CHN_MR_IDX_W{1'b0}};
       mr_entry_q <= 17'd0;
-      hs_low_q <= {NC{1'b0}};
-      tp_xsr_q <= {CHN_TP_W{1'b0}};
-      tp_zqlat_q <= {CHN_TP_W{1'b0}};
-      tp_fc_q <= {CHN_TP_W{1'b0}};
-      tp_zqcal_q <= {CHN_TP_W{1'b0}};
-      tp_rfcab_q <= {CHN_TP_W{1'b0}};
-      tp_rfcpb_q <= {CHN_TP_W{1'b0}};
-      act_rfcab_q <= {CHN_TP_W{1'b0}};
-      act_rfcpb_q <= {CHN_TP_W{1'b0}};
       tset_en_q <= 1'b0;
       tset_idx_q <= {CHN_TP_IDX_W{1'b0}};
       tset_data_q <= {CHN_TP_W{1'b0}};
@@ -378,13 +350,6 @@ module chn_switch #(
     end else begin
       done_q <= 1'b0;
       tset_en_q <= 1'b0;
-
-      // Record handshake progress
-      if (!hs_wait || !init_start_q) begin
-        hs_low_q <= {NC{1'b0}};
-      end else begin
-        hs_low_q <= hs_low_q | ~dfi_init_complete;
-      end
 
       // Count down waits
       if (wait_q != {WAIT_W{1'b0}}) begin
@@ -445,18 +410,9 @@ module chn_switch #(
 
         // Copy one timing parameter per cycle into the free set
         ST_LOAD: begin
-          tset_en_q   <= 1'b1;
-          tset_idx_q  <= tp_idx_q;
+          tset_en_q <= 1'b1;
+          tset_idx_q <= tp_idx_q;
           tset_data_q <= prof_tp_data;
-          case (tp_idx_q)
-            CHN_TP_TXSR[CHN_TP_IDX_W-1:0]: tp_xsr_q <= prof_tp_data;
-            CHN_TP_TZQLAT[CHN_TP_IDX_W-1:0]: tp_zqlat_q <= prof_tp_data;
-            CHN_TP_TFC[CHN_TP_IDX_W-1:0]: tp_fc_q <= prof_tp_data;
-            CHN_TP_TZQCAL[CHN_TP_IDX_W-1:0]: tp_zqcal_q <= prof_tp_data;
-            CHN_TP_TRFCAB[CHN_TP_IDX_W-1:0]: tp_rfcab_q <= prof_tp_data;
-            CHN_TP_TRFCPB[CHN_TP_IDX_W-1:0]: tp_rfcpb_q <= prof_tp_data;
-            default: ;
-          endcase
           tp_idx_q <= tp_idx_q + 1'b1;
           if (tp_idx_q == TP_LAST) begin
             if (init_mode_q) begin
@@ -473,8 +429,6 @@ module chn_switch #(
         ST_INIT_SWAP: begin
           if (!tset_en_q) begin
             rate_q <= target_q;
-            act_rfcab_q <= tp_rfcab_q;
-            act_rfcpb_q <= tp_rfcpb_q;
             mr_pass_q <= 1'b0;
             state_q <= ST_MR16;
           end
@@ -526,7 +480,7 @@ module chn_switch #(
 
         ST_ZQSTART: begin
           if (step_done) begin
-            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, ck_to_cycles(tp_zqcal_q, rate_q)};
+            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, zqcal_wait};
             state_q <= ST_ZQCAL;
           end
         end
@@ -616,7 +570,7 @@ module chn_switch #(
 
         ST_FSP: begin
           if (step_done) begin
-            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, wait_load(tp_fc_q, target_q, fast_margin, 2'd1)};
+            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, fc_wait};
             state_q <= ST_FREQ;
           end
         end
@@ -636,9 +590,7 @@ module chn_switch #(
 
         ST_SRX: begin
           if (step_done) begin
-            wait_q <= {
-              {(WAIT_W - CYC_W) {1'b0}}, wait_load(tp_xsr_q, target_q, target_margin, 2'd2)
-            };
+            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, xsr_wait};
             state_q <= ST_XSR;
           end
         end
@@ -651,9 +603,7 @@ module chn_switch #(
 
         ST_ZQLATCH: begin
           if (step_done) begin
-            wait_q <= {
-              {(WAIT_W - CYC_W) {1'b0}}, wait_load(tp_zqlat_q, target_q, target_margin, 2'd3)
-            };
+            wait_q  <= {{(WAIT_W - CYC_W) {1'b0}}, zqlat_wait};
             state_q <= ST_ZQLAT;
           end
         end
@@ -667,8 +617,6 @@ module chn_switch #(
 
         ST_SWAP: begin
           rate_q <= target_q;
-          act_rfcab_q <= tp_rfcab_q;
-          act_rfcpb_q <= tp_rfcpb_q;
           fsp_q <= ~fsp_q;
           armed_q <= 1'b0;
           own_q <= 1'b0;
@@ -681,11 +629,6 @@ module chn_switch #(
       endcase
     end
   end
-
-  // Refresh times of the active set
-  wire [CYC_W-1:0] rfcab_cycles = ck_to_cycles(act_rfcab_q, rate_q);
-  wire [CYC_W-1:0] rfcpb_cycles = ck_to_cycles(act_rfcpb_q, rate_q);
-  wire [CYC_W-1:0] rfc_cycles = cfg_per_bank ? rfcpb_cycles : rfcab_cycles;
 
   // Per-channel commands, preparation refreshes and blackout meter
   chn_switch_chan #(
@@ -723,23 +666,12 @@ module chn_switch #(
       .bo_count(bo_count)
   );
 
-  // Flag a PHY handshake that does not answer
+  // Alternate command cycles at 1600
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hs_timer_q <= 16'd0;
-      hs_timeout_q <= 1'b0;
       parity_q <= 1'b0;
     end else begin
       parity_q <= ~parity_q;
-      if (!hs_wait) begin
-        hs_timer_q   <= 16'd0;
-        hs_timeout_q <= 1'b0;
-      end else if (hs_timer_q != 16'hFFFF) begin
-        hs_timer_q <= hs_timer_q + 1'b1;
-      end
-      if (hs_wait && cfg_hs_timeout != 16'd0 && hs_timer_q >= cfg_hs_timeout) begin
-        hs_timeout_q <= 1'b1;
-      end
     end
   end
 
@@ -760,7 +692,6 @@ module chn_switch #(
   assign cur_rate = rate_q;
   assign sw_done = done_q;
   assign sw_blackout = blackout_q;
-  assign hs_timeout = hs_timeout_q;
   // An initialization waiting for its profiles shows as a held request to the boot rate
   wire init_hold = (state_q == ST_INIT_HOLD) || (state_q == ST_INIT_FSP1) ||
       ((state_q == ST_INIT_WAIT) && !committed[boot_prof_q]);

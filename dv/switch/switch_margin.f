@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/chn_switch.v
 rtl/chn_switch_chan.v
+rtl/chn_switch_times.v
 dv/checkers/chn_switch_chk.sv
 dv/switch/chn_switch_margin_chk.sv
 dv/switch/tb_switch.sv
