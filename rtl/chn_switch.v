@@ -122,6 +122,8 @@ module chn_switch #(
   localparam integer WAIT_W = 20;
   localparam integer CYC_W = CHN_TP_W + 2;
   localparam integer MARGIN_W = CHN_CR_DEBT_W;
+  localparam integer LEVEL_W = 8;
+  localparam signed [LEVEL_W-1:0] LEVEL_MAX = 127;
 
   localparam integer TP_LAST_NUM = CHN_TP_NUM - 1;
   localparam [CHN_TP_IDX_W-1:0] TP_LAST = TP_LAST_NUM[CHN_TP_IDX_W-1:0];
@@ -135,6 +137,8 @@ module chn_switch #(
   wire [CHN_CR_DEBT_W-1:0] cfg_limit = cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W];
   wire cfg_ref_enable = cfg_ref[CHN_CR_ENABLE];
   wire cfg_per_bank = cfg_ref[CHN_CR_PER_BANK];
+  wire cfg_mr4_en = cfg_ref[CHN_CR_MR4_EN];
+  wire [CHN_CR_DEBT_W-1:0] cfg_credit = cfg_ref[CHN_CR_CREDIT+:CHN_CR_DEBT_W];
 
   reg [ST_W-1:0] state_q;
   reg init_mode_q;
@@ -163,7 +167,8 @@ module chn_switch #(
   // Refresh margin for the switch
   reg [CYC_W-1:0] margin_rem_q;
   reg [MARGIN_W-1:0] margin_q;
-  reg [CHN_CR_DEBT_W-1:0] debt_thr_q;
+  reg signed [LEVEL_W-1:0] sre_thr_q;
+  reg signed [LEVEL_W-1:0] pay_thr_q;
 
   // Switch requests
   reg req_pend_q;
@@ -303,7 +308,11 @@ module chn_switch #(
   );
 
   // Margin arithmetic
-  wire [CYC_W-1:0] interval_min = {2'b00, cfg_interval} >> 2;
+  wire [CYC_W-1:0] interval_min = cfg_mr4_en ? ({2'b00, cfg_interval} >> 2) : {2'b00, cfg_interval};
+  wire signed [LEVEL_W-1:0] limit_level = $signed({{(LEVEL_W - CHN_CR_DEBT_W) {1'b0}}, cfg_limit});
+  wire signed [LEVEL_W-1:0] margin_level = $signed({{(LEVEL_W - MARGIN_W) {1'b0}}, margin_q});
+  wire signed [LEVEL_W-1:0] sre_level = limit_level - margin_level;
+  wire signed [LEVEL_W-1:0] pay_level = sre_level - 2;
   wire margin_full = (margin_q == {MARGIN_W{1'b1}});
   wire margin_end = (margin_rem_q == {CYC_W{1'b0}}) | margin_full;
 
@@ -340,7 +349,8 @@ module chn_switch #(
       tset_data_q <= {CHN_TP_W{1'b0}};
       margin_rem_q <= {CYC_W{1'b0}};
       margin_q <= {MARGIN_W{1'b0}};
-      debt_thr_q <= {CHN_CR_DEBT_W{1'b0}};
+      sre_thr_q <= {LEVEL_W{1'b0}};
+      pay_thr_q <= {LEVEL_W{1'b0}};
       req_pend_q <= 1'b0;
       req_target_q <= CHN_RATE_6400;
       armed_q <= 1'b0;
@@ -525,8 +535,8 @@ module chn_switch #(
           end
         end
 
-        // Count the refresh ticks that can fall from self-refresh exit to the swap (tXSR plus
-        // tZQLAT) at the fastest MR4 rate, rounded up and at least one
+        // Count the refresh ticks that can fall from self-refresh exit to the first refresh after
+        // the swap, at the shortest interval that MR4_EN allows, rounded up and at least one
         ST_MARGIN: begin
           if (margin_q == {MARGIN_W{1'b0}} && margin_rem_q == {CYC_W{1'b0}}) begin
             margin_rem_q <= exit_window;
@@ -535,9 +545,11 @@ module chn_switch #(
               margin_q <= {MARGIN_W{1'b1}};
             end
           end else if (margin_end) begin
-            debt_thr_q <= (cfg_limit > margin_q) ? cfg_limit - margin_q : {CHN_CR_DEBT_W{1'b0}};
+            sre_thr_q <= sre_level;
+            pay_thr_q <= (pay_level < 0) ? pay_level : {LEVEL_W{1'b0}};
             if (!cfg_ref_enable) begin
-              debt_thr_q <= {CHN_CR_DEBT_W{1'b1}};
+              sre_thr_q <= LEVEL_MAX;
+              pay_thr_q <= LEVEL_MAX;
             end
             state_q <= ST_MR16;
           end else if (margin_rem_q > interval_min) begin
@@ -642,7 +654,14 @@ module chn_switch #(
       .uniform_need(step_need),
       .step_ma(step_ma),
       .step_op(step_op),
-      .debt_thr(debt_thr_q),
+      .per_bank(cfg_per_bank),
+      .credit(cfg_credit),
+      .ref_enable(cfg_ref_enable),
+      .interval(cfg_interval),
+      .mr4_en(cfg_mr4_en),
+      .init_done(init_done_q),
+      .sre_thr(sre_thr_q),
+      .pay_thr(pay_thr_q),
       .rfcab_cycles(rfcab_cycles),
       .rfcpb_cycles(rfcpb_cycles),
       .rfc_cycles(rfc_cycles),

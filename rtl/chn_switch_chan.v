@@ -11,7 +11,14 @@ module chn_switch_chan #(
     uniform_need,
     step_ma,
     step_op,
-    debt_thr,
+    per_bank,
+    credit,
+    ref_enable,
+    interval,
+    mr4_en,
+    init_done,
+    sre_thr,
+    pay_thr,
     rfcab_cycles,
     rfcpb_cycles,
     rfc_cycles,
@@ -41,6 +48,7 @@ module chn_switch_chan #(
 
   localparam integer NC = NUM_CH;
   localparam integer CYC_W = CHN_TP_W + 2;
+  localparam integer LEVEL_W = 8;
 
   input wire clk;
   input wire rst_n;
@@ -50,7 +58,14 @@ module chn_switch_chan #(
   input wire [NC-1:0] uniform_need;
   input wire [CHN_MA_W-1:0] step_ma;
   input wire [CHN_OP_W-1:0] step_op;
-  input wire [CHN_CR_DEBT_W-1:0] debt_thr;
+  input wire per_bank;
+  input wire [CHN_CR_DEBT_W-1:0] credit;
+  input wire ref_enable;
+  input wire [CHN_CR_INTERVAL_W-1:0] interval;
+  input wire mr4_en;
+  input wire init_done;
+  input wire [LEVEL_W-1:0] sre_thr;
+  input wire [LEVEL_W-1:0] pay_thr;
   input wire [CYC_W-1:0] rfcab_cycles;
   input wire [CYC_W-1:0] rfcpb_cycles;
   input wire [CYC_W-1:0] rfc_cycles;
@@ -87,20 +102,77 @@ module chn_switch_chan #(
   reg [NC-1:0] bo_mand_q;
   reg [NC*CYC_W-1:0] bo_rfc_q;
 
-  // Per-channel views
+  // The refresh manager restarts the debt at zero while refresh is off and when its unit changes
+  reg per_bank_q;
+  reg [CHN_CR_INTERVAL_W-1:0] interval_q;
+  reg debt_restart_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      per_bank_q <= 1'b0;
+      interval_q <= {CHN_CR_INTERVAL_W{1'b0}};
+      debt_restart_q <= 1'b1;
+    end else begin
+      per_bank_q <= per_bank;
+      interval_q <= interval;
+      debt_restart_q <= !ref_enable || !init_done || (per_bank != per_bank_q) ||
+          (interval != interval_q);
+    end
+  end
+
+  // Shortest spacing of refresh ticks, which MR4 reads may scale down to a quarter
+  wire [CHN_CR_INTERVAL_W-1:0] quarter = interval >> 2;
+  wire [CHN_CR_INTERVAL_W-1:0] period = !mr4_en ? interval :
+      (quarter != {CHN_CR_INTERVAL_W{1'b0}}) ? quarter :
+      {{(CHN_CR_INTERVAL_W - 1) {1'b0}}, interval != {CHN_CR_INTERVAL_W{1'b0}}};
+
+  // Per-channel views. The preparation owes a refresh while the debt may lie above its floor.
+  // The drain pulls refresh in between the last requests while the debt may lie less than two
+  // ticks below the self-refresh threshold, because no refresh that is not mandatory starts once
+  // the active copy has emptied, and a refresh that turns urgent after the last data lands in
+  // the blackout. Below zero, a REFAB is pulled in only while the debt stays within CREDIT, and
+  // with PER_BANK set, where it pays a whole round, only from a debt of minus 2 or more.
+  localparam signed [LEVEL_W-1:0] ROUND_FLOOR = -3;
+  wire signed [LEVEL_W-1:0] credit_floor = -$signed({{(LEVEL_W - CHN_CR_DEBT_W) {1'b0}}, credit});
+  wire signed [LEVEL_W-1:0] pay_floor = pay_thr;
+  wire signed [LEVEL_W-1:0] sre_floor = sre_thr;
   wire [NC-1:0] ch_active;
   wire [NC-1:0] ch_sr;
-  wire [NC-1:0] ch_debt_zero;
+  wire [NC-1:0] ch_pay_owed;
+  wire [NC-1:0] ch_pull_owed;
   wire [NC-1:0] ch_debt_ok;
   genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_view
       wire [CHN_PST_W-1:0] pst = ch_pstate[c*CHN_PST_W+:CHN_PST_W];
-      wire [CHN_CR_DEBT_W-1:0] debt = ch_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W];
+      wire [LEVEL_W-1:0] upper;
+      wire [LEVEL_W-1:0] lower;
+      wire signed [LEVEL_W-1:0] upper_level = upper;
+      wire signed [LEVEL_W-1:0] lower_level = lower;
+      wire within_credit = per_bank ? (lower_level > ROUND_FLOOR) : (lower_level > credit_floor);
+
+      chn_switch_debt #(
+          .LEVEL_W(LEVEL_W)
+      ) u_debt (
+          .clk(clk),
+          .rst_n(rst_n),
+          .restart(debt_restart_q),
+          .per_bank(per_bank),
+          .steady(!mr4_en),
+          .period(period),
+          .frozen((pst == CHN_PST_SR) || (pst == CHN_PST_SRPD) || (pst == CHN_PST_DS)),
+          .debt(ch_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W]),
+          .refab_issued(ch_refab_issued[c]),
+          .refpb_issued(ch_refpb_issued[c]),
+          .upper(upper),
+          .lower(lower)
+      );
+
       assign ch_active[c] = (pst == CHN_PST_ACTIVE);
       assign ch_sr[c] = (pst == CHN_PST_SR);
-      assign ch_debt_zero[c] = (debt == {CHN_CR_DEBT_W{1'b0}});
-      assign ch_debt_ok[c] = (debt <= debt_thr);
+      assign ch_pay_owed[c] = (upper_level > pay_floor) && ((upper_level > 0) || within_credit);
+      assign ch_pull_owed[c] = (upper_level > sre_floor - 2) && (upper_level <= 0) && within_credit;
+      assign ch_debt_ok[c] = (upper_level <= sre_floor);
     end
   endgenerate
 
@@ -119,11 +191,13 @@ module chn_switch_chan #(
         // PREA of the sequencer
         ST_PAY: begin
           step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = ch_banks_closed[i] ? CHN_CMD_REFAB : CHN_CMD_PREA;
-          step_need[i] = ~ch_debt_zero[i] & ch_ref_clear[i];
+          step_need[i] = ch_pay_owed[i] & ch_ref_clear[i];
         end
         // Banks still closing by auto-precharge need no PREA, whose tCMDPD would delay SRE
         ST_DRAIN: begin
-          if (ch_banks_open[i]) begin
+          if (!ch_active_empty[i]) begin
+            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = ch_banks_closed[i] ? CHN_CMD_REFAB : CHN_CMD_PREA;
+          end else if (ch_banks_open[i]) begin
             step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_PREA;
           end else if (!ch_debt_ok[i]) begin
             step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_REFAB;
@@ -131,6 +205,9 @@ module chn_switch_chan #(
             step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_SRE;
           end
           step_need[i] = ~ch_sr[i] & ~sre_q[i] & ch_active_empty[i] & ch_ref_clear[i];
+          if (!ch_active_empty[i]) begin
+            step_need[i] = ch_pull_owed[i] & ch_ref_clear[i];
+          end
           if (step_cmd[i*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_SRE) begin
             step_need[i] = step_need[i] & ~ch_data_busy[i];
           end
@@ -231,7 +308,7 @@ module chn_switch_chan #(
   end
 
   // Hold the scheduler's column commands and ACTs on a channel whose PREA or REFAB of the
-  // preparation has waited eight cycles, until that REFAB has issued. Page hits would otherwise
+  // preparation or of the drain's pull-in has waited eight cycles, until that REFAB has issued. Page hits would otherwise
   // keep the PREA back until the queue runs dry, and the debt would be paid after the last data.
   // After three holds that an urgent refresh has ended, no hold is taken before the REFAB,
   // because urgent REFPBs that fall due faster than tRFCpb keep the PREA back and would
@@ -249,7 +326,8 @@ module chn_switch_chan #(
 
   always @(*) begin
     for (h = 0; h < NC; h = h + 1) begin
-      pay_owed[h] = (state == ST_PAY) & step_need[h];
+      pay_owed[h] = ((state == ST_PAY) || ((state == ST_DRAIN) && !ch_active_empty[h])) &
+          step_need[h];
       pay_ref_fire[h] = cmd_fire[h] & (step_cmd[h*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_REFAB);
     end
   end
@@ -262,7 +340,7 @@ module chn_switch_chan #(
     end else begin
       for (h = 0; h < NC; h = h + 1) begin
         // Count the holds that an urgent refresh ended
-        if ((state != ST_PAY) || pay_ref_fire[h]) begin
+        if (((state != ST_PAY) && (state != ST_DRAIN)) || pay_ref_fire[h]) begin
           hold_ends_q[h*HOLD_ENDS_W+:HOLD_ENDS_W] <= {HOLD_ENDS_W{1'b0}};
         end else if (hold_q[h] && !pay_owed[h] &&
                      (hold_ends_q[h*HOLD_ENDS_W+:HOLD_ENDS_W] != HOLD_ENDS_MAX)) begin
@@ -335,7 +413,7 @@ module chn_switch_chan #(
   assign step_done = &(cmd_done_q | cmd_fire | ~step_need);
   // The debt is paid and its last refresh is over, so that its tRFC does not fall inside the
   // blackout
-  assign pay_done = (&ch_debt_zero) & ~(|settle_q) & ~(|pay_rfc_run);
+  assign pay_done = ~(|ch_pay_owed) & ~(|settle_q) & ~(|pay_rfc_run);
   assign drain_done = (&(ch_sr | sre_q | sre_fire)) & ~(|settle_q);
   assign seq_hold = hold_q;
   assign bo_count = bo_count_q;

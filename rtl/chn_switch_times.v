@@ -138,8 +138,14 @@ module chn_switch_times #(
   assign xsr_wait = wait_load(tp_xsr_q, target, target_margin, 2'd2);
   assign zqlat_wait = wait_load(tp_zqlat_q, target, target_margin, 2'd3);
 
-  // Self-refresh exit to the swap at the target rate
-  assign exit_window = ck_to_cycles(tp_xsr_q, target) + ck_to_cycles(tp_zqlat_q, target);
+  // Self-refresh exit to the first refresh after the swap at the target rate. The slack covers
+  // the command slots of the exit steps and the refresh manager's restart after the swap.
+  localparam [CYC_W-1:0] EXIT_SLACK = 16;
+  assign exit_window = ck_to_cycles(
+      tp_xsr_q, target
+  ) + ck_to_cycles(
+      tp_zqlat_q, target
+  ) + EXIT_SLACK;
 
   // Refresh times of the active set
   assign rfcab_cycles = ck_to_cycles(act_rfcab_q, rate);

@@ -22,6 +22,7 @@ module chn_switch_margin_chk #(
   `include "chn_regs.vh"
 
   localparam integer NC = NUM_CH;
+  localparam integer EXIT_SLACK = 16;
 
   input wire clk;
   input wire rst_n;
@@ -62,20 +63,21 @@ module chn_switch_margin_chk #(
   end
 
   // A REFAB of the drain is due only while the debt leaves no room for the refresh intervals
-  // at the fastest MR4 scale that can pass from self-refresh exit to the swap, at least one.
-  // The room is rounded up, which checks the drain at the lower of the two debts that a
-  // rounding of the count could give.
+  // that can pass from self-refresh exit to the first refresh after the swap, at the shortest
+  // spacing that MR4_EN allows, at least one. The room is rounded up, which checks the drain at
+  // the lower of the two debts that a rounding of the count could give.
   always @(posedge clk) begin
-    integer quarter;
+    integer spacing;
     integer window;
     integer room;
     integer limit;
     integer debt;
     if (rst_n && sw_armed && cfg_ref[CHN_CR_ENABLE]) begin
-      quarter = cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W] / 4;
+      spacing = cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W];
+      if (cfg_ref[CHN_CR_MR4_EN]) spacing = spacing / 4;
       limit = cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W];
-      window = cycles(xsr_ck, load_rate) + cycles(zqlat_ck, load_rate);
-      room = (quarter == 0) ? 1 : (window + quarter - 1) / quarter;
+      window = cycles(xsr_ck, load_rate) + cycles(zqlat_ck, load_rate) + EXIT_SLACK;
+      room = (spacing == 0) ? 1 : (window + spacing - 1) / spacing;
       if (room < 1) room = 1;
       for (int c = 0; c < NC; c++) begin
         logic [CHN_CD_W-1:0] cd;
