@@ -531,3 +531,39 @@ run plants the failing case and must be caught.
        before the hold.
      - Top-level test ``top_mixed_large_a`` (all read data returns; the run
        stays a known failure for its refresh debt)
+   * - DR41
+     - With DEBT_LIMIT 1 and per-bank refresh every 100 cycles, the room for
+       the intervals from self-refresh exit to the swap is larger than
+       DEBT_LIMIT. The sequencer paid the debt only down to zero, because the
+       refresh manager reports no debt below zero, and the debt reached 2
+       between self-refresh exit and the swap.
+     - high
+     - The sequencer follows each channel's debt below zero from the reported
+       debt, the refresh commands on the channel and REF_INTERVAL, and enters
+       self-refresh only at or below DEBT_LIMIT minus the room. It pulls
+       refresh in during the preparation down to two below that threshold,
+       within CREDIT with all-bank refresh. The room is counted at
+       REF_INTERVAL with MR4_EN clear, and up to the first refresh after the
+       swap.
+     - Top-level tests ``top_switch_debt_limit_pb``,
+       ``top_switch_debt_limit_ab`` and ``top_switch_debt_limit_small``
+       (device debt at most 1 at DEBT_LIMIT 1). Switch unit test (drain
+       refresh only without room)
+   * - DR42
+     - With DEBT_LIMIT 1, a drain of about 1,000 cycles spans several refresh
+       intervals. An interval that ends between the last data and
+       self-refresh entry makes a refresh urgent, and its tRFCab lands in the
+       blackout: 462 cycles against 373 with all-bank refresh.
+     - medium
+     - While requests remain in the active copy, the sequencer also pulls
+       refresh in, between the requests, whenever one more interval could
+       leave the debt less than two below the self-refresh threshold. With
+       MR4_EN clear, once the sequencer has seen the debt rise, it knows when
+       each interval ends, and this holds for a drain of any length. With
+       MR4_EN set it cannot tell when intervals end below zero, so a drain
+       that outlasts the pull-in that CREDIT allows can still end with an
+       urgent refresh. The pull-in lengthens the drain at DEBT_LIMIT 1
+       (1,000 to about 2,500 cycles in these runs).
+     - Top-level tests ``top_switch_debt_limit_ab``,
+       ``top_switch_debt_limit_pb`` and ``top_switch_debt_limit_small``
+       (blackouts within budget)

@@ -1809,7 +1809,8 @@ commands lower it as follows.
 While traffic is pending the refresh manager postpones refresh until the
 refresh becomes urgent, which is at DEBT_LIMIT unless the fallback below
 applies. When the channel is idle it pulls refresh in, down to a debt of
-minus CREDIT, or down to zero while a frequency switch prepares. CREDIT limits
+minus CREDIT, or down to zero while a frequency switch prepares, where the
+sequencer pulls in further (see Frequency switch). CREDIT limits
 only the pull-in. A REFAB with PER_BANK set can take the debt below minus
 CREDIT, and the refresh manager then pulls nothing in until the debt has
 risen above minus CREDIT. While the device is in self-refresh (SR, SRPD or
@@ -2136,27 +2137,41 @@ both channels from the start of the preparation to the swap.
    time. The target timing set is loaded into the free slot of each timing
    engine. MR16 selects the set point that is not in operation as FSP-WR, and
    the target profile's mode registers are written to it between traffic.
-   Refresh is pulled in until the debt of each channel is zero, and an urgent
+   Refresh is pulled in until the debt of each channel is zero or below, and
+   at least two below the self-refresh threshold of step 4, and an urgent
    refresh goes first. The sequencer pays the debt with a PREA, when a bank is
-   open, and then REFAB commands. Once its PREA or REFAB has waited 8 cycles on
-   a channel, the scheduler issues no new column command or ACT there until
-   that REFAB has issued, so the debt is paid between the queued requests and
-   not after the last of them. An urgent refresh ends the hold, and once urgent
-   refreshes have ended it three times, no hold is taken on that channel before
-   that REFAB. The preparation ends once the last refresh issued on each
-   channel, by the sequencer or by the refresh manager, is over, tRFCab of the
-   active timing set after a REFAB and tRFCpb after a REFPB.
+   open, and then REFAB commands. Below zero it pulls in only while the debt
+   stays at or above minus CREDIT with PER_BANK clear, and with PER_BANK set,
+   where a REFAB pays a whole round, only from a debt of minus 2 or more. Once
+   its PREA or REFAB has waited 8 cycles on a channel, the scheduler issues no
+   new column command or ACT there until that REFAB has issued, so the debt is
+   paid between the queued requests and not after the last of them. An
+   urgent refresh ends the hold, and once urgent refreshes have ended it three
+   times, no hold is taken on that channel before that REFAB. The
+   preparation ends once the last refresh issued on each channel, by the
+   sequencer or by the refresh manager, is over, tRFCab of the active timing
+   set after a REFAB and tRFCpb after a REFPB.
 2. Arm. Admission moves to the shadow copies.
 3. Drain. The active copies issue until they are empty. Each bank is closed
    by auto-precharge on its last queued access, or precharged as soon as no
    queued work remains for it. A refresh that becomes mandatory is issued
    first. A refresh that is not mandatory starts only while the channel's
-   active copy still holds requests, never after it has emptied.
+   active copy still holds requests, never after it has emptied. While
+   requests remain, the sequencer pulls refresh in as in the preparation,
+   within the same bounds, whenever the debt can be zero or below but less
+   than two below the self-refresh threshold, so that no refresh turns urgent
+   between the last data and self-refresh entry.
 4. Self-refresh entry on both channels, once the banks are closed, the last
-   data transfer is over and the debt of each channel leaves room for the
-   refresh intervals that can pass from self-refresh exit to the swap. That
-   room is the number of intervals at the fastest MR4 scale (REF_INTERVAL / 4)
-   that fit in tXSR plus tZQLAT, and at least one. A PREA is issued only
+   data transfer is over and the debt of each channel is at most the
+   self-refresh threshold, DEBT_LIMIT minus the room. The room is the number
+   of refresh intervals that fit in tXSR plus tZQLAT of the new profile plus
+   16 cycles, rounded up and at least one, at REF_INTERVAL with MR4_EN clear
+   and at REF_INTERVAL / 4, the shortest interval that MR4 reads can give,
+   with MR4_EN set. It counts the intervals that can end from self-refresh
+   exit to the first refresh after the swap, and the 16 cycles cover the
+   command slots of the exit and the restart of refresh after the swap. The
+   threshold is below zero where DEBT_LIMIT is smaller than the room. A
+   channel whose debt is above it gets a REFAB first. A PREA is issued only
    for a bank that is left open. Banks that close by auto-precharge need
    none, so SRE goes on the first cycle the timing parameters allow (tRPpb
    after the last auto-precharge and tCMDPD after the last command).
@@ -2176,6 +2191,26 @@ both channels from the start of the preparation to the swap.
    queues may issue from that cycle. The shadow copy becomes the active copy,
    the new timing set becomes active and STATUS.RATE changes. INT_STATUS.SWITCH_DONE is set,
    CNT_SWITCHES counts up and CNT_BLACKOUT_MAX is updated.
+
+The debt never exceeds DEBT_LIMIT across a switch, at every setting. The
+refresh manager reports the debt only above zero, so below zero the sequencer
+follows it from the refresh commands issued on the channel and from
+REF_INTERVAL. With MR4_EN clear, intervals end exactly REF_INTERVAL apart,
+and once the sequencer has seen the debt rise it knows when each interval
+ends. Otherwise it assumes that each interval ends as early as it can, and it
+can then pull in one refresh more than the threshold needs, never beyond the
+bounds of step 1. It counts a debt below zero only from a point where it knew
+the debt, such as a refresh that took a debt it saw to zero, so after the
+refresh manager's own pull-in it may pull in less than it could.
+
+A refresh stays out of the blackout as long as the sequencer can pull in far
+enough. Where it cannot, the REFAB of step 4 follows the last data and falls
+inside the blackout, and with PER_BANK set it can then take the debt below
+minus 18. This happens where the threshold is below zero and the sequencer
+does not know the debt, and with PER_BANK clear also where DEBT_LIMIT plus
+CREDIT is below the room plus 2. A drain that outlasts the pull-in that
+CREDIT allows, which can happen only with MR4_EN set, can likewise leave an
+urgent refresh after the last data.
 
 The AXI ports keep accepting throughout, unless the shadow copy is full for a
 port. A write still in the active copy and a read of the same line in the
