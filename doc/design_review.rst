@@ -567,3 +567,19 @@ run plants the failing case and must be caught.
      - Top-level tests ``top_switch_debt_limit_ab``,
        ``top_switch_debt_limit_pb`` and ``top_switch_debt_limit_small``
        (blackouts within budget)
+   * - DR43
+     - A switch from 6400 to 3200 MT/s with a PHY that relocks in 64
+       cycles, shorter than tFC (100 cycles). From the last data the
+       blackout takes 25 cycles to SRE (tWRPRE and tRPpb after the last
+       write), 1 to the FSP-OP write, 101 to SRX (tFC and one cycle, because
+       the write may sit on phase 1 at 6400), 115 to ZQLATCH (tXSR) and 15
+       to the first queue command (tZQLAT and the scheduler's restart after
+       the swap), 257 cycles against a budget of 243.
+     - low
+     - None in the design. tFC must pass between the FSP-OP write and SRX,
+       so the blackout is at least tFC plus tXSR plus tZQLAT plus the drain
+       tail, and a relock below about 78 cycles at these timing sets leaves
+       it over budget. At most about three cycles are not set by a timing
+       parameter.
+     - Unit test ``switch_unit_fast_relock`` and top-level test
+       ``top_counters_small``, both known failures
