@@ -6,6 +6,7 @@ rtl/chn_ram_1r1w.v
 rtl/chn_apb_bridge.v
 rtl/chn_regfile_prof.v
 rtl/chn_regfile_cnt.v
+rtl/chn_regfile_cfg.v
 rtl/chn_regfile.v
 rtl/chn_regulator.v
 rtl/chn_governor.v
@@ -18,6 +19,7 @@ rtl/chn_rob.v
 rtl/chn_port_wr.v
 rtl/chn_port.v
 rtl/chn_return_xbar.v
+rtl/chn_port_array.v
 rtl/chn_queue_tag.v
 rtl/chn_queue_entries.v
 rtl/chn_sched_pick.v
@@ -25,11 +27,15 @@ rtl/chn_queue.v
 rtl/chn_admit_side.v
 rtl/chn_admit.v
 rtl/chn_sched_stage1.v
+rtl/chn_sched_global.v
 rtl/chn_sched.v
+rtl/chn_cmdq_ctrl.v
+rtl/chn_cmdq_wdata.v
 rtl/chn_cmdq.v
 rtl/chn_timing_cnt.v
 rtl/chn_timing_bus.v
 rtl/chn_timing_bank.v
+rtl/chn_timing_banks.v
 rtl/chn_timing_glob.v
 rtl/chn_timing_ready.v
 rtl/chn_timing.v
