@@ -531,3 +531,38 @@ run plants the failing case and must be caught.
        before the hold.
      - Top-level test ``top_mixed_large_a`` (all read data returns; the run
        stays a known failure for its refresh debt)
+   * - DR47
+     - The timing engine takes the rate from a register one cycle after the
+       sequencer changes it, so that the rate decode leaves the path into the
+       readiness registers. At the swap from 6400 to 3200 MT/s, the readiness
+       of the first cycle at the new rate was computed for two phases per
+       cycle, and the readiness registered in that cycle still used the old
+       step and phase mask. A refresh on phase 1 in either cycle breaks the
+       new rate's command slots, and the engine ages its counters by two CK
+       in a cycle that carries one.
+     - high
+     - The engine blocks every command in the cycle of a rate change, as
+       before, and registers no readiness in that cycle, so that the next
+       cycle is blocked too. A bound assertion fails on any command in these
+       two cycles. A counter still running at a swap from 6400 MT/s loses one
+       CK too many in the cycle of the change. The swap follows the
+       sequencer's own waits for the commands it issued, so none runs then,
+       but no assertion checks this.
+     - Timing unit test, proofs ``timing_6400``, ``timing_3200`` and
+       ``timing_1600``, top-level tests ``top_switch_basic_large`` and
+       ``top_switch_basic_small``
+   * - DR48
+     - AR ready is computed from registers only. With the room of the
+       reorder buffer registered a cycle ahead, a burst accepted in one cycle
+       would enter the decode stage before its line count is known to the
+       register, and an AR of 64 lines offered in the next cycle would be
+       taken with 100 lines unreserved after a 64-line burst.
+     - high
+     - The registered room leaves out a burst taken in its cycle. In the
+       next cycle the check asks for that burst's lines and the largest
+       burst's, a sum formed without a carry, and in every other cycle for
+       the offered burst's count as before. AR ready still falls exactly when
+       the reorder buffer cannot take the burst.
+     - Port unit tests ``port_unit`` and ``port_unit_1ch`` (the port
+       checker's AR ready assertions in both directions) and the top-level
+       read tests
