@@ -172,7 +172,7 @@ module chn_sched #(
   reg spill_q;
   reg [NB-1:0] touched_q;
   reg batch_wr_q;
-  reg [2:0] batch_wr_copy_q;
+  reg [5:0] batch_wr_copy_q;
   reg [LEN_W-1:0] batch_len_q;
   reg [STALL_W-1:0] batch_stall_q;
   reg [BLOCK_W-1:0] batch_block_q;
@@ -399,7 +399,7 @@ module chn_sched #(
       spill_q <= 1'b0;
       touched_q <= {NB{1'b0}};
       batch_wr_q <= 1'b0;
-      batch_wr_copy_q <= 3'b000;
+      batch_wr_copy_q <= 6'b000000;
       batch_len_q <= {LEN_W{1'b0}};
       batch_stall_q <= {STALL_W{1'b0}};
       batch_block_q <= {BLOCK_W{1'b0}};

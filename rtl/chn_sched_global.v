@@ -98,6 +98,7 @@ module chn_sched_global #(
   localparam integer BUCKET_W = 4;
   localparam integer RANK_W = 3 + BUCKET_W;
   localparam integer PKEY_W = RANK_W + 1;
+  localparam integer CAND_COPIES = 4;
 
   input wire clk;
   input wire rst_n;
@@ -156,7 +157,7 @@ module chn_sched_global #(
   input wire spill_q;
   input wire [NB-1:0] touched_q;
   input wire batch_wr_q;
-  input wire [2:0] batch_wr_copy_q;
+  input wire [CAND_COPIES+1:0] batch_wr_copy_q;
   input wire [NB-1:0] batch_v;
   input wire [CHN_BG_W-1:0] last_bg_q;
   input wire last_bg_v_q;
@@ -258,12 +259,12 @@ module chn_sched_global #(
   endgenerate
 
   // Column candidates of the batch direction
-  // Copies of the batch direction drive the candidate selects and the order, which keeps the
-  // fan-out of one register off the pick's path
+  // Copies of the batch direction drive the candidate selects, a quarter of the banks each, the
+  // order and the row selects, which keeps the fan-out of one register off the pick's path
   wire col_wr = batch_wr_q;
-  wire cand_wr = batch_wr_copy_q[0];
-  wire order_wr = batch_wr_copy_q[1];
-  wire row_wr = batch_wr_copy_q[2];
+  reg cand_wr;
+  wire order_wr = batch_wr_copy_q[CAND_COPIES];
+  wire row_wr = batch_wr_copy_q[CAND_COPIES+1];
   reg [NB-1:0] col_ready;
   reg [NB-1:0] col_ok0;
   reg [NB-1:0] col_ok1;
@@ -273,10 +274,12 @@ module chn_sched_global #(
   reg base_ok;
 
   always @(*) begin
+    cand_wr  = 1'b0;
     key_col  = {KEY_W{1'b0}};
     hit_cand = 1'b0;
     base_ok  = 1'b0;
     for (b = 0; b < NB; b = b + 1) begin
+      cand_wr = batch_wr_copy_q[b*CAND_COPIES/NB];
       key_col = cand_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
       hit_cand = (cand_wr ? s1_wr_v[b] : s1_rd_v[b]) & key_col[K_HIT];
       base_ok = hit_cand & s1_fresh & ~touched_q[b] & ~ref_block_col[b] & (cand_wr | rrb_avail);

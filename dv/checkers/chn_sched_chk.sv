@@ -55,7 +55,7 @@ module chn_sched_chk #(
   input wire [NUM_PORTS-1:0] rd_issue;
   input wire [NUM_PORTS-1:0] wr_issue;
   input wire batch_wr;
-  input wire [2:0] batch_wr_copy;
+  input wire [5:0] batch_wr_copy;
 
   // Classify each phase
   wire [CHN_CD_W-1:0] cd0 = sch_cd[0+:CHN_CD_W];
@@ -169,7 +169,7 @@ module chn_sched_chk #(
 
   // Every copy of the batch direction holds the direction
   a_batch_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) batch_wr_copy == {3{batch_wr}})
+  assert property (@(posedge clk) disable iff (!rst_n) batch_wr_copy == {6{batch_wr}})
   else $error("sched: a copy of the batch direction differs from it");
 
 endmodule
