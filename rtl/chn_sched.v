@@ -172,7 +172,6 @@ module chn_sched #(
   reg spill_q;
   reg [NB-1:0] touched_q;
   reg batch_wr_q;
-  reg [5:0] batch_wr_copy_q;
   reg [LEN_W-1:0] batch_len_q;
   reg [STALL_W-1:0] batch_stall_q;
   reg [BLOCK_W-1:0] batch_block_q;
@@ -256,7 +255,6 @@ module chn_sched #(
       .spill_q(spill_q),
       .touched_q(touched_q),
       .batch_wr_q(batch_wr_q),
-      .batch_wr_copy_q(batch_wr_copy_q),
       .batch_v(batch_v),
       .last_bg_q(last_bg_q),
       .last_bg_v_q(last_bg_v_q),
@@ -399,7 +397,6 @@ module chn_sched #(
       spill_q <= 1'b0;
       touched_q <= {NB{1'b0}};
       batch_wr_q <= 1'b0;
-      batch_wr_copy_q <= 6'b000000;
       batch_len_q <= {LEN_W{1'b0}};
       batch_stall_q <= {STALL_W{1'b0}};
       batch_block_q <= {BLOCK_W{1'b0}};
@@ -416,7 +413,6 @@ module chn_sched #(
       touched_q <= touched_d;
       if (to_write || to_read) begin
         batch_wr_q <= ~batch_wr_q;
-        batch_wr_copy_q <= ~batch_wr_copy_q;
         batch_len_q <= {LEN_W{1'b0}};
         batch_stall_q <= {STALL_W{1'b0}};
         batch_block_q <= {BLOCK_W{1'b0}};

@@ -63,7 +63,6 @@ module chn_sched_global #(
     spill_q,
     touched_q,
     batch_wr_q,
-    batch_wr_copy_q,
     batch_v,
     last_bg_q,
     last_bg_v_q,
@@ -98,7 +97,6 @@ module chn_sched_global #(
   localparam integer BUCKET_W = 4;
   localparam integer RANK_W = 3 + BUCKET_W;
   localparam integer PKEY_W = RANK_W + 1;
-  localparam integer CAND_COPIES = 4;
 
   input wire clk;
   input wire rst_n;
@@ -157,7 +155,6 @@ module chn_sched_global #(
   input wire spill_q;
   input wire [NB-1:0] touched_q;
   input wire batch_wr_q;
-  input wire [CAND_COPIES+1:0] batch_wr_copy_q;
   input wire [NB-1:0] batch_v;
   input wire [CHN_BG_W-1:0] last_bg_q;
   input wire last_bg_v_q;
@@ -259,12 +256,7 @@ module chn_sched_global #(
   endgenerate
 
   // Column candidates of the batch direction
-  // Copies of the batch direction drive the candidate selects, a quarter of the banks each, the
-  // order and the row selects, which keeps the fan-out of one register off the pick's path
   wire col_wr = batch_wr_q;
-  reg cand_wr;
-  wire order_wr = batch_wr_copy_q[CAND_COPIES];
-  wire row_wr = batch_wr_copy_q[CAND_COPIES+1];
   reg [NB-1:0] col_ready;
   reg [NB-1:0] col_ok0;
   reg [NB-1:0] col_ok1;
@@ -274,19 +266,17 @@ module chn_sched_global #(
   reg base_ok;
 
   always @(*) begin
-    cand_wr  = 1'b0;
     key_col  = {KEY_W{1'b0}};
     hit_cand = 1'b0;
     base_ok  = 1'b0;
     for (b = 0; b < NB; b = b + 1) begin
-      cand_wr = batch_wr_copy_q[b*CAND_COPIES/NB];
-      key_col = cand_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
-      hit_cand = (cand_wr ? s1_wr_v[b] : s1_rd_v[b]) & key_col[K_HIT];
-      base_ok = hit_cand & s1_fresh & ~touched_q[b] & ~ref_block_col[b] & (cand_wr | rrb_avail);
-      col_ok0[b] = free[0] & (cand_wr ? tm_wr_ok[b] : tm_rd_ok[b]);
-      col_ok1[b] = free[1] & (cand_wr ? tm_wr_ok[NB+b] : tm_rd_ok[NB+b]);
+      key_col = col_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
+      hit_cand = (col_wr ? s1_wr_v[b] : s1_rd_v[b]) & key_col[K_HIT];
+      base_ok = hit_cand & s1_fresh & ~touched_q[b] & ~ref_block_col[b] & (col_wr | rrb_avail);
+      col_ok0[b] = free[0] & (col_wr ? tm_wr_ok[b] : tm_rd_ok[b]);
+      col_ok1[b] = free[1] & (col_wr ? tm_wr_ok[NB+b] : tm_rd_ok[NB+b]);
       col_elig[b] = base_ok & (~tm_wck_synced | col_ok0[b] | col_ok1[b]);
-      col_ready[b] = base_ok & (cand_wr ? (tm_wr_ok[b] | tm_wr_ok[NB+b]) :
+      col_ready[b] = base_ok & (col_wr ? (tm_wr_ok[b] | tm_wr_ok[NB+b]) :
           (tm_rd_ok[b] | tm_rd_ok[NB+b]));
       bg_other[b] = bg_interleave & last_bg_v_q & (bank_bg[b*CHN_BG_W+:CHN_BG_W] != last_bg_q);
     end
@@ -353,10 +343,10 @@ module chn_sched_global #(
       assign col_beats[i*NB+i] = 1'b1;
       assign row_beats[i*NB+i] = 1'b1;
       for (j = i + 1; j < NB; j = j + 1) begin : g_pair
-        wire col_first = order_wr ?
+        wire col_first = col_wr ?
             (wr_col_key[i*PKEY_W+:PKEY_W] >= wr_col_key[j*PKEY_W+:PKEY_W]) :
             (rd_col_key[i*PKEY_W+:PKEY_W] >= rd_col_key[j*PKEY_W+:PKEY_W]);
-        wire row_first = order_wr ?
+        wire row_first = col_wr ?
             (wr_row_key[i*PKEY_W+:PKEY_W] >= wr_row_key[j*PKEY_W+:PKEY_W]) :
             (rd_row_key[i*PKEY_W+:PKEY_W] >= rd_row_key[j*PKEY_W+:PKEY_W]);
         assign col_beats[i*NB+j] = col_first;
@@ -477,9 +467,9 @@ module chn_sched_global #(
     miss_cand = 1'b0;
     open_cand = 1'b0;
     for (b = 0; b < NB; b = b + 1) begin
-      key_row = row_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
-      miss_cand = (row_wr ? s1_wr_v[b] : s1_rd_v[b]) & ~key_row[K_HIT] & s1_fresh & ~touched_q[b];
-      open_cand = row_wr ? s1_wr_open[b] : s1_rd_open[b];
+      key_row = col_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
+      miss_cand = (col_wr ? s1_wr_v[b] : s1_rd_v[b]) & ~key_row[K_HIT] & s1_fresh & ~touched_q[b];
+      open_cand = col_wr ? s1_wr_open[b] : s1_rd_open[b];
       want_act[b] = miss_cand & ~open_cand & ~ref_block_act[b];
       want_pre[b] = (miss_cand & open_cand) |
           (close_policy & tm_bank_open[b] & ~s1_bank_busy[b] & s1_fresh & ~touched_q[b]);

@@ -23,9 +23,7 @@ module chn_sched_chk #(
     copy_rd_valid,
     copy_wr_valid,
     rd_issue,
-    wr_issue,
-    batch_wr,
-    batch_wr_copy
+    wr_issue
 );
 
   `include "chn_defs.vh"
@@ -54,8 +52,6 @@ module chn_sched_chk #(
   input wire [2*WQ-1:0] copy_wr_valid;
   input wire [NUM_PORTS-1:0] rd_issue;
   input wire [NUM_PORTS-1:0] wr_issue;
-  input wire batch_wr;
-  input wire [5:0] batch_wr_copy;
 
   // Classify each phase
   wire [CHN_CD_W-1:0] cd0 = sch_cd[0+:CHN_CD_W];
@@ -167,11 +163,6 @@ module chn_sched_chk #(
   ) && ((rd_issue != '0) == sch_iss_rd_en) && ((wr_issue != '0) == sch_iss_wr_en))
   else $error("sched: token takes do not match the issued command");
 
-  // Every copy of the batch direction holds the direction
-  a_batch_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) batch_wr_copy == {6{batch_wr}})
-  else $error("sched: a copy of the batch direction differs from it");
-
 endmodule
 
 bind chn_cmdq chn_sched_chk #(
@@ -197,7 +188,5 @@ bind chn_cmdq chn_sched_chk #(
     .copy_rd_valid(copy_rd_valid),
     .copy_wr_valid(copy_wr_valid),
     .rd_issue(rd_issue),
-    .wr_issue(wr_issue),
-    .batch_wr(u_sched.batch_wr_q),
-    .batch_wr_copy(u_sched.batch_wr_copy_q)
+    .wr_issue(wr_issue)
 );
