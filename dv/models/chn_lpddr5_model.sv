@@ -2,7 +2,9 @@
 
 // Knobs: START_INIT = 1 starts in the initialized idle state with the mode registers of
 // START_RATE (set point 0) and FSP1_RATE (set point 1). At run time: set_mr() for MR4, MR35
-// and MR36, set_debt_bound() in sixteenths of a refresh interval, and set_mr_check().
+// and MR36, set_mr_check(), set_readback_check() for the MR4 code read-back bound, and
+// set_debt_bound() in sixteenths of the fixed interval for a testbench that writes no refresh
+// settings through the register file.
 module chn_lpddr5_model
   import chn_dv_pkg::*;
 #(
@@ -24,6 +26,7 @@ module chn_lpddr5_model
     input logic [2*CHN_COL_W-1:0] col,
     input logic [1:0] bl16,
     input logic [1:0] half,
+    input logic upd_open,
     input logic [1:0] ap,
     input logic [2*CHN_MA_W-1:0] ma,
     input logic [2*CHN_OP_W-1:0] op,
@@ -112,8 +115,10 @@ module chn_lpddr5_model
   longint last_data_tick;
   logic wck_en_q;
 
-  // Refresh debt in sixteenths of an interval
+  // Refresh counted from the first ZQLATCH after initialization
   bit debt_on;
+
+  // Fixed-interval debt in sixteenths of an interval, off unless a testbench sets its bound
   bit debt_check;
   longint debt_acc;
   int debt16;
@@ -159,6 +164,40 @@ module chn_lpddr5_model
   longint guard_last_mr4;
   longint temp_changed_at;
   bit temp_late;
+  bit readback_check;
+  bit guard_trace;
+  longint guard_under_since;
+  bit guard_credit_exempt;
+
+  // Refresh commands with the debt before each, for the testbench's blackout watch
+  typedef struct {
+    longint cycle;
+    bit all_bank;
+    int debt_before;
+    bit maybe_urgent;
+  } ref_entry_t;
+  ref_entry_t ref_log[$];
+
+  // MR4 read bound: states of the read that follows the last one
+  localparam int MR4_IDLE = 0;
+  localparam int MR4_WAIT = 1;
+  localparam int MR4_PENDING = 2;
+  localparam int MR4_SWITCH = 3;
+  int mr4_state;
+  longint mr4_prev;
+  int mr4_interval_max;
+  longint mr4_request;
+  int mr4_used;
+  int mr4_allow;
+  int mr4_exit_state;
+  longint mr4_excluded_tick;
+  longint mr4_command_cycle;
+  bit mr4_late;
+  int mr4_reads_checked;
+  int mr4_late_reads;
+  int mr4_used_max;
+  bit sw_running;
+  longint sw_swap_cycle;
 
   // WCK-DQ interval oscillator with drift
   bit osc_on;
@@ -181,7 +220,7 @@ module chn_lpddr5_model
     endcase
   endfunction
 
-  // Bound on elapsed refresh intervals minus refreshes, in sixteenths of an interval
+  // Bound on elapsed fixed intervals minus refreshes, in sixteenths of an interval
   function automatic void set_debt_bound(int high, int low, bit enable = 1'b1);
     debt_high  = high;
     debt_low   = low;
@@ -197,7 +236,7 @@ module chn_lpddr5_model
   endfunction
 
   function automatic int debt_intervals();
-    return debt16 / 16;
+    return guard_owed - guard_done;
   endfunction
 
   function automatic void clear_counts();
@@ -552,7 +591,7 @@ module chn_lpddr5_model
         t_refab = tick;
         refpb_round = '0;
         debt16 -= 16;
-        guard_refresh(1'b1);
+        guard_refresh(tick, 1'b1);
       end
 
       CHN_CMD_REFPB, CHN_CMD_RFMPB: begin
@@ -570,7 +609,7 @@ module chn_lpddr5_model
           t_refpb = tick;
           t_refpb_bank[b] = tick;
           debt16 -= 1;
-          guard_refresh(1'b0);
+          guard_refresh(tick, 1'b0);
         end else t_rfm_bank[b] = tick;
       end
 
@@ -682,6 +721,7 @@ module chn_lpddr5_model
 
       default: ;
     endcase
+    mr4_command(tick, c, mav);
     t_any = tick;
     t_last_cmd = tick;
     last_cmd = c;
@@ -790,12 +830,13 @@ module chn_lpddr5_model
     guard_grace = grace;
   endfunction
 
-  // Settings rewritten while the guard runs. A new interval or refresh mode restarts the count,
-  // because the specification leaves the debt at such a change open.
+  // Settings rewritten while the guard runs. A new interval or refresh mode restarts the debt at
+  // zero with no credit for refresh pulled in before, and so does enabling refresh again.
   function automatic void update_ref_guard(bit enable, int interval, bit per_bank, int limit,
                                            int credit, bit mr4_en, int mr4_interval);
     bit restart;
     restart = guard_run && (!guard_on || interval != guard_interval || per_bank != guard_per_bank);
+    mr4_settings(mr4_en, mr4_interval);
     set_ref_guard(enable ? interval : 0, per_bank, limit, credit, mr4_en, mr4_interval,
                   guard_tolerance, guard_grace);
     if (!mr4_en) begin
@@ -809,17 +850,37 @@ module chn_lpddr5_model
       guard_done16 = 0;
       guard_over_since = -1;
       guard_credit_over = 1'b0;
+      guard_under_since = -1;
+      guard_credit_exempt = 1'b0;
     end
   endfunction
 
-  // An MRR waits for a cycle without a column command, so an MR4 read may come this late
+  // Slack of the read-back of a new MR4 code beyond one MR4 interval
   function automatic void set_mr4_wait(int cycles);
     guard_mr4_wait = cycles;
+  endfunction
+
+  // A new MR4 code must be read back within one MR4 interval plus the slack
+  function automatic void set_readback_check(bit enable);
+    readback_check = enable;
   endfunction
 
   // Pull-in past CREDIT does no harm to the data, so it is an error only where a test asks
   function automatic void set_credit_check(bit enable);
     guard_credit_check = enable;
+  endfunction
+
+  // Refresh commands of the log, oldest first
+  function automatic int ref_log_size();
+    return ref_log.size();
+  endfunction
+
+  function automatic void ref_log_entry(int k, output longint cycle_of, output bit all_bank,
+                                        output bit maybe_urgent, output int debt_before);
+    cycle_of = ref_log[k].cycle;
+    all_bank = ref_log[k].all_bank;
+    maybe_urgent = ref_log[k].maybe_urgent;
+    debt_before = ref_log[k].debt_before;
   endfunction
 
   function automatic int guard_debt();
@@ -842,7 +903,17 @@ module chn_lpddr5_model
     guard_credit_max = 0;
     guard_last_mr4 = -1;
     temp_late = 1'b0;
+    guard_under_since = -1;
+    guard_credit_exempt = 1'b0;
     osc_started = NEVER;
+    ref_log.delete();
+    mr4_state = MR4_IDLE;
+    mr4_prev = -1;
+    mr4_late = 1'b0;
+    mr4_excluded_tick = -1;
+    mr4_command_cycle = -1;
+    sw_running = 1'b0;
+    sw_swap_cycle = -1;
   endfunction
 
   // Interval in sixty-fourths of a cycle for an MR4 refresh-rate code
@@ -860,13 +931,7 @@ module chn_lpddr5_model
   function automatic void guard_mr4_read(longint tick, logic [7:0] value);
     longint now;
     now = tick / 2;
-    if (guard_on && guard_mr4_en && guard_last_mr4 >= 0 &&
-        now - guard_last_mr4 > guard_mr4_interval + guard_mr4_wait)
-      fail(tick, $sformatf(
-           "MR4 read %0d cycles after the previous one, MR4_INTERVAL is %0d",
-           now - guard_last_mr4,
-           guard_mr4_interval
-           ));
+    mr4_issue(tick);
     guard_last_mr4 = now;
     if (!guard_mr4_en) return;
     guard_next_code = int'(value[2:0]);
@@ -893,8 +958,7 @@ module chn_lpddr5_model
       if (guard_start < 0 || now < guard_start) return;
       guard_run = 1'b1;
     end
-    // A faster code keeps the fraction of the interval that has passed, a slower one the time,
-    // whichever owes less, because the specification leaves the change of scale open
+    // Keep the fraction of the running interval on a faster code, and the time on a slower one
     if (guard_code_at >= 0 && now >= guard_code_at) begin
       if (guard_cost(guard_next_code) < guard_cost(guard_code))
         guard_acc = guard_acc * guard_cost(guard_next_code) / guard_cost(guard_code);
@@ -903,7 +967,8 @@ module chn_lpddr5_model
     end
 
     // Temperature read back within one MR4 interval
-    if (guard_mr4_en && !temp_late && int'(mr4_value[2:0]) != guard_code && guard_code_at < 0 &&
+    if (readback_check && guard_mr4_en && !temp_late && int'(mr4_value[2:0]) != guard_code &&
+        guard_code_at < 0 &&
         now - temp_changed_at > guard_mr4_interval + guard_mr4_wait + guard_grace) begin
       temp_late = 1'b1;
       fail(tick, $sformatf(
@@ -922,6 +987,7 @@ module chn_lpddr5_model
     while (guard_acc >= guard_cost(guard_code)) begin
       guard_acc -= guard_cost(guard_code);
       guard_owed++;
+      if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval, debt %0d", CH, now, guard_owed - guard_done);
     end
     debt = guard_owed - guard_done;
     if (debt > guard_debt_max) guard_debt_max = debt;
@@ -938,6 +1004,19 @@ module chn_lpddr5_model
              ));
       end
     end else guard_over_since = -1;
+
+    // Pull-in stops at CREDIT, and only a REFAB with per-bank refresh goes further. One interval
+    // more absorbs the phase of the two interval timers, which a self-refresh can shift.
+    if (-debt > guard_credit + 1 && !guard_credit_exempt) begin
+      if (guard_under_since < 0) guard_under_since = now;
+      if (now - guard_under_since == guard_tolerance + 1)
+        fail(tick, $sformatf(
+             "refresh pulled in past the credit: %0d refreshes ahead, CREDIT %0d, for %0d cycles",
+             -debt,
+             guard_credit,
+             now - guard_under_since
+             ));
+    end else guard_under_since = -1;
     if (-debt > guard_credit + 2) begin
       if (!guard_credit_over && guard_credit_check)
         fail(tick, $sformatf(
@@ -947,17 +1026,197 @@ module chn_lpddr5_model
     end else guard_credit_over = 1'b0;
   endfunction
 
-  // A whole interval is never owed for time spent in self-refresh
-  // A REFAB refreshes every bank, so with per-bank refresh it is worth a whole round of REFPB
-  function automatic void guard_refresh(bit all_bank);
+  // Debt at which refresh turns urgent, at the lower of the codes in use around an MR4 read
+  function automatic int urgent_threshold();
+    int low;
+    low = guard_limit;
+    if (guard_per_bank) begin
+      int codes[2];
+      codes[0] = guard_code;
+      codes[1] = guard_next_code;
+      foreach (codes[k]) begin
+        if ((codes[k] & 7) == 4 && guard_limit - 1 < low) low = guard_limit - 1;
+        if ((codes[k] & 7) >= 5 && guard_limit - 2 < low) low = guard_limit - 2;
+      end
+    end
+    return low;
+  endfunction
+
+  // A REFAB refreshes every bank, so with per-bank refresh it is worth a whole round of REFPB.
+  // A refresh can be urgent only at a debt within one interval of the urgent threshold, one for
+  // the phase of the controller's interval timer.
+  function automatic void guard_refresh(longint tick, bit all_bank);
+    ref_entry_t e;
+    e.cycle = tick / 2;
+    e.all_bank = all_bank;
+    e.debt_before = guard_owed - guard_done;
+    e.maybe_urgent = !(guard_on && guard_run) || e.debt_before >= urgent_threshold() - 1;
+    ref_log.push_back(e);
+    if (guard_trace)
+      $display("lpddr5 ch%0d cycle %0d: %s at debt %0d, urgent threshold %0d, code %0d, interval %0d%s", CH, e.cycle,
+               all_bank ? "REFAB" : "REFPB", e.debt_before, urgent_threshold(), guard_code, guard_interval,
+               guard_per_bank ? " per bank" : "");
+    if (ref_log.size() > 512) void'(ref_log.pop_front());
+    mr4_refresh(tick, all_bank, e.maybe_urgent);
+    guard_credit_exempt = guard_per_bank && all_bank;
     if (guard_per_bank && all_bank) guard_refab_per_bank++;
     if (guard_per_bank) guard_done16 += all_bank ? 256 : 16;
     else guard_done16 += all_bank ? 16 : 1;
     guard_done = (guard_done16 + 15) / 16;
   endfunction
 
+  // A whole interval is never owed for time spent in self-refresh
   function automatic void guard_self_refresh();
     guard_acc = 0;
+  endfunction
+
+  // n CK of the active rate in controller cycles, rounded up
+  function automatic int ck_cycles(int n);
+    return (n * tpc() + 1) / 2;
+  endfunction
+
+  function automatic int t_mr4();
+    int n;
+    n = tp(cur_rate, CHN_TP_TWTRL);
+    if (tp(cur_rate, CHN_TP_TCCDL) > n) n = tp(cur_rate, CHN_TP_TCCDL);
+    if (n < 6) n = 6;
+    return 12 + ck_cycles(n);
+  endfunction
+
+  // Exit time of a parked state, with its minimum time in the state and one cycle per exit command
+  function automatic int t_exit(int state);
+    case (state)
+      CHN_PST_PD: return ck_cycles(tp(cur_rate, CHN_TP_TCKE) + tp(cur_rate, CHN_TP_TXP)) + 1;
+      CHN_PST_SR: return ck_cycles(tp(cur_rate, CHN_TP_TSR) + tp(cur_rate, CHN_TP_TXSR)) + 1;
+      CHN_PST_SRPD:
+      return ck_cycles(tp(cur_rate, CHN_TP_TCKE) + tp(cur_rate, CHN_TP_TXP) + tp(cur_rate, CHN_TP_TXSR)) + 2;
+      CHN_PST_DS: return ck_cycles(tp(cur_rate, CHN_TP_TXDSM) + tp(cur_rate, CHN_TP_TXSR)) + 2;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Deepest state the device is in or still leaving, exit time included
+  function automatic int parked_state(longint tick);
+    if (pstate == CHN_PST_SRPD || pstate == CHN_PST_DS) return pstate;
+    if (pstate == CHN_PST_SR) return (t_dsx != NEVER && tick - t_dsx < longint'(tp(cur_rate, CHN_TP_TXDSM)) * tpc()) ?
+        CHN_PST_DS : CHN_PST_SR;
+    if (pstate == CHN_PST_PD) return CHN_PST_PD;
+    if (t_srx != NEVER && tick - t_srx < longint'(tp(cur_rate, CHN_TP_TXSR)) * tpc()) return CHN_PST_SR;
+    if (t_pdx != NEVER && tick - t_pdx < longint'(tp(cur_rate, CHN_TP_TXP)) * tpc()) return CHN_PST_PD;
+    return CHN_PST_ACTIVE;
+  endfunction
+
+  function automatic void mr4_settings(bit enable, int interval);
+    if (!enable) mr4_state = MR4_IDLE;
+    else if (!guard_mr4_en) begin
+      mr4_state = MR4_IDLE;
+      mr4_prev  = -1;
+    end
+    // A shorter interval written meanwhile may apply from the next read on
+    if (interval > mr4_interval_max) begin
+      mr4_interval_max = interval;
+      if (mr4_state == MR4_PENDING && mr4_request < mr4_prev + interval) mr4_state = MR4_WAIT;
+    end
+  endfunction
+
+  function automatic void mr4_issue(longint tick);
+    if (mr4_state == MR4_PENDING || mr4_state == MR4_SWITCH) begin
+      mr4_reads_checked++;
+      if (mr4_used > mr4_used_max) mr4_used_max = mr4_used;
+    end
+    mr4_prev = tick / 2;
+    mr4_interval_max = guard_mr4_interval;
+    mr4_state = guard_mr4_en ? MR4_WAIT : MR4_IDLE;
+    mr4_late = 1'b0;
+  endfunction
+
+  // Start the count of a requested read
+  function automatic void mr4_request_at(longint tick, bit may_park);
+    int state;
+    mr4_state = MR4_PENDING;
+    mr4_request = tick / 2;
+    mr4_used = 0;
+    mr4_allow = t_mr4();
+    mr4_exit_state = CHN_PST_ACTIVE;
+    state = may_park ? parked_state(tick) : CHN_PST_ACTIVE;
+    if (state != CHN_PST_ACTIVE) begin
+      mr4_exit_state = state;
+      mr4_allow += t_exit(state);
+    end
+  endfunction
+
+  // Leave out the command's cycle and the cycles in which its own spacing keeps the MRR back.
+  // The spacing of a command issued just before the request holds the MRR just the same.
+  function automatic void mr4_exclude(longint tick, int spacing_ck);
+    longint hold_end;
+    hold_end = tick + longint'(spacing_ck) * tpc();
+    if (hold_end > mr4_excluded_tick) mr4_excluded_tick = hold_end;
+    mr4_command_cycle = tick / 2;
+  endfunction
+
+  // An urgent refresh drops the read and requests it again after its REF command, and any other
+  // refresh counts as a sequencer command
+  function automatic void mr4_refresh(longint tick, bit all_bank, bit maybe_urgent);
+    if (mr4_state == MR4_PENDING && maybe_urgent) mr4_request_at(tick, 1'b0);
+    mr4_exclude(tick, all_bank ? tp(cur_rate, CHN_TP_TRFCAB) : 0);
+  endfunction
+
+  // Oscillator and sequencer commands issued while the read waits
+  function automatic void mr4_command(longint tick, int c, int mav);
+    if (c == CHN_CMD_MRW && mav == CHN_MR_FSP && pstate == CHN_PST_SR && t_fsp_change == tick) begin
+      sw_running = 1'b1;
+      sw_swap_cycle = -1;
+      if (mr4_state == MR4_PENDING) mr4_state = MR4_SWITCH;
+    end
+    if (c == CHN_CMD_ZQLATCH && sw_running)
+      sw_swap_cycle = (tick + longint'(tp(cur_rate, CHN_TP_TZQLAT)) * tpc() + 1) / 2;
+    case (c)
+      CHN_CMD_MRW: mr4_exclude(tick, tp(cur_rate, CHN_TP_TMRD));
+      CHN_CMD_MRR: if (mav != CHN_MR_REFRESH) mr4_exclude(tick, tp(cur_rate, CHN_TP_TMRR));
+      CHN_CMD_OSCSTART: mr4_exclude(tick, 0);
+      CHN_CMD_ZQLATCH: mr4_exclude(tick, tp(cur_rate, CHN_TP_TZQLAT));
+      default: ;
+    endcase
+  endfunction
+
+  // Advance the MR4 read bound by one controller cycle, after the commands of the cycle
+  function automatic void mr4_time(longint tick);
+    longint now;
+    now = tick / 2;
+    if (sw_running && sw_swap_cycle >= 0 && now >= sw_swap_cycle) begin
+      sw_running = 1'b0;
+      if (mr4_state == MR4_SWITCH) mr4_request_at(tick, 1'b0);
+    end
+    if (!guard_mr4_en || pstate == CHN_PST_RESET) return;
+    if (mr4_state == MR4_WAIT && now >= mr4_prev + mr4_interval_max) begin
+      if (sw_running) mr4_state = MR4_SWITCH;
+      else mr4_request_at(tick, 1'b1);
+      return;
+    end
+    if (mr4_state != MR4_PENDING) return;
+
+    // A state entered in the two cycles after the request was being entered at the request
+    if (now <= mr4_request + 2) begin
+      int state;
+      state = parked_state(tick);
+      if (state != CHN_PST_ACTIVE && t_exit(state) > t_exit(mr4_exit_state)) begin
+        mr4_allow += t_exit(state) - t_exit(mr4_exit_state);
+        mr4_exit_state = state;
+      end
+    end
+    if (!upd_open && tick + 1 >= mr4_excluded_tick && now != mr4_command_cycle) mr4_used++;
+    if (mr4_used > mr4_allow && !mr4_late) begin
+      mr4_late = 1'b1;
+      mr4_late_reads++;
+      fail(tick, $sformatf(
+           "MR4 read requested at cycle %0d, MR4_INTERVAL after the read at cycle %0d, not issued within %0d cycles (T_MR4 %0d, exit time %0d)",
+           mr4_request,
+           mr4_prev,
+           mr4_allow,
+           t_mr4(),
+           mr4_allow - t_mr4()
+           ));
+    end
   endfunction
 
   // Oscillator drift in counts per 10,000 cycles, and jitter of each run
@@ -1023,6 +1282,15 @@ module chn_lpddr5_model
     guard_tolerance = 16;
     guard_grace = 40;
     guard_mr4_wait = 256;
+    readback_check = 1'b0;
+    guard_trace = $test$plusargs("guard_trace");
+    debt_check = 1'b0;
+    debt_high = 0;
+    debt_low = 0;
+    mr4_reads_checked = 0;
+    mr4_late_reads = 0;
+    mr4_used_max = 0;
+    mr4_interval_max = 0;
     guard_overruns = 0;
     temp_changed_at = 0;
     osc_on = 1'b0;
@@ -1033,9 +1301,6 @@ module chn_lpddr5_model
     osc_lsb = 8'h00;
     osc_msb = 8'h00;
     mr_check = 1'b1;
-    debt_check = 1'b1;
-    debt_high = (REF_DEBT_LIMIT + 2) * 16;
-    debt_low = -(REF_CREDIT + 3) * 16;
     cur_rate = START_RATE;
     power_on(START_INIT);
   end
@@ -1103,6 +1368,7 @@ module chn_lpddr5_model
       end
       refresh_time(base);
       guard_time(base);
+      mr4_time(base);
       osc_time();
     end
   end

@@ -218,6 +218,7 @@ module chn_phy_model
       .col(dfi_col),
       .bl16(dfi_bl16),
       .half(dfi_half),
+      .upd_open(dfi_phyupd_ack || dfi_ctrlupd_req || dfi_ctrlupd_ack),
       .ap(dfi_ap),
       .ma(dfi_ma),
       .op(dfi_op),

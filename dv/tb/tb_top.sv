@@ -1772,12 +1772,6 @@ module tb_top #(
              pd_idle, wake_age, wake_count);
     bring_up(0, 1, 0, 1);
 
-    // Refresh debt must stay within its limit while the channels are parked (device check in
-    // sixteenths of an interval, two intervals of margin as in the channel testbench)
-    g_ch[0].u_phy.u_device.set_debt_bound((chn_dv_pkg::REF_DEBT_LIMIT + 2) * 16,
-                                          -(chn_dv_pkg::REF_CREDIT + 2) * 16 - 16);
-    g_ch[NC-1].u_phy.u_device.set_debt_bound((chn_dv_pkg::REF_DEBT_LIMIT + 2) * 16,
-                                             -(chn_dv_pkg::REF_CREDIT + 2) * 16 - 16);
     u_apb.wr(CHN_REG_PWR_PD_IDLE, 32'(pd_idle));
     u_apb.wr(CHN_REG_PWR_WAKE, 32'(wake_age | (wake_count << 16)));
     set_traffic_knobs(0, 100, 64);

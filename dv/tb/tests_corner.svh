@@ -125,7 +125,6 @@
     u_apb.wr(CHN_REG_REF_LIMITS, 32'(limit | (2 << 8)));
     start_init();
     wait_init_done();
-    dev_old_debt_bound_off();
     set_traffic_knobs(0, 100, 32);
 
     corner_feed_on = 1;
@@ -415,9 +414,6 @@
     u_apb.wr(CHN_REG_MR4_INTERVAL, 32'(RR_MR4_INTERVAL));
     start_init();
     wait_init_done();
-    dev_old_debt_bound_off();
-    g_ch[0].u_phy.u_device.set_mr4_wait(mr4_bound - RR_MR4_INTERVAL);
-    g_ch[NC-1].u_phy.u_device.set_mr4_wait(mr4_bound - RR_MR4_INTERVAL);
     set_traffic_knobs(0, 100, 16);
     rr_count_on = 1;
     rr_feed_on = 1;

@@ -167,12 +167,6 @@
     u_apb.wr(CHN_REG_GOV_WINDOW, 32'd1000);
     u_apb.wr(CHN_REG_GOV_THRESH, 32'(40 | (160 << 8) | (127 << 16)));
     u_apb.wr(CHN_REG_GOV_CTRL, 32'(1 | (CHN_RATE_1600 << 1) | (CHN_RATE_6400 << 3) | (2 << 5)));
-    // MR4 changes take effect in the controller at its next MR4 read, so the device's debt bound
-    // has room for the lag of one MR4 interval
-    for (int c = 0; c < NC; c++) begin
-      if (c == 0) g_ch[0].u_phy.u_device.set_debt_bound((chn_dv_pkg::REF_DEBT_LIMIT + 6) * 16, -(chn_dv_pkg::REF_CREDIT + 6) * 16);
-      else g_ch[NC-1].u_phy.u_device.set_debt_bound((chn_dv_pkg::REF_DEBT_LIMIT + 6) * 16, -(chn_dv_pkg::REF_CREDIT + 6) * 16);
-    end
     sw_watch_ready = 1;
     set_traffic_knobs(2, 80, 16);
     mx_check_hash();

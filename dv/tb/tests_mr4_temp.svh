@@ -63,7 +63,7 @@
     program_map();
     program_settings(0, 1, 0, 0);
     u_apb.wr(CHN_REG_MR4_INTERVAL, 32'(MT_MR4_INTERVAL));
-    dev_old_debt_bound_off();
+    dev_readback_check(1);
     dev_credit_check(1);
     u_apb.wr(CHN_REG_INT_ENABLE, 32'(1 << CHN_INT_MR4));
     start_init();

@@ -31,10 +31,10 @@
     g_ch[NC-1].u_phy.u_device.set_credit_check(enable);
   endfunction
 
-  // Turn off the older debt bound, which counts at a fixed interval from the device temperature
-  function automatic void dev_old_debt_bound_off();
-    g_ch[0].u_phy.u_device.set_debt_bound(0, 0, 1'b0);
-    g_ch[NC-1].u_phy.u_device.set_debt_bound(0, 0, 1'b0);
+  // Hold the device to reading a new MR4 code back within one MR4 interval and 256 cycles
+  function automatic void dev_readback_check(bit enable);
+    g_ch[0].u_phy.u_device.set_readback_check(enable);
+    g_ch[NC-1].u_phy.u_device.set_readback_check(enable);
   endfunction
 
   // Refresh settings as written on the APB, so that the device model holds every test to them
@@ -125,7 +125,6 @@
     $display("[%0t] refresh_guarantee: hot rows on every port, RFM on, %s refresh", $time,
              per_bank ? "per-bank" : "all-bank");
     bring_up(per_bank, 1, 1, 0);
-    dev_old_debt_bound_off();
 
     // A low RFM threshold, so that RFM competes with refresh on the hot banks
     u_apb.wr(CHN_REG_RFM_RAA, 32'h0804_1004);
