@@ -72,17 +72,20 @@
   //
   // The blackout starts at the later of the end of the last data transfer at the old rate and
   // the end of any refresh that was mandatory at arming, or at arming when the active copies were
-  // empty then. Neither arming nor the controller's refresh debt is visible on the DFI, so both
-  // are bounded. The preparation pulls refresh in until the debt is zero, so no refresh is
-  // mandatory at arming. Arming comes after the last preparation MRW and before the first SRE.
-  // With a column command after that MRW, requests were in the active copies, and the start is
-  // the end of the last data transfer. That is the last DFI data slot or, at the device pins, up
-  // to two CK later, and the watch takes both. Without a column command, the copies were empty,
-  // and the start lies between the end of the preparation and the first SRE. A refresh in that
-  // gap is a preparation refresh, because the drain starts none once the copies are empty, and
-  // the preparation ends with its tRFC, because the debt it pays lies outside the blackout. The
-  // check takes the earliest start and the first queue command, the longest reading, and the
-  // report gives the shortest reading as well.
+  // empty then. Arming is not visible on the DFI, so the watch takes a start that is never later.
+  // Arming follows the preparation, whose mode-register writes and refreshes are all over by
+  // then. With the copies empty at arming the start is arming, which comes after the cycle of the
+  // last column command, and otherwise the start is the end of a data transfer of a column
+  // command issued after arming. Either way the start is no earlier than the cycle after the last
+  // column command and no earlier than the end of the preparation's last known refresh or MRW.
+  //
+  // A refresh is known to be the preparation's when it issued before a point known to precede
+  // arming, or when it issued after the last column command of its channel at a debt below the
+  // urgent threshold. The drain starts no refresh that is not mandatory once its active copy has
+  // emptied, and the debt that the device model counts places a mandatory refresh within one
+  // interval of that threshold. The check takes this start and the first queue command, the
+  // longest reading. The report also gives the shortest reading, from the latest possible start
+  // (the end of the last data transfer at the pins, or the first SRE) to the end of tZQLAT.
   typedef struct {
     longint t_prep;
     longint t_sre;
@@ -100,7 +103,7 @@
     longint t_col;
     longint start_lo;
     longint start_hi;
-    bit empty_at_arm;
+    int prep_refs;
     int from_rate;
     int to_rate;
     bit by_software;
@@ -124,8 +127,8 @@
   longint sw_last_swap = 0;
   longint sw_data_last = -1;
   longint sw_col_last = -1;
+  longint sw_col_last_ch[NC];
   longint sw_prep_mrw = -1;
-  longint sw_prep_ref = -1;
   bit sw_init_q = 0;
   logic [NC-1:0] sw_complete_q = '0;
   logic [NC-1:0] sw_relocked = '0;
@@ -134,8 +137,68 @@
   longint sw_blackout_max = 0;
   longint sw_blackout_low_max = 0;
 
+  initial for (int c = 0; c < NC; c++) sw_col_last_ch[c] = -1;
+
   function automatic longint max_of(longint a, longint b);
     return (a > b) ? a : b;
+  endfunction
+
+  // Refresh log of a channel's device model
+  function automatic int watch_ref_count(int c);
+    if (c == 0) return g_ch[0].u_phy.u_device.ref_log_size();
+    return g_ch[NC-1].u_phy.u_device.ref_log_size();
+  endfunction
+
+  function automatic void watch_ref_entry(int c, int k, output longint at, output bit all_bank,
+                                          output bit maybe_urgent);
+    int debt_before;
+    longint offset;
+    // The PHY model counts cycles from its own reset
+    if (c == 0) begin
+      g_ch[0].u_phy.u_device.ref_log_entry(k, at, all_bank, maybe_urgent, debt_before);
+      offset = cycle - longint'(g_ch[0].u_phy.cycle);
+    end else begin
+      g_ch[NC-1].u_phy.u_device.ref_log_entry(k, at, all_bank, maybe_urgent, debt_before);
+      offset = cycle - longint'(g_ch[NC-1].u_phy.cycle);
+    end
+    at += offset;
+  endfunction
+
+  // Lowest cycle that arming can take: after the preparation's last MRW and after the end of
+  // every refresh known to be the preparation's. Also counts those refreshes and gives the
+  // latest end of any refresh before the first SRE.
+  function automatic longint watch_arm_low(longint t_prep, longint t_sre, int from_rate,
+                                           output int prep_refs, output longint ref_end_last);
+    longint at[$];
+    longint stop[$];
+    bit known[$];
+    bit changed = 1;
+    longint low = sw_prep_mrw;
+    ref_end_last = -1;
+    for (int c = 0; c < NC; c++)
+      for (int k = 0; k < watch_ref_count(c); k++) begin
+        longint t;
+        bit all_bank, maybe_urgent;
+        watch_ref_entry(c, k, t, all_bank, maybe_urgent);
+        if (t < t_prep || t >= t_sre) continue;
+        at.push_back(t);
+        stop.push_back(t + watch_tp_cycles(from_rate, all_bank ? CHN_TP_TRFCAB : CHN_TP_TRFCPB));
+        known.push_back(!maybe_urgent && t > sw_col_last_ch[c]);
+        ref_end_last = max_of(ref_end_last, stop[$]);
+      end
+    while (changed) begin
+      changed = 0;
+      foreach (at[i]) begin
+        if (!known[i] && at[i] < low) known[i] = 1;
+        if (known[i] && stop[i] > low) begin
+          low = stop[i];
+          changed = 1;
+        end
+      end
+    end
+    prep_refs = 0;
+    foreach (known[i]) if (known[i]) prep_refs++;
+    return low;
   endfunction
 
   always @(posedge clk) begin
@@ -152,12 +215,12 @@
         if ((dfi_rddata_en[c*2+:2] | dfi_wrdata_en[c*2+:2]) != 0) sw_data_last = cycle + 1;
         for (int ph = 0; ph < 2; ph++) begin
           automatic logic [4:0] cmd = dfi_cmd[(c*2+ph)*5+:5];
-          if (cmd == CHN_CMD_RD || cmd == CHN_CMD_WR) sw_col_last = cycle;
-          // Preparation commands and the refreshes of the drain
+          if (cmd == CHN_CMD_RD || cmd == CHN_CMD_WR) begin
+            sw_col_last = cycle;
+            sw_col_last_ch[c] = cycle;
+          end
+          // Mode-register writes of the preparation
           if (prep && !sre && cmd == CHN_CMD_MRW) sw_prep_mrw = cycle;
-          if (prep && !sre && (cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB) && sw_col_last < sw_prep_mrw)
-            sw_prep_ref = max_of(sw_prep_ref, cycle + watch_tp_cycles(watch_rate(c), cmd == CHN_CMD_REFAB ?
-                                                                                     CHN_TP_TRFCAB : CHN_TP_TRFCPB));
           if (c == 0 && cmd == CHN_CMD_MRW && dfi_ma[ph*8+:8] == CHN_MR_FSP) mr16 = 1;
           if (cmd == CHN_CMD_SRE) sre = 1;
           if (c == 0 && cmd == CHN_CMD_MRW && dfi_ma[ph*8+:8] == CHN_MR_FSP && sw_phase == SW_PREP &&
@@ -177,7 +240,6 @@
             sw_cur.from_rate = rate0;
             sw_cur.by_software = (sw_request_target >= 0);
             sw_prep_mrw = cycle;
-            sw_prep_ref = -1;
             sw_phase = SW_PREP;
             if (sw_watch_ready) sw_watch_start();
           end
@@ -189,19 +251,17 @@
             if (sw_cur.t_sre < 0) sw_cur.t_sre = cycle;
             sw_cur.t_data = sw_data_last;
             sw_cur.t_col = sw_col_last;
-            sw_cur.empty_at_arm = (sw_col_last < sw_prep_mrw);
-            sw_cur.t_arm_lo = max_of(sw_prep_mrw, sw_prep_ref);
-            sw_cur.start_lo = sw_data_last;
-            if (sw_cur.empty_at_arm) begin
-              sw_cur.start_lo = max_of(sw_cur.start_lo, sw_cur.t_arm_lo);
-              sw_cur.start_hi = max_of(sw_cur.start_lo, sw_cur.t_sre);
-            end else begin
+            begin
               // The transfer ends at the device pins up to RL - PHYRDEN or WL - PHYWRDATA later
               automatic longint pins = max_of(watch_tp_cycles(sw_cur.from_rate, CHN_TP_RL) -
                                               watch_tp_cycles(sw_cur.from_rate, CHN_TP_PHYRDEN),
                                               watch_tp_cycles(sw_cur.from_rate, CHN_TP_WL) -
                                               watch_tp_cycles(sw_cur.from_rate, CHN_TP_PHYWRDATA));
-              sw_cur.start_hi = sw_cur.start_lo + pins;
+              automatic longint ref_end_last;
+              sw_cur.t_arm_lo = watch_arm_low(sw_cur.t_prep, sw_cur.t_sre, sw_cur.from_rate, sw_cur.prep_refs,
+                                              ref_end_last);
+              sw_cur.start_lo = max_of(sw_cur.t_arm_lo, sw_col_last + 1);
+              sw_cur.start_hi = max_of(max_of(sw_data_last + pins, sw_cur.t_sre), ref_end_last);
             end
             sw_cur.t_init = cycle;
             sw_relocked = '0;
@@ -244,10 +304,10 @@
                      sw_cur.t_init - sw_cur.t_prep, relock, sw_cur.t_srx - sw_cur.t_prep,
                      sw_cur.t_zq - sw_cur.t_prep, sw_cur.t_swap - sw_cur.t_prep,
                      queue_cmd ? "first queue command" : "ZQLATCH plus tZQLAT");
-            $display("  blackout %0d cycles (at least %0d), budget %0d (64 + tXSR %0d + relock %0d); start %s at +%0d: last data +%0d, last column command +%0d, end of the preparation +%0d",
-                     sw_cur.blackout, sw_cur.blackout_lo, sw_cur.budget, txsr, relock,
-                     sw_cur.empty_at_arm ? "with empty copies" : "after the drain", sw_cur.start_lo - sw_cur.t_prep,
-                     sw_cur.t_data - sw_cur.t_prep, sw_cur.t_col - sw_cur.t_prep, sw_cur.t_arm_lo - sw_cur.t_prep);
+            $display("  blackout %0d cycles (at least %0d), budget %0d (64 + tXSR %0d + relock %0d); start at +%0d: last column command +%0d, end of the preparation +%0d after %0d known refreshes, last data +%0d",
+                     sw_cur.blackout, sw_cur.blackout_lo, sw_cur.budget, txsr, relock, sw_cur.start_lo - sw_cur.t_prep,
+                     sw_cur.t_col - sw_cur.t_prep, sw_cur.t_arm_lo - sw_cur.t_prep, sw_cur.prep_refs,
+                     sw_cur.t_data - sw_cur.t_prep);
             if (sw_cur.blackout > sw_cur.budget) begin
               sw_budget_misses++;
               if (sw_cur.blackout_lo <= sw_cur.budget) sw_undecided++;
