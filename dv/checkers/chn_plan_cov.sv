@@ -1,5 +1,31 @@
 // Test plan cover points
 
+// Switches started while a channel's refresh debt is at DEBT_LIMIT. The testbench raises
+// window_end in the last cycle in which the sequencer can take a software request, and at_limit
+// when the device model's count of the channel's debt has stood at DEBT_LIMIT from the phase of
+// the controller's interval timer before the first such cycle to window_end, with no refresh
+// command between, so the controller's own debt was at the limit when the switch started.
+module chn_plan_debt_cov (
+    input logic clk,
+    input logic rst_n,
+    input logic window_end,
+    input logic at_limit
+);
+
+  switch_at_debt_limit : cover property (@(posedge clk) disable iff (!rst_n) window_end && at_limit);
+
+  // Count the same condition for the tests that aim at it
+  int hits = 0;
+
+  always @(posedge clk)
+    if (rst_n && window_end && at_limit) begin
+      hits++;
+      $display("[%0t] cover switch_at_debt_limit: switch started with the refresh debt at its limit in %m", $time);
+    end
+
+endmodule
+
+// Arming after the preparation with refresh mandatory, counted for the tests' reports
 module chn_plan_refresh_cov (
     input logic clk,
     input logic rst_n,
@@ -7,10 +33,6 @@ module chn_plan_refresh_cov (
     input logic mandatory
 );
 
-  switch_at_debt_limit :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(sw_armed) && mandatory);
-
-  // Count the same condition for the tests that aim at it
   logic sw_armed_q;
   int hits = 0;
 
@@ -21,7 +43,7 @@ module chn_plan_refresh_cov (
         $display("[%0t] switch armed, refresh mandatory %b in %m", $time, mandatory);
       if (sw_armed && !sw_armed_q && mandatory) begin
         hits++;
-        $display("[%0t] cover switch_at_debt_limit: switch armed with refresh mandatory in %m", $time);
+        $display("[%0t] switch armed with refresh mandatory in %m", $time);
       end
       sw_armed_q <= sw_armed;
     end

@@ -70,43 +70,111 @@
     end
   end
 
-  // Cycle of the last refresh command on channel 0
-  longint corner_ref = -1;
-  always @(posedge clk)
-    for (int ph = 0; ph < 2; ph++)
-      if (dfi_cmd[ph*5+:5] == CHN_CMD_REFAB || dfi_cmd[ph*5+:5] == CHN_CMD_REFPB) corner_ref = cycle;
+  // Switch starts with the refresh debt at DEBT_LIMIT. A write leaves the APB bridge two to four
+  // cycles after the pclk edge that completes it, and the register file passes it on in that
+  // cycle or the next, so the sequencer takes a software request one to seven cycles after that
+  // edge, the window of the start. The device model's count of the debt trails or leads the
+  // controller's by the phase of the controller's interval timer, at most 16 cycles. In the first
+  // interval after a REF_INTERVAL write, which restarts both counts, the controller's tick comes
+  // no more than 7 cycles after the device's, by the same path. The debt is known to be at the
+  // limit over the window only when the device's count has stood at the limit since that margin
+  // before the window, with no refresh command between.
+  localparam int DL_WINDOW_FIRST = 1;
+  localparam int DL_WINDOW_LAST = 7;
+  localparam int DL_PHASE = 16;
+  localparam int DL_RESTART_PHASE = 7;
 
-  // Switches armed with the refresh debt at DEBT_LIMIT. Traffic keeps refresh postponed, so the
-  // debt reaches the limit at every interval and its urgent refresh follows a few cycles later.
-  // The preparation pays the debt and arms the switch once the last refresh it issued is over,
-  // so the debt is at the limit at arming only when an interval ends just before arming. Each
-  // request is timed from a refresh command on the DFI, so that the next interval ends about
-  // when the preparation arms the switch, at a different offset in each switch.
-  localparam int CORNER_PREP_CYCLES = 95;
+  longint dl_req_edge = -1;
+  bit dl_req_real = 0;
+  longint dl_restart = -1;
+  longint dl_at_limit_since[NC];
+  bit dl_window_end = 0;
+  bit dl_at_limit[NC];
+  int dl_hits[NC];
+
+  initial
+    for (int c = 0; c < NC; c++) begin
+      dl_at_limit_since[c] = -1;
+      dl_at_limit[c] = 0;
+      dl_hits[c] = 0;
+    end
+
+  // Software switch requests and REF_INTERVAL writes, at the pclk edge that completes them
+  always @(posedge pclk)
+    if (rst_n && psel && penable && pready && pwrite && !pslverr) begin
+      if (paddr == CHN_REG_SWITCH && pwdata[8]) begin
+        dl_req_edge = cycle;
+        dl_req_real = (int'(pwdata[1:0]) != watch_rate(0)) && sw_phase == SW_IDLE && cycle > sw_last_swap + 8;
+      end
+      if (paddr == CHN_REG_REF_INTERVAL) dl_restart = cycle;
+    end
+
+  always @(posedge clk) begin
+    automatic int limit = int'(snoop_ref_limits[3:0]);
+    dl_window_end = 0;
+    for (int c = 0; c < NC; c++) begin
+      dl_at_limit[c] = 0;
+      if (!rst_n || !init_done_seen || !snoop_ref_ctrl[0] || dev_debt(c) < limit) dl_at_limit_since[c] = -1;
+      else if (dl_at_limit_since[c] < 0) dl_at_limit_since[c] = cycle;
+      for (int ph = 0; ph < 2; ph++)
+        if (dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_REFAB || dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_REFPB)
+          dl_at_limit_since[c] = -1;
+    end
+    if (rst_n && dl_req_edge >= 0 && cycle == dl_req_edge + DL_WINDOW_LAST) begin
+      dl_window_end = dl_req_real;
+      for (int c = 0; c < NC; c++) begin
+        automatic int margin = (dl_restart >= 0 && dl_at_limit_since[c] >= dl_restart &&
+                                dl_at_limit_since[c] <= dl_restart + longint'(snoop_ref_interval[15:0]) + 2) ?
+                               DL_RESTART_PHASE : DL_PHASE;
+        dl_at_limit[c] = dl_req_real && dl_at_limit_since[c] >= 0 &&
+                         dl_at_limit_since[c] <= dl_req_edge + DL_WINDOW_FIRST - margin;
+        if (dl_at_limit[c]) dl_hits[c]++;
+        if ($test$plusargs("REFRESH_TRACE"))
+          $display("[%0t] switch start window: ch%0d device debt at the limit since cycle %0d, request edge %0d%s",
+                   $time, c, dl_at_limit_since[c], dl_req_edge, dl_at_limit[c] ? ", at the limit" : "");
+      end
+    end
+  end
+
+`ifndef CHN_GATE_LEVEL
+  for (genvar c = 0; c < NC; c++) begin : g_debt_cov
+    chn_plan_debt_cov u_plan_cov (
+        .clk(clk),
+        .rst_n(rst_n),
+        .window_end(dl_window_end),
+        .at_limit(dl_at_limit[c])
+    );
+  end
+`endif
+
+  // Switches started with the refresh debt at DEBT_LIMIT under traffic that keeps refresh
+  // postponed to the limit. Each trial rewrites REF_INTERVAL, which restarts the debt and the
+  // interval in the controller and in the device model within a few cycles of each other, and
+  // then completes the switch request so that its start window follows the first tick of the
+  // new interval by the phase margin, before the urgent refresh that the tick calls for. The
+  // request is timed from the APB latency measured in the trials before.
+  localparam int DL_AIM = DL_RESTART_PHASE - DL_WINDOW_FIRST;
 
   task automatic test_switch_debt_limit();
     bit per_bank = 0;
     int arg;
     int limit = 1;
     int interval;
-    int targets[$] = '{CHN_RATE_3200, CHN_RATE_1600, CHN_RATE_6400};
-    int offsets[$];
+    int trials;
+    int targets[3] = '{CHN_RATE_3200, CHN_RATE_1600, CHN_RATE_6400};
     int write_pct = 70;
-    int hits_before[NC];
     int reached = 0;
+    int armed_mandatory = 0;
+    longint apb_latency = 10;
     if ($value$plusargs("PER_BANK=%d", arg)) per_bank = (arg != 0);
     if ($value$plusargs("DEBT_LIMIT=%d", arg)) limit = arg;
     interval = per_bank ? 100 : 200;
-    offsets = per_bank ? '{3, 4, 5} : '{-16, -8, 0};
+    trials = per_bank ? 12 : 9;
     if ($value$plusargs("REF_INTERVAL=%d", arg)) interval = arg;
     if ($value$plusargs("WRITE_PCT=%d", arg)) write_pct = arg;
-    if ($value$plusargs("SWEEP=%d", arg)) begin
-      targets = '{CHN_RATE_3200, CHN_RATE_6400, CHN_RATE_3200, CHN_RATE_6400, CHN_RATE_3200, CHN_RATE_6400, CHN_RATE_3200, CHN_RATE_6400};
-      offsets.delete();
-      for (int k = 0; k < 8; k++) offsets.push_back(arg + 3 * k);
-    end
-    $display("[%0t] switch_debt_limit: %s refresh, DEBT_LIMIT %0d, REF_INTERVAL %0d cycles, MR4 off", $time,
-             per_bank ? "per-bank" : "all-bank", limit, interval);
+    if ($value$plusargs("TRIALS=%d", arg)) trials = arg;
+    $display("[%0t] switch_debt_limit: %s refresh, DEBT_LIMIT %0d, REF_INTERVAL %0d and %0d cycles, MR4 off, %0d switches",
+             $time, per_bank ? "per-bank" : "all-bank", limit, interval, interval + 2, trials);
 
     // The programming rule W < REF_INTERVAL at every rate the test runs
     chn_dv_pkg::ensure_sets();
@@ -132,40 +200,59 @@
       corner_feed(write_pct, 8);
     join_none
     wait_cycles(300);
-    foreach (targets[i]) begin
-      longint t0 = cycle;
-      int debt_seen = -100;
-      for (int c = 0; c < NC; c++) hits_before[c] = cover_debt_limit_hits(c);
-
-      // Wait for a refresh under traffic, then for the next interval to end near arming
-      while (corner_ref < t0 && cycle - t0 < 20 * interval) @(posedge clk);
-      if (corner_ref < t0) begin
-        report_error($sformatf("switch_debt_limit: no refresh command on channel 0 in %0d cycles", 20 * interval));
-        continue;
+    for (int i = 0; i < trials; i++) begin
+      int target = targets[i % 3];
+      int p_new = interval + 2 * (i % 2 == 0 ? 1 : 0);
+      int aim = DL_AIM + (i / 3) % 3;
+      int hits_before[NC];
+      int armed_before[NC];
+      longint t_call;
+      for (int c = 0; c < NC; c++) begin
+        hits_before[c] = dl_hits[c];
+        armed_before[c] = cover_debt_limit_hits(c);
       end
-      debt_seen = dev_debt(0);
-      wait_cycles(interval - CORNER_PREP_CYCLES + offsets[i]);
-      $display("[%0t] switch_debt_limit: refresh at cycle %0d on channel 0 with the device's count at %0d, requesting rate code %0d %0d cycles later",
-               $time, corner_ref, debt_seen, targets[i], cycle - corner_ref);
-      request_switch(targets[i]);
+
+      // Restart the interval, then complete the request about aim cycles after the first tick
+      u_apb.wr(CHN_REG_REF_INTERVAL, 32'(p_new));
+      while (cycle < dl_restart + p_new + aim - apb_latency) @(posedge clk);
+      t_call = cycle;
+      request_switch(target);
+      apb_latency = dl_req_edge - t_call;
+      $display("[%0t] switch_debt_limit: trial %0d, REF_INTERVAL %0d written at cycle %0d, request to rate code %0d completed at cycle %0d, %0d cycles after the first tick",
+               $time, i, p_new, dl_restart, target, dl_req_edge, dl_req_edge - dl_restart - p_new);
       wait_switch_idle(20000, "switch_debt_limit");
       for (int c = 0; c < NC; c++) begin
-        int hits = cover_debt_limit_hits(c) - hits_before[c];
-        $display("[%0t] switch_debt_limit: channel %0d armed with its debt at the limit %0d times in this switch",
-                 $time, c, hits);
+        int hits = dl_hits[c] - hits_before[c];
+        int armed = cover_debt_limit_hits(c) - armed_before[c];
+        $display("[%0t] switch_debt_limit: trial %0d, channel %0d %s, device debt max %0d",
+                 $time, i, c, hits > 0 ? "started the switch with its debt at the limit" : "missed the limit at the start",
+                 dev_debt_max(c));
         if (hits > 0) reached++;
+        armed_mandatory += armed;
       end
       wait_cycles(300);
     end
     corner_feed_on = 0;
     wait_idle(200000, "traffic after the switches");
+
+    // Read back every line the traffic may have written
+    for (int p = 0; p < NP; p++)
+      for (int row = 0; row < 4; row++)
+        for (int b = 0; b < 16; b++)
+          post(make_txn(0, p, 8'(b % 4), region_base(p) + (36'(row) << 17) + (36'(b) << 10), 8'd31, 3'd5,
+                        BURST_INCR));
+    wait_idle(400000, "read-back of the written lines");
+
     for (int c = 0; c < NC; c++)
       $display("MEASURED switch_debt_limit_debt_max ch%0d %0d limit %0d", c, dev_debt_max(c), limit);
-    $display("switch_debt_limit: armed at the limit on %0d channel switches of %0d", reached, NC * targets.size());
-    // The preparation pays the debt before arming, so the limit is reached at arming only when an
-    // interval ends within the few cycles before it, and a miss is no fault of the design
+    $display("switch_debt_limit: %0d channel switches of %0d started with the debt at its limit, %0d armed after the preparation with refresh mandatory",
+             reached, NC * trials, armed_mandatory);
     if (reached == 0)
-      $display("switch_debt_limit: no switch was armed with the refresh debt at its limit, so the cover point was not reached");
+      report_error("switch_debt_limit: no switch started with the refresh debt at its limit, so the case was not reached");
+    for (int c = 0; c < NC; c++)
+      if (dev_overruns(c) > 0)
+        report_error($sformatf("switch_debt_limit: the device counted the debt past DEBT_LIMIT %0d times on channel %0d",
+                               dev_overruns(c), c));
   endtask
 
   // Refresh programming rules under traffic: a per-bank interval that the fastest MR4 scale
