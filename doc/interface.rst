@@ -2567,8 +2567,24 @@ test the device model also counts the refresh debt itself, from the programmed
 interval in controller cycles, scaled by the MR4 code it last returned, and
 from the refresh commands it receives, with the settings the test wrote on
 the APB. It reports a debt above DEBT_LIMIT that lasts more than 16 cycles
-(the phase of the controller's interval timer). With PER_BANK set it counts a
-REFAB as a whole round of REFPB, because it refreshes every bank.
+(the phase of the controller's interval timer), and a credit beyond CREDIT plus
+one that lasts as long, except after a REFAB with PER_BANK set. The one
+interval more covers the phase of the two timers after a self-refresh. With
+PER_BANK set it counts a REFAB as a whole round of REFPB, because it refreshes
+every bank. It holds every MR4 read to the bound of `Refresh`_, counted from
+its request with T_MR4 at the rate of the request. A read that still waits at
+the self-refresh entry of a switch is taken as requested after the swap, like
+one that falls due then. A REF command counts as
+urgent when the debt before it is within one of the urgent threshold, and the
+spacing of a command issued just before the request is left out as well.
+
+The DFI watch cannot see arming, so it starts each blackout at the later of the
+cycle after the last RD or WR and the end of the last refresh or MRW known to
+belong to the preparation, which is never later than the start that
+`Frequency switch`_ defines. A refresh belongs to the preparation when it
+issued before such a point, or after the last RD or WR of its channel at a debt
+more than one below the urgent threshold, because the drain starts no other
+refresh once its copy has emptied.
 
 .. list-table::
    :header-rows: 1
@@ -2697,16 +2713,18 @@ REFAB as a whole round of REFPB, because it refreshes every bank.
    * - ``top_switch_debt_limit_ab``, ``top_switch_debt_limit_pb``,
        ``top_switch_debt_limit_small``
      - large, small
-     - DEBT_LIMIT is 1, MR4 reads are off and REF_INTERVAL is 200 cycles for
-       all-bank (``_ab``, ``_small``) and 100 cycles for per-bank refresh
-       (``_pb``), above W at every rate. Every port keeps eight one-line
-       reads and writes queued in four rows of every bank, so refresh is
-       postponed to the limit and issues once per interval. A switch from
-       each rate is requested at a set offset after a refresh command, so
-       that the next interval ends close to the arming. The device model must
-       count no debt above DEBT_LIMIT, every read must match the memory
-       model, and every blackout must stay within its budget. The test
-       reports how often ``switch_at_debt_limit`` was hit.
+     - DEBT_LIMIT is 1, MR4 reads are off and REF_INTERVAL alternates between
+       200 and 202 cycles for all-bank (``_ab``, ``_small``) and 100 and 102
+       cycles for per-bank refresh (``_pb``), above W at every rate. Every port
+       keeps eight one-line reads and writes queued in four rows of every
+       bank, so refresh is postponed to the limit. Nine switches (twelve with
+       per-bank refresh) go from each rate in turn. Each rewrites REF_INTERVAL,
+       which restarts the debt, and completes its request a few cycles after
+       the first tick of the new interval, before its urgent refresh. The
+       device model must count no debt above DEBT_LIMIT, every read and a
+       final read of every line the test wrote must match the memory model,
+       and every blackout must stay within its budget.
+       ``switch_at_debt_limit`` must be hit at least once.
    * - ``top_switch_shadow_line``, ``top_switch_shadow_line_small``
      - large, small
      - In each of three switches, thirty writes to other rows of one bank
@@ -2735,6 +2753,16 @@ point that ``dv/checkers/chn_plan_cov.sv`` binds into the design. ``make
 coverage`` fails unless a test that passes under Verilator hits every cover
 point of this table.
 
+A switch armed while the refresh debt is at its limit is a switch whose
+sequencer takes the request with the debt at DEBT_LIMIT. Arming is the first
+step of a switch in that case, which here is the start of the preparation, so
+``switch_at_debt_limit`` marks that moment and not the later step named Arm.
+The testbench computes it from the device model's count and the APB write of
+SWITCH. The sequencer takes the request one to seven cycles after the ``pclk``
+edge that completes that write. The count must have stood at DEBT_LIMIT since
+16 cycles before that window (7 cycles in the first interval after a
+REF_INTERVAL write), with no refresh command up to its end.
+
 .. list-table::
    :header-rows: 1
 
@@ -2742,8 +2770,9 @@ point of this table.
      - Situation
      - Test
    * - ``switch_at_debt_limit``
-     - A switch is armed while a channel's refresh debt is at its limit
-     - ``top_switch_refresh_debt``
+     - A switch starts while a channel's refresh debt is at DEBT_LIMIT
+     - ``top_switch_debt_limit_ab``, ``top_switch_debt_limit_pb``,
+       ``top_switch_debt_limit_small``
    * - ``switch_from_deep_sleep``
      - A switch is requested while channel 0 is in deep sleep
      - ``top_switch_deep_sleep``
