@@ -1348,6 +1348,12 @@ module tb_top #(
     bit pass = 1;
     longint rd_cmds[NC];
     longint wr_cmds[NC];
+    longint ar_held = 0;
+    longint aw_held = 0;
+    longint ar_idle = 0;
+    longint aw_idle = 0;
+    longint rd_open = 0;
+    longint wr_open = 0;
     $display("[%0t] %s: bring-up at 6400 with per-bank refresh", $time, name);
     bring_up();
 
@@ -1392,8 +1398,22 @@ module tb_top #(
         if (dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_RD) rd_cmds[c]++;
         if (dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_WR) wr_cmds[c]++;
       end
+      // Offered traffic: addresses held off by the design, or not offered by the ports
+      for (int p = 0; p < NP; p++) begin
+        if (s_axi_arvalid[p] && !s_axi_arready[p]) ar_held++;
+        if (s_axi_awvalid[p] && !s_axi_awready[p]) aw_held++;
+        if (!s_axi_arvalid[p]) ar_idle++;
+        if (!s_axi_awvalid[p]) aw_idle++;
+        rd_open += ports[p].r_wait.size();
+        wr_open += ports[p].b_wait.size();
+      end
       if ((n + 1) % 10000 == 0) $display("[%0t] %s: %0d of %0d window cycles", $time, name, n + 1, window);
     end
+    $display("  ports: AR held off %0.1f%% and not offered %0.1f%% of port cycles, AW held off %0.1f%% and not offered %0.1f%%",
+             100.0 * ar_held / (NP * window), 100.0 * ar_idle / (NP * window), 100.0 * aw_held / (NP * window),
+             100.0 * aw_idle / (NP * window));
+    $display("  ports: on average %0.1f read and %0.1f write bursts open per port", real'(rd_open) / (NP * window),
+             real'(wr_open) / (NP * window));
     util_on = 0;
     for (int c = 0; c < NC; c++) begin
       real pct = 100.0 * real'(util_busy[c]) / (2.0 * real'(util_cycles));
