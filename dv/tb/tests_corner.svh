@@ -206,6 +206,7 @@
       int aim = DL_AIM + (i / 3) % 3;
       int hits_before[NC];
       int armed_before[NC];
+      int switches_before;
       longint t_call;
       for (int c = 0; c < NC; c++) begin
         hits_before[c] = dl_hits[c];
@@ -213,6 +214,8 @@
       end
 
       // Restart the interval, then complete the request about aim cycles after the first tick
+      u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);
+      switches_before = switches.size();
       u_apb.wr(CHN_REG_REF_INTERVAL, 32'(p_new));
       while (cycle < dl_restart + p_new + aim - apb_latency) @(posedge clk);
       t_call = cycle;
@@ -221,6 +224,7 @@
       $display("[%0t] switch_debt_limit: trial %0d, REF_INTERVAL %0d written at cycle %0d, request to rate code %0d completed at cycle %0d, %0d cycles after the first tick",
                $time, i, p_new, dl_restart, target, dl_req_edge, dl_req_edge - dl_restart - p_new);
       wait_switch_idle(20000, "switch_debt_limit");
+      check_blackout_counter($sformatf("switch_debt_limit: trial %0d", i), switches_before);
       for (int c = 0; c < NC; c++) begin
         int hits = dl_hits[c] - hits_before[c];
         int armed = cover_debt_limit_hits(c) - armed_before[c];

@@ -80,6 +80,8 @@
   task automatic switch_and_wait(int target, string who);
     bit [31:0] status;
     int polls = 0;
+    int switches_before = switches.size();
+    u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);
     u_apb.wr(CHN_REG_SWITCH, 32'(target) | 32'h100);
     forever begin
       u_apb.rd(CHN_REG_STATUS, status);
@@ -91,6 +93,7 @@
       end
     end
     $display("[%0t] %s: now at rate code %0d", $time, who, target);
+    check_blackout_counter(who, switches_before);
   endtask
 
   // One 128 KB block holds one row of every bank of both channels under the reset map

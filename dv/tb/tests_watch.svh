@@ -340,6 +340,23 @@
     for (int c = 0; c < NC; c++) sw_complete_q[c] = (dfi_init_complete[c] === 1'b1);
   end
 
+  // The controller's own blackout counter against the budget of the switch the watch saw last.
+  // The counters are cleared before the request, so CNT_BLACKOUT_MAX holds that switch alone.
+  task automatic check_blackout_counter(string who, int switches_before);
+    bit [31:0] v;
+    longint t0 = cycle;
+    while ((sw_phase != SW_IDLE || switches.size() <= switches_before) && cycle - t0 < 20000) @(posedge clk);
+    if (switches.size() <= switches_before) begin
+      report_error($sformatf("%s: the DFI watch saw no switch", who));
+      return;
+    end
+    u_apb.rd(CHN_REG_CNT_BLACKOUT_MAX, v);
+    $display("[%0t] %s: CNT_BLACKOUT_MAX %0d cycles, DFI watch %0d (at least %0d), budget %0d", $time, who, v,
+             switches[$].blackout, switches[$].blackout_lo, switches[$].budget);
+    if (v > switches[$].budget)
+      report_error($sformatf("%s: CNT_BLACKOUT_MAX %0d over the budget of %0d", who, v, switches[$].budget));
+  endtask
+
   function automatic int count_switches(bit by_software);
     int n = 0;
     foreach (switches[i]) if (switches[i].by_software == by_software) n++;
