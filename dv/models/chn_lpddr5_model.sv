@@ -1124,6 +1124,9 @@ module chn_lpddr5_model
       mr4_reads_checked++;
       if (mr4_used > mr4_used_max) mr4_used_max = mr4_used;
     end
+    if (guard_trace)
+      $display("lpddr5 ch%0d cycle %0d: MR4 read, %0d of %0d cycles counted since its request at cycle %0d", CH,
+               tick / 2, mr4_used, mr4_allow, mr4_request);
     mr4_prev = tick / 2;
     mr4_interval_max = guard_mr4_interval;
     mr4_state = guard_mr4_en ? MR4_WAIT : MR4_IDLE;
@@ -1143,6 +1146,9 @@ module chn_lpddr5_model
       mr4_exit_state = state;
       mr4_allow += t_exit(state);
     end
+    if (guard_trace)
+      $display("lpddr5 ch%0d cycle %0d: MR4 read requested, %0d cycles allowed, state %s", CH, tick / 2, mr4_allow,
+               pstate_name(pstate));
   endfunction
 
   // Leave out the command's cycle and the cycles in which its own spacing keeps the MRR back.
