@@ -207,7 +207,8 @@
           end
           3: begin
             int p = $urandom_range(0, NP - 1);
-            bit which = $urandom_range(0, 1);
+            // Hold R and B once each before drawing, so that both kinds happen in every run
+            bit which = (mx_r_holds == 0) ? 1'b1 : (mx_b_holds == 0) ? 1'b0 : 1'($urandom_range(0, 1));
             if (which) ports[p].hold_r = 1;
             else ports[p].hold_b = 1;
             wait_cycles($urandom_range(200, 800));
