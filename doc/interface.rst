@@ -2568,22 +2568,23 @@ interval in controller cycles, scaled by the MR4 code it last returned, and
 from the refresh commands it receives, with the settings the test wrote on
 the APB. It reports a debt above DEBT_LIMIT that lasts more than 16 cycles
 (the phase of the controller's interval timer), and a credit beyond CREDIT plus
-one that lasts as long, except after a REFAB with PER_BANK set. The one
-interval more covers the phase of the two timers after a self-refresh. With
+two that lasts as long, except after a REFAB with PER_BANK set. The two
+intervals more cover the phase of the two timers after a self-refresh. With
 PER_BANK set it counts a REFAB as a whole round of REFPB, because it refreshes
 every bank. It holds every MR4 read to the bound of `Refresh`_, counted from
 its request with T_MR4 at the rate of the request. A read that still waits at
 the self-refresh entry of a switch is taken as requested after the swap, like
 one that falls due then. A REF command counts as
-urgent when the debt before it is within one of the urgent threshold, and the
-spacing of a command issued just before the request is left out as well.
+urgent when the table of `Refresh`_ makes that command urgent at the debt
+before it or one more, and the spacing of a command issued just before the
+request is left out as well.
 
 The DFI watch cannot see arming, so it starts each blackout at the later of the
 cycle after the last RD or WR and the end of the last refresh or MRW known to
 belong to the preparation, which is never later than the start that
 `Frequency switch`_ defines. A refresh belongs to the preparation when it
 issued before such a point, or after the last RD or WR of its channel at a debt
-more than one below the urgent threshold, because the drain starts no other
+that cannot make it urgent in this sense, because the drain starts no other
 refresh once its copy has emptied.
 
 .. list-table::

@@ -1005,9 +1005,9 @@ module chn_lpddr5_model
       end
     end else guard_over_since = -1;
 
-    // Pull-in stops at CREDIT, and only a REFAB with per-bank refresh goes further. One interval
-    // more absorbs the phase of the two interval timers, which a self-refresh can shift.
-    if (-debt > guard_credit + 1 && !guard_credit_exempt) begin
+    // Pull-in stops at CREDIT, and only a REFAB with per-bank refresh goes further. Two intervals
+    // more absorb the phase of the two interval timers, which a self-refresh can shift.
+    if (-debt > guard_credit + 2 && !guard_credit_exempt) begin
       if (guard_under_since < 0) guard_under_since = now;
       if (now - guard_under_since == guard_tolerance + 1)
         fail(tick, $sformatf(
@@ -1026,36 +1026,38 @@ module chn_lpddr5_model
     end else guard_credit_over = 1'b0;
   endfunction
 
-  // Debt at which refresh turns urgent, at the lower of the codes in use around an MR4 read
-  function automatic int urgent_threshold();
-    int low;
-    low = guard_limit;
-    if (guard_per_bank) begin
-      int codes[2];
-      codes[0] = guard_code;
-      codes[1] = guard_next_code;
-      foreach (codes[k]) begin
-        if ((codes[k] & 7) == 4 && guard_limit - 1 < low) low = guard_limit - 1;
-        if ((codes[k] & 7) >= 5 && guard_limit - 2 < low) low = guard_limit - 2;
-      end
+  // Whether a refresh command can be an urgent one, at either code in use around an MR4 read.
+  // With per-bank refresh at the nominal rate or slower the urgent command is REFPB, and REFAB
+  // only above DEBT_LIMIT, and at a faster rate it is REFAB. The controller's count may lead the
+  // device's by one for the phase of its interval timer.
+  function automatic bit maybe_urgent(bit all_bank, int debt);
+    int codes[2];
+    bit urgent;
+    if (!guard_per_bank) return debt >= guard_limit - 1;
+    codes[0] = guard_code;
+    codes[1] = guard_next_code;
+    urgent = 1'b0;
+    foreach (codes[k]) begin
+      if ((codes[k] & 7) <= 3 && !all_bank && debt >= guard_limit - 1) urgent = 1'b1;
+      if ((codes[k] & 7) <= 3 && all_bank && debt >= guard_limit) urgent = 1'b1;
+      if ((codes[k] & 7) == 4 && all_bank && debt >= guard_limit - 2) urgent = 1'b1;
+      if ((codes[k] & 7) >= 5 && all_bank && debt >= guard_limit - 3) urgent = 1'b1;
     end
-    return low;
+    return urgent;
   endfunction
 
-  // A REFAB refreshes every bank, so with per-bank refresh it is worth a whole round of REFPB.
-  // A refresh can be urgent only at a debt within one interval of the urgent threshold, one for
-  // the phase of the controller's interval timer.
+  // A REFAB refreshes every bank, so with per-bank refresh it is worth a whole round of REFPB
   function automatic void guard_refresh(longint tick, bit all_bank);
     ref_entry_t e;
     e.cycle = tick / 2;
     e.all_bank = all_bank;
     e.debt_before = guard_owed - guard_done;
-    e.maybe_urgent = !(guard_on && guard_run) || e.debt_before >= urgent_threshold() - 1;
+    e.maybe_urgent = !(guard_on && guard_run) || maybe_urgent(all_bank, e.debt_before);
     ref_log.push_back(e);
     if (guard_trace)
-      $display("lpddr5 ch%0d cycle %0d: %s at debt %0d, urgent threshold %0d, code %0d, interval %0d%s", CH, e.cycle,
-               all_bank ? "REFAB" : "REFPB", e.debt_before, urgent_threshold(), guard_code, guard_interval,
-               guard_per_bank ? " per bank" : "");
+      $display("lpddr5 ch%0d cycle %0d: %s at debt %0d, %s, code %0d, interval %0d%s", CH, e.cycle,
+               all_bank ? "REFAB" : "REFPB", e.debt_before, e.maybe_urgent ? "can be urgent" : "not urgent",
+               guard_code, guard_interval, guard_per_bank ? " per bank" : "");
     if (ref_log.size() > 512) void'(ref_log.pop_front());
     mr4_refresh(tick, all_bank, e.maybe_urgent);
     guard_credit_exempt = guard_per_bank && all_bank;

@@ -80,10 +80,10 @@
   // column command and no earlier than the end of the preparation's last known refresh or MRW.
   //
   // A refresh is known to be the preparation's when it issued before a point known to precede
-  // arming, or when it issued after the last column command of its channel at a debt below the
-  // urgent threshold. The drain starts no refresh that is not mandatory once its active copy has
-  // emptied, and the debt that the device model counts places a mandatory refresh within one
-  // interval of that threshold. The check takes this start and the first queue command, the
+  // arming, or when it issued after the last column command of its channel at a debt at which
+  // that command cannot be urgent. The drain starts no refresh that is not mandatory once its
+  // active copy has emptied, and the device model tells a refresh that can be mandatory from its
+  // debt and command, allowing one interval for the phase of the controller's timer. The check takes this start and the first queue command, the
   // longest reading. The report also gives the shortest reading, from the latest possible start
   // (the end of the last data transfer at the pins, or the first SRE) to the end of tZQLAT.
   typedef struct {
