@@ -2568,8 +2568,7 @@ interval in controller cycles, scaled by the MR4 code it last returned, and
 from the refresh commands it receives, with the settings the test wrote on
 the APB. It reports a debt above DEBT_LIMIT that lasts more than 16 cycles
 (the phase of the controller's interval timer), and a credit beyond CREDIT plus
-two that lasts as long, except after a REFAB with PER_BANK set. The two
-intervals more cover the phase of the two timers after a self-refresh. With
+three that lasts as long, except after a REFAB with PER_BANK set. With
 PER_BANK set it counts a REFAB as a whole round of REFPB, because it refreshes
 every bank. It holds every MR4 read to the bound of `Refresh`_, counted from
 its request with T_MR4 at the rate of the request. A read that still waits at

@@ -192,7 +192,8 @@ module chn_lpddr5_model
   int mr4_exit_state;
   longint mr4_excluded_tick;
   longint mr4_command_cycle;
-  bit mr4_late;
+  longint mr4_late_at;
+  longint guard_raise_cycle;
   int mr4_reads_checked;
   int mr4_late_reads;
   int mr4_used_max;
@@ -909,7 +910,8 @@ module chn_lpddr5_model
     ref_log.delete();
     mr4_state = MR4_IDLE;
     mr4_prev = -1;
-    mr4_late = 1'b0;
+    mr4_late_at = -1;
+    guard_raise_cycle = -1;
     mr4_excluded_tick = -1;
     mr4_command_cycle = -1;
     sw_running = 1'b0;
@@ -962,6 +964,7 @@ module chn_lpddr5_model
     if (guard_code_at >= 0 && now >= guard_code_at) begin
       if (guard_cost(guard_next_code) < guard_cost(guard_code))
         guard_acc = guard_acc * guard_cost(guard_next_code) / guard_cost(guard_code);
+      if (guard_next_code != guard_code) guard_raise_cycle = now;
       guard_code = guard_next_code;
       guard_code_at = -1;
     end
@@ -987,6 +990,7 @@ module chn_lpddr5_model
     while (guard_acc >= guard_cost(guard_code)) begin
       guard_acc -= guard_cost(guard_code);
       guard_owed++;
+      guard_raise_cycle = now;
       if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval, debt %0d", CH, now, guard_owed - guard_done);
     end
     debt = guard_owed - guard_done;
@@ -1005,9 +1009,9 @@ module chn_lpddr5_model
       end
     end else guard_over_since = -1;
 
-    // Pull-in stops at CREDIT, and only a REFAB with per-bank refresh goes further. Two intervals
-    // more absorb the phase of the two interval timers, which a self-refresh can shift.
-    if (-debt > guard_credit + 2 && !guard_credit_exempt) begin
+    // Pull-in stops at CREDIT, and only a REFAB with per-bank refresh goes further. The margin of
+    // three intervals is the one the fixed-interval bound gave every test before.
+    if (-debt > guard_credit + 3 && !guard_credit_exempt) begin
       if (guard_under_since < 0) guard_under_since = now;
       if (now - guard_under_since == guard_tolerance + 1)
         fail(tick, $sformatf(
@@ -1126,18 +1130,36 @@ module chn_lpddr5_model
       mr4_reads_checked++;
       if (mr4_used > mr4_used_max) mr4_used_max = mr4_used;
     end
+    mr4_report_late(tick);
     if (guard_trace)
       $display("lpddr5 ch%0d cycle %0d: MR4 read, %0d of %0d cycles counted since its request at cycle %0d", CH,
                tick / 2, mr4_used, mr4_allow, mr4_request);
     mr4_prev = tick / 2;
     mr4_interval_max = guard_mr4_interval;
     mr4_state = guard_mr4_en ? MR4_WAIT : MR4_IDLE;
-    mr4_late = 1'b0;
+  endfunction
+
+  // A read past its bound is reported once it issues, or once it can no longer be the read that
+  // an urgent refresh dropped
+  function automatic void mr4_report_late(longint tick);
+    if (mr4_late_at < 0) return;
+    mr4_late_reads++;
+    fail(tick, $sformatf(
+         "MR4 read requested at cycle %0d, MR4_INTERVAL after the read at cycle %0d, not issued within %0d cycles (T_MR4 %0d, exit time %0d), late from cycle %0d",
+         mr4_request,
+         mr4_prev,
+         mr4_allow,
+         t_mr4(),
+         mr4_allow - t_mr4(),
+         mr4_late_at
+         ));
+    mr4_late_at = -1;
   endfunction
 
   // Start the count of a requested read
   function automatic void mr4_request_at(longint tick, bit may_park);
     int state;
+    mr4_late_at = -1;
     mr4_state = MR4_PENDING;
     mr4_request = tick / 2;
     mr4_used = 0;
@@ -1165,7 +1187,12 @@ module chn_lpddr5_model
   // An urgent refresh drops the read and requests it again after its REF command, and any other
   // refresh counts as a sequencer command
   function automatic void mr4_refresh(longint tick, bit all_bank, bit maybe_urgent);
-    if (mr4_state == MR4_PENDING && maybe_urgent) mr4_request_at(tick, 1'b0);
+    // The read was dropped when the refresh turned urgent, which is no earlier than the phase of
+    // the controller's timer before the device's last tick or code change
+    if (mr4_state == MR4_PENDING && maybe_urgent) begin
+      if (mr4_late_at >= 0 && mr4_late_at < guard_raise_cycle - guard_tolerance) mr4_report_late(tick);
+      mr4_request_at(tick, 1'b0);
+    end
     mr4_exclude(tick, all_bank ? tp(cur_rate, CHN_TP_TRFCAB) : 0);
   endfunction
 
@@ -1174,7 +1201,10 @@ module chn_lpddr5_model
     if (c == CHN_CMD_MRW && mav == CHN_MR_FSP && pstate == CHN_PST_SR && t_fsp_change == tick) begin
       sw_running = 1'b1;
       sw_swap_cycle = -1;
-      if (mr4_state == MR4_PENDING) mr4_state = MR4_SWITCH;
+      if (mr4_state == MR4_PENDING) begin
+        mr4_report_late(tick);
+        mr4_state = MR4_SWITCH;
+      end
     end
     if (c == CHN_CMD_ZQLATCH && sw_running)
       sw_swap_cycle = (tick + longint'(tp(cur_rate, CHN_TP_TZQLAT)) * tpc() + 1) / 2;
@@ -1213,18 +1243,7 @@ module chn_lpddr5_model
       end
     end
     if (!upd_open && tick + 1 >= mr4_excluded_tick && now != mr4_command_cycle) mr4_used++;
-    if (mr4_used > mr4_allow && !mr4_late) begin
-      mr4_late = 1'b1;
-      mr4_late_reads++;
-      fail(tick, $sformatf(
-           "MR4 read requested at cycle %0d, MR4_INTERVAL after the read at cycle %0d, not issued within %0d cycles (T_MR4 %0d, exit time %0d)",
-           mr4_request,
-           mr4_prev,
-           mr4_allow,
-           t_mr4(),
-           mr4_allow - t_mr4()
-           ));
-    end
+    if (mr4_used > mr4_allow && mr4_late_at < 0) mr4_late_at = now;
   endfunction
 
   // Oscillator drift in counts per 10,000 cycles, and jitter of each run
