@@ -30,12 +30,15 @@ setundef -anyseq
 [files]
 rtl/include/chn_defs.vh ../rtl/include/chn_defs.vh
 rtl/include/chn_regs.vh ../rtl/include/chn_regs.vh
+rtl/chn_cmdq_ctrl.v ../rtl/chn_cmdq_ctrl.v
+rtl/chn_cmdq_wdata.v ../rtl/chn_cmdq_wdata.v
 rtl/chn_cmdq.v ../rtl/chn_cmdq.v
 rtl/chn_admit_side.v ../rtl/chn_admit_side.v
 rtl/chn_admit.v ../rtl/chn_admit.v
 rtl/chn_queue.v ../rtl/chn_queue.v
 rtl/chn_queue_tag.v ../rtl/chn_queue_tag.v
 rtl/chn_queue_entries.v ../rtl/chn_queue_entries.v
+rtl/chn_sched_global.v ../rtl/chn_sched_global.v
 rtl/chn_sched.v ../rtl/chn_sched.v
 rtl/chn_sched_pick.v ../rtl/chn_sched_pick.v
 rtl/chn_sched_stage1.v ../rtl/chn_sched_stage1.v
@@ -45,12 +48,15 @@ formal/chn_cmdq_fv.sv chn_cmdq_fv.sv
 dv/cmdq/cmdq_dut.svh ../dv/cmdq/cmdq_dut.svh
 
 [file files.f]
+rtl/chn_cmdq_ctrl.v
+rtl/chn_cmdq_wdata.v
 rtl/chn_cmdq.v
 rtl/chn_admit_side.v
 rtl/chn_admit.v
 rtl/chn_queue.v
 rtl/chn_queue_tag.v
 rtl/chn_queue_entries.v
+rtl/chn_sched_global.v
 rtl/chn_sched.v
 rtl/chn_sched_pick.v
 rtl/chn_sched_stage1.v

@@ -8,7 +8,10 @@ rtl/chn_queue.v
 rtl/chn_admit_side.v
 rtl/chn_admit.v
 rtl/chn_sched_stage1.v
+rtl/chn_sched_global.v
 rtl/chn_sched.v
+rtl/chn_cmdq_ctrl.v
+rtl/chn_cmdq_wdata.v
 rtl/chn_cmdq.v
 -f dv/models/macros.f
 dv/checkers/chn_queue_chk.sv
