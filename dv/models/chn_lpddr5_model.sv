@@ -681,7 +681,6 @@ module chn_lpddr5_model
         if (last_data_tick >= tick) fail(tick, "SRE with data in flight");
         pstate = CHN_PST_SR;
         t_sre = tick;
-        guard_self_refresh();
         wck_synced = 1'b0;
       end
 
@@ -982,16 +981,17 @@ module chn_lpddr5_model
            ));
     end
 
-    // Debt is frozen while the device refreshes itself
-    if (pstate == CHN_PST_SR || pstate == CHN_PST_SRPD || pstate == CHN_PST_DS ||
-        pstate == CHN_PST_RESET)
-      return;
+    // The interval timer runs on in self-refresh, but the debt is frozen while the device
+    // refreshes itself, so the intervals that end there add nothing
+    if (pstate == CHN_PST_RESET) return;
     guard_acc += GUARD_UNIT;
     while (guard_acc >= guard_cost(guard_code)) begin
       guard_acc -= guard_cost(guard_code);
-      guard_owed++;
-      guard_raise_cycle = now;
-      if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval, debt %0d", CH, now, guard_owed - guard_done);
+      if (pstate != CHN_PST_SR && pstate != CHN_PST_SRPD && pstate != CHN_PST_DS) begin
+        guard_owed++;
+        guard_raise_cycle = now;
+        if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval, debt %0d", CH, now, guard_owed - guard_done);
+      end
     end
     debt = guard_owed - guard_done;
     if (debt > guard_debt_max) guard_debt_max = debt;
@@ -1009,9 +1009,8 @@ module chn_lpddr5_model
       end
     end else guard_over_since = -1;
 
-    // Pull-in stops at CREDIT, and only a REFAB with per-bank refresh goes further. The margin of
-    // three intervals is the one the fixed-interval bound gave every test before.
-    if (-debt > guard_credit + 3 && !guard_credit_exempt) begin
+    // Pull-in stops at CREDIT, and only a REFAB with per-bank refresh goes further
+    if (-debt > guard_credit && !guard_credit_exempt) begin
       if (guard_under_since < 0) guard_under_since = now;
       if (now - guard_under_since == guard_tolerance + 1)
         fail(tick, $sformatf(
@@ -1069,11 +1068,6 @@ module chn_lpddr5_model
     if (guard_per_bank) guard_done16 += all_bank ? 256 : 16;
     else guard_done16 += all_bank ? 16 : 1;
     guard_done = (guard_done16 + 15) / 16;
-  endfunction
-
-  // A whole interval is never owed for time spent in self-refresh
-  function automatic void guard_self_refresh();
-    guard_acc = 0;
   endfunction
 
   // n CK of the active rate in controller cycles, rounded up
