@@ -2567,8 +2567,10 @@ test the device model also counts the refresh debt itself, from the programmed
 interval in controller cycles, scaled by the MR4 code it last returned, and
 from the refresh commands it receives, with the settings the test wrote on
 the APB. It reports a debt above DEBT_LIMIT that lasts more than 16 cycles
-(the phase of the controller's interval timer), and a credit beyond CREDIT
-that lasts as long, except after a REFAB with PER_BANK set. Its interval timer
+(the phase of the controller's interval timer), and a credit beyond CREDIT plus
+one that lasts as long, except after a REFAB with PER_BANK set. The one more
+covers a new MR4 code, which the controller applies when the read data returns
+and the model some cycles later. Its interval timer
 runs on in self-refresh, where intervals that end add nothing to the debt. With
 PER_BANK set it counts a REFAB as a whole round of REFPB, because it refreshes
 every bank. It holds every MR4 read to the bound of `Refresh`_, counted from

@@ -1009,8 +1009,9 @@ module chn_lpddr5_model
       end
     end else guard_over_since = -1;
 
-    // Pull-in stops at CREDIT, and only a REFAB with per-bank refresh goes further
-    if (-debt > guard_credit && !guard_credit_exempt) begin
+    // Pull-in stops at CREDIT, and only a REFAB with per-bank refresh goes further. One interval
+    // more covers an MR4 code that the two sides apply some cycles apart.
+    if (-debt > guard_credit + 1 && !guard_credit_exempt) begin
       if (guard_under_since < 0) guard_under_since = now;
       if (now - guard_under_since == guard_tolerance + 1)
         fail(tick, $sformatf(
