@@ -2562,24 +2562,24 @@ The top-level tests below run on the testbench of the whole block with the
 bound checkers of every unit. Each one checks every read against the
 transaction-level memory model, every command against the device model's
 timing and power-state rules, and every switch blackout against its budget as
-`Frequency switch`_ defines it, measured from the DFI. In every top-level
-test the device model also counts the refresh debt itself, from the programmed
+`Frequency switch`_ defines it, measured from the DFI. In every top-level test
+the device model also counts the refresh debt itself, from the programmed
 interval in controller cycles, scaled by the MR4 code it last returned, and
-from the refresh commands it receives, with the settings the test wrote on
-the APB. It reports a debt above DEBT_LIMIT that lasts more than 16 cycles
-(the phase of the controller's interval timer), and a credit beyond CREDIT plus
-one that lasts as long, except after a REFAB with PER_BANK set. The one more
+from the refresh commands it receives, with the settings the test wrote on the
+APB. It reports a debt above DEBT_LIMIT that lasts more than 16 cycles (the
+phase of the controller's interval timer), and a credit beyond CREDIT plus one
+that lasts as long, except after a REFAB with PER_BANK set. The one more
 covers a new MR4 code, which the controller applies when the read data returns
-and the model some cycles later. Its interval timer
-runs on in self-refresh, where intervals that end add nothing to the debt. With
-PER_BANK set it counts a REFAB as a whole round of REFPB, because it refreshes
-every bank. It holds every MR4 read to the bound of `Refresh`_, counted from
-its request with T_MR4 at the rate of the request. A read that still waits at
-the self-refresh entry of a switch is taken as requested after the swap, like
-one that falls due then. A REF command counts as
-urgent when the table of `Refresh`_ makes that command urgent at the debt
-before it or one more, and the spacing of a command issued just before the
-request is left out as well.
+and the model some cycles later. Its interval timer runs on in self-refresh,
+where intervals that end add nothing to the debt, and a faster MR4 code shifts
+REF_INTERVAL right, which drops a fraction of a cycle. With PER_BANK set it
+counts a REFAB as a whole round of REFPB, because it refreshes every bank. It
+holds every MR4 read to the bound of `Refresh`_, counted from its request with
+T_MR4 at the rate of the request. A read that still waits at the self-refresh
+entry of a switch is taken as requested after the swap, like one that falls
+due then. A REF command counts as urgent when the table of `Refresh`_ makes
+that command urgent at the debt before it or one more, and the spacing of a
+command issued just before the request is left out as well.
 
 The DFI watch cannot see arming, so it starts each blackout at the later of the
 cycle after the last RD or WR and the end of the last refresh or MRW known to

@@ -917,14 +917,15 @@ module chn_lpddr5_model
     sw_swap_cycle = -1;
   endfunction
 
-  // Interval in sixty-fourths of a cycle for an MR4 refresh-rate code
+  // Interval in sixty-fourths of a cycle for an MR4 refresh-rate code. A faster rate shifts the
+  // interval right, so it drops the fraction of a cycle.
   function automatic longint guard_cost(int code);
     case (code & 7)
       0, 1: return longint'(guard_interval) * GUARD_UNIT * 4;
       2: return longint'(guard_interval) * GUARD_UNIT * 2;
       3: return longint'(guard_interval) * GUARD_UNIT;
-      4: return longint'(guard_interval) * GUARD_UNIT / 2;
-      default: return longint'(guard_interval) * GUARD_UNIT / 4;
+      4: return longint'(guard_interval / 2) * GUARD_UNIT;
+      default: return longint'(guard_interval / 4) * GUARD_UNIT;
     endcase
   endfunction
 
