@@ -2621,8 +2621,9 @@ cycle after the last RD or WR and the end of the last refresh or MRW known to
 belong to the preparation, which is never later than the start that
 `Frequency switch`_ defines. A refresh belongs to the preparation when it
 issued before such a point, or after the last RD or WR of its channel at a debt
-that cannot make it urgent in this sense, because the drain starts no other
-refresh once its copy has emptied.
+that cannot make it urgent in this sense and below the self-refresh threshold,
+because the drain starts no other refresh once its copy has emptied and the
+REFAB before self-refresh entry comes only above that threshold.
 
 .. list-table::
    :header-rows: 1

@@ -81,9 +81,11 @@
   //
   // A refresh is known to be the preparation's when it issued before a point known to precede
   // arming, or when it issued after the last column command of its channel at a debt at which
-  // that command cannot be urgent. The drain starts no refresh that is not mandatory once its
-  // active copy has emptied, and the device model tells a refresh that can be mandatory from its
-  // debt and command, allowing one interval for the phase of the controller's timer. The check takes this start and the first queue command, the
+  // that command cannot be urgent, and below the self-refresh threshold. The drain starts no
+  // refresh that is not mandatory once its active copy has emptied, the REFAB before self-refresh
+  // entry comes only above that threshold, and the device model tells a refresh that can be
+  // mandatory from its debt and command, allowing one interval for the phase of the controller's
+  // timer. The check takes this start and the first queue command, the
   // longest reading. The report also gives the shortest reading, from the latest possible start
   // (the end of the last data transfer at the pins, or the first SRE) to the end of tZQLAT.
   typedef struct {
@@ -150,8 +152,7 @@
   endfunction
 
   function automatic void watch_ref_entry(int c, int k, output longint at, output bit all_bank,
-                                          output bit maybe_urgent);
-    int debt_before;
+                                          output bit maybe_urgent, output int debt_before);
     longint offset;
     // The PHY model counts cycles from its own reset
     if (c == 0) begin
@@ -167,23 +168,39 @@
   // Lowest cycle that arming can take: after the preparation's last MRW and after the end of
   // every refresh known to be the preparation's. Also counts those refreshes and gives the
   // latest end of any refresh before the first SRE.
-  function automatic longint watch_arm_low(longint t_prep, longint t_sre, int from_rate,
+  // Self-refresh threshold of a switch to a rate: DEBT_LIMIT less the intervals that fit in tXSR
+  // plus tZQLAT of the new profile plus 16 cycles, at least one
+  function automatic int watch_sr_threshold(int to_rate);
+    int interval = int'(snoop_ref_interval[15:0]);
+    int span = watch_tp_cycles(to_rate, CHN_TP_TXSR) + watch_tp_cycles(to_rate, CHN_TP_TZQLAT) + 16;
+    int room;
+    if (snoop_ref_ctrl[2]) interval = interval / 4;
+    if (interval < 1) interval = 1;
+    room = (span + interval - 1) / interval;
+    if (room < 1) room = 1;
+    return int'(snoop_ref_limits[3:0]) - room;
+  endfunction
+
+  function automatic longint watch_arm_low(longint t_prep, longint t_sre, int from_rate, int to_rate,
                                            output int prep_refs, output longint ref_end_last);
     longint at[$];
     longint stop[$];
     bit known[$];
     bit changed = 1;
     longint low = sw_prep_mrw;
+    int threshold = watch_sr_threshold(to_rate);
     ref_end_last = -1;
     for (int c = 0; c < NC; c++)
       for (int k = 0; k < watch_ref_count(c); k++) begin
         longint t;
         bit all_bank, maybe_urgent;
-        watch_ref_entry(c, k, t, all_bank, maybe_urgent);
+        int debt_before;
+        watch_ref_entry(c, k, t, all_bank, maybe_urgent, debt_before);
         if (t < t_prep || t >= t_sre) continue;
         at.push_back(t);
         stop.push_back(t + watch_tp_cycles(from_rate, all_bank ? CHN_TP_TRFCAB : CHN_TP_TRFCPB));
-        known.push_back(!maybe_urgent && t > sw_col_last_ch[c]);
+        // The REFAB before self-refresh entry comes at a debt above the self-refresh threshold
+        known.push_back(!maybe_urgent && debt_before < threshold && t > sw_col_last_ch[c]);
         ref_end_last = max_of(ref_end_last, stop[$]);
       end
     while (changed) begin
@@ -258,8 +275,8 @@
                                               watch_tp_cycles(sw_cur.from_rate, CHN_TP_WL) -
                                               watch_tp_cycles(sw_cur.from_rate, CHN_TP_PHYWRDATA));
               automatic longint ref_end_last;
-              sw_cur.t_arm_lo = watch_arm_low(sw_cur.t_prep, sw_cur.t_sre, sw_cur.from_rate, sw_cur.prep_refs,
-                                              ref_end_last);
+              sw_cur.t_arm_lo = watch_arm_low(sw_cur.t_prep, sw_cur.t_sre, sw_cur.from_rate,
+                                              int'(dfi_frequency[1:0]), sw_cur.prep_refs, ref_end_last);
               sw_cur.start_lo = max_of(sw_cur.t_arm_lo, sw_col_last + 1);
               sw_cur.start_hi = max_of(max_of(sw_data_last + pins, sw_cur.t_sre), ref_end_last);
             end
