@@ -15,6 +15,15 @@ cd "$work" || exit 2
 ln -s "$gold" gold
 ln -s "$gate" gate
 
+# List each design's sources as the build lists them, so that a split file is read too
+for side in gold gate; do
+  if ! sed -e "s#^+incdir+rtl/#+incdir+$side/rtl/#" -e "s#^rtl/#$side/rtl/#" \
+    "$side/rtl/chn_dmc.f" > "$side.f"; then
+    echo "eqv: FAIL $(basename "$config") (no source list in $side)"
+    exit 2
+  fi
+done
+
 echo "eqv: $(basename "$config") in $work"
 timeout "${EQV_TIMEOUT:-2700}" eqy -f -j "${EQV_JOBS:-2}" -d run "$config" > eqy.log 2>&1
 rc=$?
