@@ -8,7 +8,7 @@
 # wide beat FIFO, enabled-slot ring and slot marking go straight to PDR, an unbounded proof.
 # The other partitions are proved by SAT induction first.
 [gold]
-read_slang -I gold/rtl/include gold/rtl/chn_ram_1r1w.v gold/rtl/chn_rrb.v gold/rtl/chn_phy_rd.v gold/formal/eqv/chn_rd_return_eqv.v --top chn_rd_return_eqv
+read_slang -f gold.f gold/formal/eqv/chn_rd_return_eqv.v --top chn_rd_return_eqv
 prep -top chn_rd_return_eqv
 flatten
 memory_map
@@ -16,7 +16,7 @@ opt_clean
 sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
 
 [gate]
-read_slang -I gate/rtl/include gate/rtl/chn_ram_1r1w.v gate/rtl/chn_rrb.v gate/rtl/chn_phy_rd.v gold/formal/eqv/chn_rd_return_eqv.v --top chn_rd_return_eqv
+read_slang -f gate.f gold/formal/eqv/chn_rd_return_eqv.v --top chn_rd_return_eqv
 prep -top chn_rd_return_eqv
 flatten
 memory_map

@@ -11,7 +11,7 @@
 # and that the blocked-cycle count is cleared before a write batch reads it. Partitions that the
 # SAT induction leaves open go to PDR, an unbounded proof.
 [gold]
-read_slang -I gold/rtl/include gold/rtl/chn_clock_gate.v gold/rtl/chn_ram_1r1w.v gold/rtl/chn_queue_tag.v gold/rtl/chn_sched_pick.v gold/rtl/chn_queue_entries.v gold/rtl/chn_queue.v gold/rtl/chn_admit_side.v gold/rtl/chn_admit.v gold/rtl/chn_sched_stage1.v gold/rtl/chn_sched.v gold/rtl/chn_cmdq.v --top chn_cmdq -G NUM_PORTS=1 -G RQ_DEPTH=4 -G WQ_DEPTH=4 -G NUM_BANKS=2
+read_slang -f gold.f --top chn_cmdq -G NUM_PORTS=1 -G RQ_DEPTH=4 -G WQ_DEPTH=4 -G NUM_BANKS=2
 prep -top chn_cmdq
 flatten
 formalff -declockgate
@@ -21,7 +21,7 @@ opt_clean
 sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
 
 [gate]
-read_slang -I gate/rtl/include gate/rtl/chn_clock_gate.v gate/rtl/chn_ram_1r1w.v gate/rtl/chn_queue_tag.v gate/rtl/chn_sched_pick.v gate/rtl/chn_queue_entries.v gate/rtl/chn_queue.v gate/rtl/chn_admit_side.v gate/rtl/chn_admit.v gate/rtl/chn_sched_stage1.v gate/rtl/chn_sched.v gate/rtl/chn_cmdq.v --top chn_cmdq -G NUM_PORTS=1 -G RQ_DEPTH=4 -G WQ_DEPTH=4 -G NUM_BANKS=2
+read_slang -f gate.f --top chn_cmdq -G NUM_PORTS=1 -G RQ_DEPTH=4 -G WQ_DEPTH=4 -G NUM_BANKS=2
 prep -top chn_cmdq
 flatten
 formalff -declockgate
