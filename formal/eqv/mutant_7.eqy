@@ -32,7 +32,7 @@ sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
 
 [match *]
 gold-nomatch *s1_rd_v*
-gold-nomatch s1_fresh,sched_en_q,sched_en_qq,swap_q,swap_qq
+gold-nomatch s1_fresh,u_ctrl.s1_fresh,u_ctrl.sched_en_q,u_ctrl.sched_en_qq,u_ctrl.swap_q,u_ctrl.swap_qq
 gold-nomatch u_sched.batch_block_q
 gold-match u_sched.*_q
 gold-nomatch u_sched.*
