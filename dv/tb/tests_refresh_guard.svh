@@ -31,10 +31,10 @@
     g_ch[NC-1].u_phy.u_device.set_credit_check(enable);
   endfunction
 
-  // Turn off the older debt bound, which counts at a fixed interval from the device temperature
-  function automatic void dev_old_debt_bound_off();
-    g_ch[0].u_phy.u_device.set_debt_bound(0, 0, 1'b0);
-    g_ch[NC-1].u_phy.u_device.set_debt_bound(0, 0, 1'b0);
+  // Hold the device to reading a new MR4 code back within one MR4 interval and 256 cycles
+  function automatic void dev_readback_check(bit enable);
+    g_ch[0].u_phy.u_device.set_readback_check(enable);
+    g_ch[NC-1].u_phy.u_device.set_readback_check(enable);
   endfunction
 
   // Refresh settings as written on the APB, so that the device model holds every test to them
@@ -80,6 +80,8 @@
   task automatic switch_and_wait(int target, string who);
     bit [31:0] status;
     int polls = 0;
+    int switches_before = switches.size();
+    u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);
     u_apb.wr(CHN_REG_SWITCH, 32'(target) | 32'h100);
     forever begin
       u_apb.rd(CHN_REG_STATUS, status);
@@ -91,6 +93,7 @@
       end
     end
     $display("[%0t] %s: now at rate code %0d", $time, who, target);
+    check_blackout_counter(who, switches_before);
   endtask
 
   // One 128 KB block holds one row of every bank of both channels under the reset map
@@ -125,7 +128,6 @@
     $display("[%0t] refresh_guarantee: hot rows on every port, RFM on, %s refresh", $time,
              per_bank ? "per-bank" : "all-bank");
     bring_up(per_bank, 1, 1, 0);
-    dev_old_debt_bound_off();
 
     // A low RFM threshold, so that RFM competes with refresh on the hot banks
     u_apb.wr(CHN_REG_RFM_RAA, 32'h0804_1004);
