@@ -4,7 +4,11 @@ set -u
 build=${1:-large}
 netlist=${2:-build/synth_$build/chn_dmc.v}
 out=${3:-build/gates_$build}
-cell_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/stdcell
+if [ -z "${FLOW_HOME:-}" ]; then
+  echo "gates: FLOW_HOME is not set; point it at the OpenROAD flow folder that holds platforms/asap7"
+  exit 1
+fi
+cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
 mkdir -p "$out"
 
 if [ ! -f "$netlist" ]; then

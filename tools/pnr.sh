@@ -3,7 +3,11 @@
 set -u
 out=${1:-build/pnr}
 only=${2:-}
-flow_home=${FLOW_HOME:-/opt/orfs/flow}
+if [ -z "${FLOW_HOME:-}" ]; then
+  echo "pnr: FLOW_HOME is not set; point it at the OpenROAD flow folder that holds platforms/asap7"
+  exit 1
+fi
+flow_home=$FLOW_HOME
 lib_dir=$flow_home/platforms/asap7/lib/NLDM
 cores=${NUM_CORES:-3}
 effort=${PNR_SYN_EFFORT:-2}
