@@ -88,6 +88,7 @@ module chn_refresh_fv #(
       .ref_due         (ref_due),
       .ref_clear       (ref_clear),
       .ref_debt        (ref_debt),
+      .ref_level       (),
       .ref_urgent      (ref_urgent),
       .mr4_wake        (mr4_wake),
       .mr4_alarm       (mr4_alarm),

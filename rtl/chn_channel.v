@@ -46,6 +46,7 @@ module chn_channel #(
     banks_open,
     ref_clear,
     ref_debt,
+    ref_level,
     pstate,
     data_busy,
     phy_idle,
@@ -142,6 +143,7 @@ module chn_channel #(
   output wire banks_open;
   output wire ref_clear;
   output wire [CHN_CR_DEBT_W-1:0] ref_debt;
+  output signed [CHN_REF_LEVEL_W-1:0] ref_level;
   output wire [CHN_PST_W-1:0] pstate;
   output wire data_busy;
   output wire phy_idle;
@@ -467,6 +469,7 @@ module chn_channel #(
       .ref_due(ref_due),
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
+      .ref_level(ref_level),
       .ref_urgent(ref_urgent),
       .mr4_wake(mr4_wake),
       .mr4_alarm(mr4_alarm),

@@ -46,7 +46,6 @@ rtl/chn_phy_upd.v
 rtl/chn_phy_if.v
 rtl/chn_refresh.v
 rtl/chn_power.v
-rtl/chn_switch_debt.v
 rtl/chn_switch_chan.v
 rtl/chn_switch_times.v
 rtl/chn_switch.v

@@ -315,7 +315,7 @@ module chn_dmc #(
   wire [NC-1:0] ch_banks_closed;
   wire [NC-1:0] ch_banks_open;
   wire [NC-1:0] ch_ref_clear;
-  wire [NC*CHN_CR_DEBT_W-1:0] ch_ref_debt;
+  wire [NC*CHN_REF_LEVEL_W-1:0] ch_ref_level;
   wire [NC*CHN_PST_W-1:0] ch_pstate;
   wire [NC-1:0] ch_data_busy;
   wire [NC-1:0] ch_phy_idle;
@@ -570,7 +570,11 @@ module chn_dmc #(
           .banks_closed(ch_banks_closed[c]),
           .banks_open(ch_banks_open[c]),
           .ref_clear(ch_ref_clear[c]),
-          .ref_debt(ch_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W]),
+          // Leave the clamped debt open, because the sequencer takes the signed level
+          /* verilator lint_off PINCONNECTEMPTY */
+          .ref_debt(),
+          /* verilator lint_on PINCONNECTEMPTY */
+          .ref_level(ch_ref_level[c*CHN_REF_LEVEL_W+:CHN_REF_LEVEL_W]),
           .pstate(ch_pstate[c*CHN_PST_W+:CHN_PST_W]),
           .data_busy(ch_data_busy[c]),
           .phy_idle(ch_phy_idle[c]),
@@ -664,7 +668,7 @@ module chn_dmc #(
       .ch_banks_closed(ch_banks_closed),
       .ch_banks_open(ch_banks_open),
       .ch_ref_clear(ch_ref_clear),
-      .ch_ref_debt(ch_ref_debt),
+      .ch_ref_level(ch_ref_level),
       .ch_pstate(ch_pstate),
       .ch_data_busy(ch_data_busy),
       .ch_phy_idle(ch_phy_idle),

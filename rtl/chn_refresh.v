@@ -25,6 +25,7 @@ module chn_refresh #(
     ref_due,
     ref_clear,
     ref_debt,
+    ref_level,
     ref_urgent,
     mr4_wake,
     mr4_alarm,
@@ -60,6 +61,7 @@ module chn_refresh #(
   output wire ref_due;
   output wire ref_clear;
   output wire [CHN_CR_DEBT_W-1:0] ref_debt;
+  output signed [CHN_REF_LEVEL_W-1:0] ref_level;
   output wire ref_urgent;
   output wire mr4_wake;
   output wire mr4_alarm;
@@ -68,7 +70,7 @@ module chn_refresh #(
 
   localparam integer NB = NUM_BANKS;
   localparam integer BI_W = (NB > 1) ? $clog2(NB) : 1;
-  localparam integer DEBT_W = 7;
+  localparam integer DEBT_W = CHN_REF_LEVEL_W;
   localparam integer PERIOD_W = CHN_CR_INTERVAL_W + 2;
   localparam integer RAA_SUM_W = CHN_CR_RAA_W + 2;
   localparam integer LAST = NB - 1;
@@ -585,6 +587,7 @@ module chn_refresh #(
   assign mr4_wake = init_done & want_mr4;
   assign ref_debt = ~debt_pos ? {CHN_CR_DEBT_W{1'b0}} :
       (debt_q > 7'sd15) ? {CHN_CR_DEBT_W{1'b1}} : debt_q[CHN_CR_DEBT_W-1:0];
+  assign ref_level = debt_q;
   assign mr4_alarm = cfg_mr4_en & ((mr4_code_q == 3'b000) | (mr4_code_q == 3'b111));
 
 endmodule

@@ -30,7 +30,7 @@ module chn_switch #(
     ch_banks_closed,
     ch_banks_open,
     ch_ref_clear,
-    ch_ref_debt,
+    ch_ref_level,
     ch_pstate,
     ch_data_busy,
     ch_phy_idle,
@@ -90,7 +90,7 @@ module chn_switch #(
   input wire [NUM_CH-1:0] ch_banks_closed;
   input wire [NUM_CH-1:0] ch_banks_open;
   input wire [NUM_CH-1:0] ch_ref_clear;
-  input wire [NUM_CH*CHN_CR_DEBT_W-1:0] ch_ref_debt;
+  input wire [NUM_CH*CHN_REF_LEVEL_W-1:0] ch_ref_level;
   input wire [NUM_CH*CHN_PST_W-1:0] ch_pstate;
   input wire [NUM_CH-1:0] ch_data_busy;
   input wire [NUM_CH-1:0] ch_phy_idle;
@@ -656,10 +656,6 @@ module chn_switch #(
       .step_op(step_op),
       .per_bank(cfg_per_bank),
       .credit(cfg_credit),
-      .ref_enable(cfg_ref_enable),
-      .interval(cfg_interval),
-      .mr4_en(cfg_mr4_en),
-      .init_done(init_done_q),
       .sre_thr(sre_thr_q),
       .pay_thr(pay_thr_q),
       .rfcab_cycles(rfcab_cycles),
@@ -672,7 +668,7 @@ module chn_switch #(
       .ch_banks_closed(ch_banks_closed),
       .ch_banks_open(ch_banks_open),
       .ch_ref_clear(ch_ref_clear),
-      .ch_ref_debt(ch_ref_debt),
+      .ch_ref_level(ch_ref_level),
       .ch_pstate(ch_pstate),
       .ch_data_busy(ch_data_busy),
       .ch_refab_issued(ch_refab_issued),

@@ -13,10 +13,6 @@ module chn_switch_chan #(
     step_op,
     per_bank,
     credit,
-    ref_enable,
-    interval,
-    mr4_en,
-    init_done,
     sre_thr,
     pay_thr,
     rfcab_cycles,
@@ -29,7 +25,7 @@ module chn_switch_chan #(
     ch_banks_closed,
     ch_banks_open,
     ch_ref_clear,
-    ch_ref_debt,
+    ch_ref_level,
     ch_pstate,
     ch_data_busy,
     ch_refab_issued,
@@ -60,10 +56,6 @@ module chn_switch_chan #(
   input wire [CHN_OP_W-1:0] step_op;
   input wire per_bank;
   input wire [CHN_CR_DEBT_W-1:0] credit;
-  input wire ref_enable;
-  input wire [CHN_CR_INTERVAL_W-1:0] interval;
-  input wire mr4_en;
-  input wire init_done;
   input wire [LEVEL_W-1:0] sre_thr;
   input wire [LEVEL_W-1:0] pay_thr;
   input wire [CYC_W-1:0] rfcab_cycles;
@@ -76,7 +68,7 @@ module chn_switch_chan #(
   input wire [NC-1:0] ch_banks_closed;
   input wire [NC-1:0] ch_banks_open;
   input wire [NC-1:0] ch_ref_clear;
-  input wire [NC*CHN_CR_DEBT_W-1:0] ch_ref_debt;
+  input wire [NC*CHN_REF_LEVEL_W-1:0] ch_ref_level;
   input wire [NC*CHN_PST_W-1:0] ch_pstate;
   input wire [NC-1:0] ch_data_busy;
   input wire [NC-1:0] ch_refab_issued;
@@ -102,32 +94,8 @@ module chn_switch_chan #(
   reg [NC-1:0] bo_mand_q;
   reg [NC*CYC_W-1:0] bo_rfc_q;
 
-  // The refresh manager restarts the debt at zero while refresh is off and when its unit changes
-  reg per_bank_q;
-  reg [CHN_CR_INTERVAL_W-1:0] interval_q;
-  reg debt_restart_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      per_bank_q <= 1'b0;
-      interval_q <= {CHN_CR_INTERVAL_W{1'b0}};
-      debt_restart_q <= 1'b1;
-    end else begin
-      per_bank_q <= per_bank;
-      interval_q <= interval;
-      debt_restart_q <= !ref_enable || !init_done || (per_bank != per_bank_q) ||
-          (interval != interval_q);
-    end
-  end
-
-  // Shortest spacing of refresh ticks, which MR4 reads may scale down to a quarter
-  wire [CHN_CR_INTERVAL_W-1:0] quarter = interval >> 2;
-  wire [CHN_CR_INTERVAL_W-1:0] period = !mr4_en ? interval :
-      (quarter != {CHN_CR_INTERVAL_W{1'b0}}) ? quarter :
-      {{(CHN_CR_INTERVAL_W - 1) {1'b0}}, interval != {CHN_CR_INTERVAL_W{1'b0}}};
-
-  // Per-channel views. The preparation owes a refresh while the debt may lie above its floor.
-  // The drain pulls refresh in between the last requests while the debt may lie less than two
+  // Per-channel views. The preparation owes a refresh while the debt lies above its floor.
+  // The drain pulls refresh in between the last requests while the debt lies less than two
   // ticks below the self-refresh threshold, because no refresh that is not mandatory starts once
   // the active copy has emptied, and a refresh that turns urgent after the last data lands in
   // the blackout. Below zero, a REFAB is pulled in only while the debt stays within CREDIT, and
@@ -145,34 +113,18 @@ module chn_switch_chan #(
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_view
       wire [CHN_PST_W-1:0] pst = ch_pstate[c*CHN_PST_W+:CHN_PST_W];
-      wire [LEVEL_W-1:0] upper;
-      wire [LEVEL_W-1:0] lower;
-      wire signed [LEVEL_W-1:0] upper_level = upper;
-      wire signed [LEVEL_W-1:0] lower_level = lower;
-      wire within_credit = per_bank ? (lower_level > ROUND_FLOOR) : (lower_level > credit_floor);
-
-      chn_switch_debt #(
-          .LEVEL_W(LEVEL_W)
-      ) u_debt (
-          .clk(clk),
-          .rst_n(rst_n),
-          .restart(debt_restart_q),
-          .per_bank(per_bank),
-          .steady(!mr4_en),
-          .period(period),
-          .frozen((pst == CHN_PST_SR) || (pst == CHN_PST_SRPD) || (pst == CHN_PST_DS)),
-          .debt(ch_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W]),
-          .refab_issued(ch_refab_issued[c]),
-          .refpb_issued(ch_refpb_issued[c]),
-          .upper(upper),
-          .lower(lower)
-      );
+      wire signed [CHN_REF_LEVEL_W-1:0] ref_level =
+          ch_ref_level[c*CHN_REF_LEVEL_W+:CHN_REF_LEVEL_W];
+      wire signed [LEVEL_W-1:0] level = {
+        {(LEVEL_W - CHN_REF_LEVEL_W) {ref_level[CHN_REF_LEVEL_W-1]}}, ref_level
+      };
+      wire within_credit = per_bank ? (level > ROUND_FLOOR) : (level > credit_floor);
 
       assign ch_active[c] = (pst == CHN_PST_ACTIVE);
       assign ch_sr[c] = (pst == CHN_PST_SR);
-      assign ch_pay_owed[c] = (upper_level > pay_floor) && ((upper_level > 0) || within_credit);
-      assign ch_pull_owed[c] = (upper_level > sre_floor - 2) && (upper_level <= 0) && within_credit;
-      assign ch_debt_ok[c] = (upper_level <= sre_floor);
+      assign ch_pay_owed[c] = (level > pay_floor) && ((level > 0) || within_credit);
+      assign ch_pull_owed[c] = (level > sre_floor - 2) && (level <= 0) && within_credit;
+      assign ch_debt_ok[c] = (level <= sre_floor);
     end
   endgenerate
 

@@ -15,7 +15,7 @@ module chn_switch_margin_chk #(
     seq_cmd_valid,
     seq_cmd_cd,
     seq_cmd_ready,
-    ch_ref_debt
+    ch_ref_level
 );
 
   `include "chn_defs.vh"
@@ -36,7 +36,7 @@ module chn_switch_margin_chk #(
   input wire [NC-1:0] seq_cmd_valid;
   input wire [NC*CHN_CD_W-1:0] seq_cmd_cd;
   input wire [NC-1:0] seq_cmd_ready;
-  input wire [NC*CHN_CR_DEBT_W-1:0] ch_ref_debt;
+  input wire [NC*CHN_REF_LEVEL_W-1:0] ch_ref_level;
 
   // Controller cycles of a CK count at a rate: two CK a cycle at 6400, one at 3200, a half at 1600
   function automatic integer cycles(input integer ck, input integer rate);
@@ -82,7 +82,9 @@ module chn_switch_margin_chk #(
       for (int c = 0; c < NC; c++) begin
         logic [CHN_CD_W-1:0] cd;
         cd   = seq_cmd_cd[c*CHN_CD_W+:CHN_CD_W];
-        debt = ch_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W];
+        // Count a debt at or below zero as zero, as the status does
+        debt = $signed(ch_ref_level[c*CHN_REF_LEVEL_W+:CHN_REF_LEVEL_W]);
+        if (debt < 0) debt = 0;
         if (seq_cmd_valid[c] && seq_cmd_ready[c] &&
             (cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB)) begin
           checked = checked + 1;
@@ -120,5 +122,5 @@ bind chn_switch chn_switch_margin_chk #(
     .seq_cmd_valid(seq_cmd_valid),
     .seq_cmd_cd(seq_cmd_cd),
     .seq_cmd_ready(seq_cmd_ready),
-    .ch_ref_debt(ch_ref_debt)
+    .ch_ref_level(ch_ref_level)
 );

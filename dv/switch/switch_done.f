@@ -1,5 +1,4 @@
 +incdir+rtl/include
-rtl/chn_switch_debt.v
 rtl/chn_switch_chan.v
 rtl/chn_switch_times.v
 rtl/chn_switch.v

@@ -1,6 +1,5 @@
 +incdir+rtl/include
 rtl/chn_switch.v
-rtl/chn_switch_debt.v
 rtl/chn_switch_chan.v
 rtl/chn_switch_times.v
 dv/checkers/chn_switch_chk.sv

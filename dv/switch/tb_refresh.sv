@@ -40,6 +40,7 @@ module tb_refresh;
   wire ref_due;
   wire ref_clear;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
+  wire signed [CHN_REF_LEVEL_W-1:0] ref_level;
   wire ref_urgent;
   wire mr4_wake;
   wire mr4_alarm;
@@ -71,6 +72,7 @@ module tb_refresh;
       .ref_due(ref_due),
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
+      .ref_level(ref_level),
       .ref_urgent(ref_urgent),
       .mr4_wake(mr4_wake),
       .mr4_alarm(mr4_alarm),
@@ -127,6 +129,18 @@ module tb_refresh;
   integer refab_pb_count = 0;
   wire signed [6:0] debt_now = u_dut.debt_q;
 
+
+  // Check the signed level against the status, which shows it clamped to 0 to 15
+  integer n_level_below = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      integer shown;
+      shown = (ref_level < 0) ? 0 : (ref_level > 15) ? 15 : int'(ref_level);
+      if (ref_level < 0) n_level_below++;
+      if (int'(ref_debt) != shown)
+        fail($sformatf("signed level %0d but reported debt %0d", ref_level, ref_debt));
+    end
+  end
 
   // Check the issued REFAB and REFPB flags against the command on either phase
   integer n_flag_refab = 0;
@@ -562,6 +576,8 @@ module tb_refresh;
     end else begin
       $display("[%0d] issued flags: %0d REFAB and %0d REFPB", cyc, n_flag_refab, n_flag_refpb);
     end
+    if (n_level_below == 0) fail("the signed level never went below zero");
+    else $display("[%0d] signed level below zero in %0d cycles", cyc, n_level_below);
 
     if (errors == 0) begin
       $display("PASS tb_refresh");

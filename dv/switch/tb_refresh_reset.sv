@@ -58,6 +58,7 @@ module tb_refresh_reset;
       .ref_due(ref_due),
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
+      .ref_level(),
       .ref_urgent(ref_urgent),
       .mr4_wake(mr4_wake),
       .mr4_alarm(mr4_alarm)

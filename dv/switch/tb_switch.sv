@@ -13,6 +13,7 @@ module tb_switch;
   localparam integer REF_INTERVAL = 400;
   localparam integer REF_LIMIT = 4;
   localparam integer REF_CREDIT = 2;
+  localparam integer DEBT_FLOOR = -48;
   localparam integer MAND_DELAY = 24;
   localparam integer HS_TIMEOUT = 300;
   localparam integer TRESET = 50;
@@ -50,7 +51,7 @@ module tb_switch;
   wire [NC-1:0] ch_banks_closed;
   wire [NC-1:0] ch_banks_open;
   wire [NC-1:0] ch_ref_clear;
-  wire [NC*CHN_CR_DEBT_W-1:0] ch_ref_debt;
+  wire [NC*CHN_REF_LEVEL_W-1:0] ch_ref_level;
   wire [NC*CHN_PST_W-1:0] ch_pstate;
   wire [NC-1:0] ch_data_busy;
   wire [NC-1:0] ch_phy_idle;
@@ -105,7 +106,7 @@ module tb_switch;
       .ch_banks_closed(ch_banks_closed),
       .ch_banks_open(ch_banks_open),
       .ch_ref_clear(ch_ref_clear),
-      .ch_ref_debt(ch_ref_debt),
+      .ch_ref_level(ch_ref_level),
       .ch_pstate(ch_pstate),
       .ch_data_busy(ch_data_busy),
       .ch_phy_idle(ch_phy_idle),
@@ -283,7 +284,7 @@ module tb_switch;
   reg [NC-1:0] st_banks_open = '0;
   reg [NC-1:0] st_ap_pend = '0;
   reg [NC-1:0] st_ref_clear = '1;
-  reg [NC*CHN_CR_DEBT_W-1:0] st_ref_debt = '0;
+  reg [NC*CHN_REF_LEVEL_W-1:0] st_ref_level = '0;
   reg [NC*CHN_PST_W-1:0] st_pstate = {NC{CHN_PST_RESET}};
   reg [NC-1:0] st_data_busy = '0;
   reg [NC-1:0] st_phy_idle = '1;
@@ -291,7 +292,7 @@ module tb_switch;
   assign ch_banks_closed = st_banks_closed;
   assign ch_banks_open = st_banks_open;
   assign ch_ref_clear = st_ref_clear;
-  assign ch_ref_debt = st_ref_debt;
+  assign ch_ref_level = st_ref_level;
   assign ch_pstate = st_pstate;
   assign ch_data_busy = st_data_busy;
   assign ch_phy_idle = st_phy_idle;
@@ -316,7 +317,7 @@ module tb_switch;
       st_banks_open[c] <= (banks_open[c] != 0);
       st_ap_pend[c] <= (ap_cnt[c] != 0);
       st_ref_clear[c] <= (debt[c] < REF_LIMIT);
-      st_ref_debt[c*CHN_CR_DEBT_W+:CHN_CR_DEBT_W] <= 4'(debt[c]);
+      st_ref_level[c*CHN_REF_LEVEL_W+:CHN_REF_LEVEL_W] <= CHN_REF_LEVEL_W'(debt[c]);
       st_pstate[c*CHN_PST_W+:CHN_PST_W] <= 3'(pst[c]);
       st_data_busy[c] <= (busy_cnt[c] != 0);
       st_phy_idle[c] <= (ret_cnt[c] == 0);
@@ -409,7 +410,11 @@ module tb_switch;
       CHN_CMD_REFAB: begin
         if (pst[c] != CHN_PST_ACTIVE) fail($sformatf("ch%0d REFAB in power state %0d", c, pst[c]));
         if (banks_open[c]) fail($sformatf("ch%0d REFAB with banks open", c));
-        if (debt[c] > 0) debt[c] = debt[c] - 1;
+        // Pay below zero as the refresh manager does, which the sequencer may do only within CREDIT
+        debt[c] = debt[c] - 1;
+        if (debt[c] < -REF_CREDIT)
+          fail($sformatf("ch%0d sequencer REFAB takes the debt to %0d, below minus CREDIT", c, debt[c]));
+        if (debt[c] < DEBT_FLOOR) debt[c] = DEBT_FLOOR;
       end
       CHN_CMD_SRE: begin
         if (pst[c] != CHN_PST_ACTIVE) fail($sformatf("ch%0d SRE in power state %0d", c, pst[c]));

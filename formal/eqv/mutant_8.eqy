@@ -7,12 +7,12 @@
 # post-initialization MR16 are reached only after the initialization has cleared the
 # register. Partitions that the SAT induction leaves open go to PDR, an unbounded proof.
 [gold]
-read_slang -I gold/rtl/include gold/rtl/chn_switch.v gold/rtl/chn_switch_chan.v gold/rtl/chn_switch_times.v gold/rtl/chn_switch_debt.v --top chn_switch
+read_slang -I gold/rtl/include gold/rtl/chn_switch.v gold/rtl/chn_switch_chan.v gold/rtl/chn_switch_times.v --top chn_switch
 prep -top chn_switch
 sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
 
 [gate]
-read_slang -I gate/rtl/include gate/rtl/chn_switch.v gate/rtl/chn_switch_chan.v gate/rtl/chn_switch_times.v gate/rtl/chn_switch_debt.v --top chn_switch
+read_slang -I gate/rtl/include gate/rtl/chn_switch.v gate/rtl/chn_switch_chan.v gate/rtl/chn_switch_times.v --top chn_switch
 prep -top chn_switch
 sim -clock clk -resetn rst_n -rstlen 3 -n 2 -w
 

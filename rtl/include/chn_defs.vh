@@ -64,6 +64,9 @@ localparam [1:0] CHN_RATE_6400 = 2'd0;
 localparam [1:0] CHN_RATE_3200 = 2'd1;
 localparam [1:0] CHN_RATE_1600 = 2'd2;
 
+// Signed refresh debt, in refresh ticks
+localparam integer CHN_REF_LEVEL_W = 7;
+
 // Decoded DRAM commands
 localparam integer CHN_CMD_W = 5;
 localparam [4:0] CHN_CMD_NOP = 5'd0;
