@@ -616,3 +616,21 @@ run plants the failing case and must be caught.
        in the sequencer.
      - Top-level test ``top_switch_debt_limit_pb`` (a known failure until
        the sequencer keeps the rule)
+   * - DR47
+     - The sequencer rebuilt each channel's debt below zero from the status,
+       which shows it clamped to 0 to 15, and from the refresh commands and
+       REF_INTERVAL. With MR4_EN set it could not tell when intervals end
+       below zero, so a drain that outlasted the pull-in that CREDIT allows
+       could end with an urgent refresh inside the blackout. With PER_BANK
+       set, its lower bound could lag the debt, so a REFAB pulled in on that
+       bound could take the debt below minus 18. Both cases were found by
+       reading the sequencer, and no test reached them.
+     - medium
+     - The refresh manager gives its signed debt to the sequencer, which
+       compares it where it compared the two bounds. The thresholds, the
+       CREDIT floor and the per-bank floor of minus 2 are unchanged, so a
+       REFAB pulled in with PER_BANK set leaves the debt at minus 18 or above.
+     - Unit tests ``switch_unit``, ``switch_unit_done`` and
+       ``switch_unit_margin`` (no sequencer REFAB below minus CREDIT),
+       ``refresh_unit`` (signed debt against the status). Top-level tests
+       ``top_switch_*``, ``top_refresh_rules_*`` and ``top_mr4_temperature``

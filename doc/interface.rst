@@ -2158,7 +2158,7 @@ both channels from the start of the preparation to the swap.
    first. A refresh that is not mandatory starts only while the channel's
    active copy still holds requests, never after it has emptied. While
    requests remain, the sequencer pulls refresh in as in the preparation,
-   within the same bounds, whenever the debt can be zero or below but less
+   within the same bounds, whenever the debt is zero or below but less
    than two below the self-refresh threshold, so that no refresh turns urgent
    between the last data and self-refresh entry.
 4. Self-refresh entry on both channels, once the banks are closed, the last
@@ -2193,24 +2193,20 @@ both channels from the start of the preparation to the swap.
    CNT_SWITCHES counts up and CNT_BLACKOUT_MAX is updated.
 
 The debt never exceeds DEBT_LIMIT across a switch, at every setting. The
-refresh manager reports the debt only above zero, so below zero the sequencer
-follows it from the refresh commands issued on the channel and from
-REF_INTERVAL. With MR4_EN clear, intervals end exactly REF_INTERVAL apart,
-and once the sequencer has seen the debt rise it knows when each interval
-ends. Otherwise it assumes that each interval ends as early as it can, and it
-can then pull in one refresh more than the threshold needs, never beyond the
-bounds of step 1. It counts a debt below zero only from a point where it knew
-the debt, such as a refresh that took a debt it saw to zero, so after the
-refresh manager's own pull-in it may pull in less than it could.
+sequencer reads the exact signed debt of each channel from the refresh
+manager, including the part below zero that STATUS does not show. It
+therefore sees every interval end, with MR4_EN set as well, and pulls refresh
+in exactly as far as the rules of step 1 allow, over a drain of any length.
+The thresholds, the CREDIT floor and the floor of minus 2 with PER_BANK set
+are the same as when the sequencer could only bound the debt.
 
 A refresh stays out of the blackout as long as the sequencer can pull in far
 enough. Where it cannot, the REFAB of step 4 follows the last data and falls
 inside the blackout, and with PER_BANK set it can then take the debt below
-minus 18. This happens where the threshold is below zero and the sequencer
-does not know the debt, and with PER_BANK clear also where DEBT_LIMIT plus
-CREDIT is below the room plus 2. A drain that outlasts the pull-in that
-CREDIT allows, which can happen only with MR4_EN set, can likewise leave an
-urgent refresh after the last data.
+minus 18. This happens with PER_BANK clear where DEBT_LIMIT plus CREDIT is
+below the room plus 2, and with PER_BANK set where the self-refresh threshold
+is below minus 16, because a REFAB pulled in from minus 2 leaves the debt at
+minus 18.
 
 The AXI ports keep accepting throughout, unless the shadow copy is full for a
 port. A write still in the active copy and a read of the same line in the
