@@ -3011,15 +3011,14 @@ when an MR4 read or an RFM is wanted and which banks an ACT may not open. A
 cut register can take every value that the real one takes, so the proofs
 hold for the refresh manager as built.
 
-The top-level test ``top_switch_debt_limit_pb`` lies outside the switch
-assumptions above. It runs DEBT_LIMIT 1 with a self-refresh room of two
-intervals, because tXSR plus tZQLAT spans more than REF_INTERVAL / 4. The
-sequencer can leave no room below a debt of zero, so it enters self-refresh
-at zero, and two ticks fall between the exit and the swap, which takes the
-debt to 2. The proofs allow one tick in that window, which is what a room of
-one interval gives. Together the assumptions require the debt at self-refresh
-entry plus the ticks that can fall before the swap to stay within
-DEBT_LIMIT, and the sequencer must keep to that rule at every DEBT_LIMIT.
+The proofs cover a self-refresh room of one interval. A larger room, as in
+``top_switch_debt_limit_pb`` (DEBT_LIMIT 1, with tXSR plus tZQLAT longer than
+REF_INTERVAL / 4, so a room of two intervals), lies outside these
+assumptions. Together they require the debt at self-refresh entry plus the
+ticks that can fall before the swap to stay within DEBT_LIMIT. The sequencer
+keeps to that rule at every DEBT_LIMIT by pulling refresh in below zero
+before self-refresh entry (`Frequency switch`_), and that test checks it in
+simulation, but no proof covers a room of more than one interval.
 The cover run, on the real counter at the settings of ``refresh_limit2``,
 reaches a debt at a limit above 2, and a switch that enters self-refresh at
 a debt of at most DEBT_LIMIT - 2 and finds a higher debt after the exit.
