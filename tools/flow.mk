@@ -5,8 +5,10 @@ SYN_EXE ?= gatesyn
 PNR_EXE ?= laypnr
 EQ_EXE ?= eqcheck
 
-# Simulator: compile and run one testbench; $(1) file list, $(2) top, $(3) seed, $(4) plusargs
-SIM_RUN = $(SIM_EXE) sim -f $(1) --top $(2) --seed $(3) $(4)
+# Simulator: compile and run one testbench; $(1) file list, $(2) top, $(3) seed, $(4) plusargs.
+# Run on one thread, because each test holds one slot of the job pool and the default threads
+# take about 40% more CPU time for the same result.
+SIM_RUN = $(SIM_EXE) sim --threads 1 -f $(1) --top $(2) --seed $(3) $(4)
 
 # Synthesis lint: latches, loops, undriven and multiply driven nets
 ELAB_RUN = $(SYN_EXE) lint --top chn_dmc --rules chip --no-latches --blackbox chn_clock_gate $(1)
@@ -14,7 +16,7 @@ ELAB_RUN = $(SYN_EXE) lint --top chn_dmc --rules chip --no-latches --blackbox ch
 export SIM_EXE SYN_EXE PNR_EXE EQ_EXE
 
 # Templates for the test runner
-SIM_TEMPLATE = $(SIM_EXE) sim -f {list} --top {top} --seed {seed} {args}
+SIM_TEMPLATE = $(SIM_EXE) sim --threads 1 -f {list} --top {top} --seed {seed} {args}
 
 # Random start state, for the random_start=MODULE,... word of a test line
 SIM_RANDOM_START = --two-state=random:{seed}
