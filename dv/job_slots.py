@@ -1,17 +1,23 @@
 """Job slots shared by the runners of one CI run."""
 
+import heapq
+import itertools
 import os
 import queue
 import signal
 import subprocess
+import sys
 import threading
+import time
 
 DURATIONS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "durations.tsv")
 
 
 class Slots:
     """Slots come from the pipe named by JOB_POOL when it is set, so that every runner of a CI run
-    draws from one pool, and from a local count of jobs otherwise."""
+    draws from one pool, and from a local count of jobs otherwise. A runner that waits for a
+    pool slot posts the estimate of its step in the folder beside the pipe, and a freed slot goes
+    to the longest step that any runner has waiting."""
 
     def __init__(self, jobs):
         path = os.environ.get("JOB_POOL")
@@ -19,14 +25,43 @@ class Slots:
         if self.shared:
             self.pipe = os.open(path, os.O_RDWR)
             self.spare = os.open(path, os.O_RDWR | os.O_NONBLOCK)
+            self.board = path + ".waiting"
+            os.makedirs(self.board, exist_ok=True)
         else:
             self.count = threading.Semaphore(max(1, jobs))
 
-    def take(self):
-        if self.shared:
-            return os.read(self.pipe, 1)
-        self.count.acquire()
-        return b"+"
+    def take(self, seconds=0.0):
+        if not self.shared:
+            self.count.acquire()
+            return b"+"
+        entry = os.path.join(self.board, "%d.%d" % (os.getpid(), threading.get_ident()))
+        with open(entry, "w") as handle:
+            handle.write("%.1f\n" % seconds)
+        try:
+            while True:
+                token = os.read(self.pipe, 1)
+                if not self.outranked(seconds):
+                    return token
+                # Hand the slot back and let the longer step's runner read it
+                os.write(self.pipe, token)
+                time.sleep(0.3)
+        finally:
+            os.remove(entry)
+
+    def outranked(self, seconds):
+        """Whether another live process waits with a longer step."""
+        for name in os.listdir(self.board):
+            pid = int(name.split(".")[0])
+            if pid == os.getpid():
+                continue
+            try:
+                os.kill(pid, 0)
+                with open(os.path.join(self.board, name)) as handle:
+                    if float(handle.read() or 0) > seconds:
+                        return True
+            except (OSError, ValueError):
+                continue
+        return False
 
     def try_take(self):
         """Take a free slot without waiting, or return None."""
@@ -56,10 +91,10 @@ def read_durations(path=DURATIONS):
     return seconds
 
 
-def run_measured(command, log, timeout, cwd=None):
+def run_measured(command, log, timeout, cwd=None, env=None):
     """Run a command with its output in an open log; return its exit code, or 'timeout' after
     the whole process group is killed, and its CPU seconds, user and system."""
-    proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd,
+    proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd, env=env,
                             start_new_session=True)
     expired = []
 
@@ -79,38 +114,57 @@ def run_measured(command, log, timeout, cwd=None):
     return code, usage.ru_utime + usage.ru_stime
 
 
-def run_ordered(slots, jobs, function):
-    """Start function(job) for each job in the given order, each once it holds a slot, and yield
-    the results in the order they end."""
-    ended = queue.Queue()
+def run_queue(slots, jobs, function):
+    """Run function(job) for each (seconds, job) pair, the longest first, each once it holds a
+    slot. The function returns its result and the pairs that its end makes ready, which join
+    the queue. Yield the results in the order they end."""
+    ready, ended, ready_changed = [], queue.Queue(), threading.Condition()
+    order, running = itertools.count(), [0]
+
+    def add(pairs):
+        for seconds, job in pairs:
+            heapq.heappush(ready, (-seconds, next(order), job))
 
     def one(job, token):
+        more = []
         try:
-            ended.put((True, function(job)))
+            result, more = function(job)
+            ended.put((True, result))
         except BaseException as error:
             ended.put((False, error))
         finally:
             slots.give(token)
+            with ready_changed:
+                add(more)
+                running[0] -= 1
+                ready_changed.notify_all()
 
     def feed():
-        for job in jobs:
-            token = slots.take()
+        while True:
+            with ready_changed:
+                while not ready and running[0]:
+                    ready_changed.wait()
+                if not ready:
+                    ended.put(None)
+                    return
+                seconds = -ready[0][0]
+            token = slots.take(seconds)
+            with ready_changed:
+                job = heapq.heappop(ready)[2]
+                running[0] += 1
             threading.Thread(target=one, args=(job, token)).start()
 
+    add(jobs)
     threading.Thread(target=feed, daemon=True).start()
-    for _ in jobs:
-        ok, result = ended.get()
-        if not ok:
-            raise result
-        yield result
+    for item in iter(ended.get, None):
+        if not item[0]:
+            raise item[1]
+        yield item[1]
 
 
-def held(slots, function):
-    """Wrap function so that each call holds a slot while it runs."""
-    def call(item):
-        token = slots.take()
-        try:
-            return function(item)
-        finally:
-            slots.give(token)
-    return call
+if __name__ == "__main__":
+    # Take one pool slot for a shell runner: 'job_slots.py take STEP' returns once the slot is
+    # held, and the caller writes one byte back to the pool when its step ends
+    if len(sys.argv) != 3 or sys.argv[1] != "take" or not os.environ.get("JOB_POOL"):
+        sys.exit("usage: JOB_POOL=PIPE job_slots.py take STEP")
+    Slots(1).take(read_durations().get(sys.argv[2], 0.0))

@@ -9,7 +9,7 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from job_slots import Slots, read_durations, run_measured, run_ordered  # noqa: E402
+from job_slots import Slots, read_durations, run_measured, run_queue  # noqa: E402
 
 # Seconds assumed for a test that the durations table does not list
 TOP_ESTIMATE = 60.0
@@ -105,7 +105,6 @@ def main():
 
     # Longest first by the durations table, so that no long test starts last
     durations = read_durations()
-    tests.sort(key=lambda t: -estimate(t, durations))
     slots = Slots(opts.jobs)
     print("running %d tests on %s, longest first" % (
         len(tests), "the shared job pool" if slots.shared else "%d jobs" % opts.jobs), flush=True)
@@ -113,9 +112,10 @@ def main():
     started = time.time()
     cpu_total = 0.0
     measured = []
-    for name, ok, code, seconds, cpu, log in run_ordered(
-            slots, tests, lambda t: run_one(t, opts.template, opts.outdir, opts.timeout,
-                                            opts.random_start, opts.random_module)):
+    for name, ok, code, seconds, cpu, log in run_queue(
+            slots, [(estimate(t, durations), t) for t in tests],
+            lambda t: (run_one(t, opts.template, opts.outdir, opts.timeout, opts.random_start,
+                               opts.random_module), [])):
         cpu_total += cpu
         measured.append("%s %.0f\n" % (name, cpu))
         times = "%6.1f s %6.1f cpu s" % (seconds, cpu)

@@ -62,9 +62,14 @@ else
 fi
 for p in "${proofs[@]}"; do
   set -- $p
-  IFS= read -r -n 1 -u 9 token
+  # Wait for a slot; in the shared pool, behind any longer step of another runner
+  if [ -n "${JOB_POOL:-}" ]; then
+    python3 "$here/../dv/job_slots.py" take "formal:$1" || exit 1
+  else
+    IFS= read -r -n 1 -u 9 _
+  fi
   echo "formal: start $1"
-  { run_one "$1" "$2" "$3"; printf %s "$token" >&9; } &
+  { run_one "$1" "$2" "$3"; printf + >&9; } &
 done
 wait
 
@@ -77,6 +82,12 @@ for p in "${proofs[@]}"; do
   [ -f "$out/$1.result" ] && cpu_total=$((cpu_total + $(sed -n 's/.* \([0-9]*\)cpu$/\1/p' "$out/$1.result")))
 done
 echo "formal: $cpu_total cpu s in ${#proofs[@]} proofs"
+
+# Write the seconds of each proof for the table of step durations
+for p in "${proofs[@]}"; do
+  set -- $p
+  [ -f "$out/$1.result" ] && sed -n 's/^[A-Z]* \([^ ]*\) \([0-9]*\)s .*/formal:\1 \2/p' "$out/$1.result"
+done > "$out/durations.tsv"
 for p in "${proofs[@]}"; do
   set -- $p
   if [ -f "$out/$1.result" ] && grep -q "^PASS " "$out/$1.result"; then

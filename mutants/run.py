@@ -11,10 +11,9 @@ import subprocess
 import sys
 import tempfile
 import time
-from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
-from job_slots import Slots, held  # noqa: E402
+from job_slots import Slots, read_durations, run_measured, run_queue  # noqa: E402
 from run_tests import expand_args, read_list, test_passed  # noqa: E402
 
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test"]
@@ -53,15 +52,10 @@ def first_reason(text):
     return lines[-1][:160] if lines else "no output"
 
 
-def run(command, cwd, log_path, timeout):
+def run(command, cwd, log_path, timeout, env=None):
     """Run one command; return its exit code or 'timeout', and its output."""
     with open(log_path, "w") as log:
-        try:
-            proc = subprocess.run(shlex.split(command), cwd=cwd, stdout=log,
-                                  stderr=subprocess.STDOUT, timeout=timeout)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
+        code, _ = run_measured(shlex.split(command), log, timeout, cwd=cwd, env=env)
     with open(log_path, errors="replace") as log:
         return code, log.read()
 
@@ -154,11 +148,10 @@ def baseline(opts, tests, names):
         return test, code != "timeout" and test_passed(code, text)
 
     results = {}
-    names = [n for n in names if n in tests]
-    with ThreadPoolExecutor(max_workers=max(1, len(names))) as pool:
-        for test, ok in pool.map(held(opts.slots, one), names):
-            results[test] = ok
-            print("mutants: baseline %-20s %s" % (test, "passes" if ok else "FAILS"), flush=True)
+    names = [(opts.durations.get(n, 20.0), n) for n in names if n in tests]
+    for test, ok in run_queue(opts.slots, names, lambda n: (one(n), [])):
+        results[test] = ok
+        print("mutants: baseline %-20s %s" % (test, "passes" if ok else "FAILS"), flush=True)
     if not opts.keep:
         shutil.rmtree(work, ignore_errors=True)
     return results
@@ -233,9 +226,11 @@ def judge(row, opts, tests):
         if fields["id"] in opts.equivalent:
             config = os.path.join(opts.source, opts.equivalent[fields["id"]])
             log_path = os.path.join(opts.outdir, name + ".eqv.log")
+            # The proof holds one job slot, so it runs one solver at a time
             code, text = run("bash %s %s %s %s %s" % (
                 os.path.join(opts.source, "formal", "eqv", "prove.sh"), config, opts.source, work,
-                os.path.join(work, "eqv")), opts.source, log_path, opts.eqv_timeout)
+                os.path.join(work, "eqv")), opts.source, log_path, opts.eqv_timeout,
+                dict(os.environ, EQV_JOBS="1"))
             if code == 0:
                 return name, "equivalent", "proved by %s%s" % (opts.equivalent[fields["id"]], moved), \
                     time.time() - start
@@ -340,31 +335,38 @@ def main():
     print("mutants: %d faults on %s, copies in %s" % (
         len(rows), "the shared job pool" if opts.slots.shared else "%d jobs" % opts.jobs,
         opts.scratch), flush=True)
+    opts.durations = read_durations()
     needed = sorted({r[7] for r in rows} | {t for r in rows for t in opts.added.get(r[0], [])})
     opts.baseline = baseline(opts, tests, needed)
     passed = failed = waived = 0
-    records = []
-    with ThreadPoolExecutor(max_workers=len(rows)) as pool:
-        for row, (name, status, reason, seconds) in zip(
-                rows, pool.map(held(opts.slots, lambda r: judge(r, opts, tests)), rows)):
-            where = "%s:%s %s" % (row[2], row[3], row[7])
-            if status in ("killed", "equivalent"):
-                passed += 1
-                verdict = "PASS"
-            elif status == "survived" and name in waivers:
-                waived += 1
-                verdict = "WAIVED"
-                reason = waivers[name]
-            else:
-                failed += 1
-                verdict = "FAIL"
-            print("%-6s %-10s %-9s %6.1f s  %s  (%s)" % (verdict, name, status, seconds, where,
-                                                       reason), flush=True)
-            records.append("\t".join([row[0], status, "%.1f" % seconds, row[7], reason]))
+    records = {}
+
+    # Longest first by the durations table, so that no equivalence proof starts last
+    position = {row[0]: index for index, row in enumerate(rows)}
+    for row, (name, status, reason, seconds) in run_queue(
+            opts.slots, [(opts.durations.get("mutant_" + r[0], 10.0), r) for r in rows],
+            lambda r: ((r, judge(r, opts, tests)), [])):
+        where = "%s:%s %s" % (row[2], row[3], row[7])
+        if status in ("killed", "equivalent"):
+            passed += 1
+            verdict = "PASS"
+        elif status == "survived" and name in waivers:
+            waived += 1
+            verdict = "WAIVED"
+            reason = waivers[name]
+        else:
+            failed += 1
+            verdict = "FAIL"
+        print("%-6s %-10s %-9s %6.1f s  %s  (%s)" % (verdict, name, status, seconds, where,
+                                                   reason), flush=True)
+        records[position[row[0]]] = [row[0], status, "%.1f" % seconds, row[7], reason]
 
     with open(os.path.join(opts.outdir, "results.tsv"), "w") as handle:
         handle.write("id\tstatus\tseconds\ttest\treason\n")
-        handle.write("\n".join(records) + "\n")
+        handle.write("".join("\t".join(records[key]) + "\n" for key in sorted(records)))
+    with open(os.path.join(opts.outdir, "durations.tsv"), "w") as handle:
+        handle.write("".join("mutant_%s %s\n" % (records[key][0], records[key][2])
+                             for key in sorted(records)))
     if own_scratch and not opts.keep:
         shutil.rmtree(opts.scratch, ignore_errors=True)
     if waived:
