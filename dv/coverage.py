@@ -23,10 +23,11 @@ VERILATE = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--c
             "--coverage-user", "--x-assign", "unique", "--x-initial", "unique",
             "--timescale", "1ns/1ps", "rtl/lint/waivers.vlt"]
 
-# A model whose runs take longer than its build is compiled at -O1, which runs the top-level
-# tests five to eight times faster than -O0. A file over LARGE bytes stays at -O0, because the
-# top-level test program becomes one function of some 400,000 lines, which the compiler takes
-# most of an hour to optimize.
+# The top-level models, and any model whose runs take more than a quarter of its build, are
+# compiled at -O1, which costs half as much build time again and runs the tests five to eight
+# times faster than -O0. A file over LARGE bytes stays at -O0, because the top-level test
+# program becomes one function of some 400,000 lines, which the compiler takes most of an hour
+# to optimize.
 LARGE = 8 << 20
 RUNTIME_LOCK = threading.Lock()
 
@@ -221,7 +222,7 @@ def main():
         runs = sum(map(estimate, models[key]))
         seconds = durations.get("model:" + ":".join(key), 300.0 if key[0] in tops else 100.0)
         folder = os.path.join(outdir, "model_%s_%d" % (key[1], index))
-        jobs.append((runs + seconds, ("build", key, folder, "-O1" if runs > seconds else "-O0")))
+        jobs.append((runs + seconds, ("build", key, folder, "-O1" if key[0] in tops or runs > seconds / 4 else "-O0")))
     for results_of_job in run_queue(slots, jobs, work):
         ran.extend(results_of_job)
     builds_cpu = sum(v for k, v in cpu_seconds.items() if k.startswith("model:"))
