@@ -10,7 +10,7 @@ out="$(cd "$out" && pwd)"
 jobs="${FORMAL_JOBS:-$(nproc 2>/dev/null || echo 2)}"
 limit="${FORMAL_TIMEOUT:-1800}"
 
-# Proof name, sby file and task, the longest first so that no long proof starts last
+# Proof name, sby file and task
 proofs=(
   "cmdq chn_cmdq.sby prove"
   "cmdq_one_port chn_cmdq.sby prove_one_port"
@@ -28,6 +28,12 @@ proofs=(
   "regulator_cover chn_regulator.sby cover"
   "regulator_stale_cover chn_regulator.sby cover_stale"
 )
+
+# Start the longest first by the table of step durations, the listed order otherwise
+mapfile -t proofs < <(for p in "${proofs[@]}"; do
+  set -- $p
+  echo "$(awk -v step="formal:$1" '$1 == step {print $2}' "$here/../dv/durations.tsv") $p"
+done | sort -s -k1,1nr | cut -d' ' -f2-)
 
 # Run one proof; a wall-clock limit, an error or an undecided result is a failure
 run_one() {
