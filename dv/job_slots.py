@@ -64,8 +64,10 @@ class Slots:
         return False
 
     def try_take(self):
-        """Take a free slot without waiting, or return None."""
+        """Take a free slot without waiting, or return None, also while another runner waits."""
         if self.shared:
+            if self.outranked(-1.0):
+                return None
             try:
                 return os.read(self.spare, 1) or None
             except BlockingIOError:
