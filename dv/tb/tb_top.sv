@@ -2126,8 +2126,8 @@ module tb_top #(
       "reset_clk": test_reset_clk();
       "reset_pclk": test_reset_pclk();
       "pre_init": test_pre_init();
-      "seq_read_util": measure_util("seq_read_util", 90, 3000, 20000, 0);
-      "rand_read_util": measure_util("rand_read_util", 70, 3000, 20000, 1);
+      "seq_read_util": measure_util("seq_read_util", 90, 3000, 10000, 0);
+      "rand_read_util": measure_util("rand_read_util", 70, 3000, 10000, 1);
       "rw_util": measure_util("rw_util", 60, 3000, 40000, 2);
       "switch_basic": test_switch_basic();
       "switch_deep_sleep": test_switch_deep_sleep();
