@@ -10,6 +10,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
@@ -129,32 +130,25 @@ def resolve(row, source):
                           len(now), len(then))
 
 
-def baseline(opts, tests, names):
-    """Run each named test once on an unchanged copy; a fault only counts against a test that
-    passes without it."""
+def baseline_copy(opts):
+    """Copy the unchanged sources, on which each test runs once: a fault only counts against a
+    test that passes without it."""
     work = os.path.join(opts.scratch, "baseline")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for folder in COPIED:
         if os.path.isdir(os.path.join(opts.source, folder)):
             shutil.copytree(os.path.join(opts.source, folder), os.path.join(work, folder))
+    return work
 
-    def one(test):
-        filelist, top, seed, args = tests[test]
-        args = expand_args(args, seed, opts.random_start, opts.random_module)
-        command = opts.template.format(list=filelist, top=top, seed=seed, args=args, dut=top)
-        code, text = run(command, work, os.path.join(opts.outdir, "baseline.%s.log" % test),
-                         opts.timeout)
-        return test, code != "timeout" and test_passed(code, text)
 
-    results = {}
-    names = [(opts.durations.get(n, 20.0), n) for n in names if n in tests]
-    for test, ok in run_queue(opts.slots, names, lambda n: (one(n), [])):
-        results[test] = ok
-        print("mutants: baseline %-20s %s" % (test, "passes" if ok else "FAILS"), flush=True)
-    if not opts.keep:
-        shutil.rmtree(work, ignore_errors=True)
-    return results
+def baseline(opts, tests, work, test):
+    filelist, top, seed, args = tests[test]
+    args = expand_args(args, seed, opts.random_start, opts.random_module)
+    command = opts.template.format(list=filelist, top=top, seed=seed, args=args, dut=top)
+    code, text = run(command, work, os.path.join(opts.outdir, "baseline.%s.log" % test),
+                     opts.timeout)
+    return code != "timeout" and test_passed(code, text)
 
 
 def plant(row, source, scratch):
@@ -336,16 +330,47 @@ def main():
         len(rows), "the shared job pool" if opts.slots.shared else "%d jobs" % opts.jobs,
         opts.scratch), flush=True)
     opts.durations = read_durations()
-    needed = sorted({r[7] for r in rows} | {t for r in rows for t in opts.added.get(r[0], [])})
-    opts.baseline = baseline(opts, tests, needed)
+    opts.baseline = {}
+    work = baseline_copy(opts)
     passed = failed = waived = 0
     records = {}
-
-    # Longest first by the durations table, so that no equivalence proof starts last
     position = {row[0]: index for index, row in enumerate(rows)}
-    for row, (name, status, reason, seconds) in run_queue(
-            opts.slots, [(opts.durations.get("mutant_" + r[0], 10.0), r) for r in rows],
-            lambda r: ((r, judge(r, opts, tests)), [])):
+
+    # A fault runs once the baselines of its tests are done. Steps start longest first by the
+    # durations table, a baseline ranking by itself and its longest fault, so that no
+    # equivalence proof starts last.
+    def estimate(row):
+        return opts.durations.get("mutant_" + row[0], 10.0)
+
+    waiting = {row[0]: {t for t in [row[7]] + opts.added.get(row[0], []) if t in tests}
+               for row in rows}
+    users, lock = {}, threading.Lock()
+    for row in rows:
+        for test in waiting[row[0]]:
+            users.setdefault(test, []).append(row)
+
+    def step(job):
+        if job[0] == "mutant":
+            return (job, judge(job[1], opts, tests)), []
+        ok = baseline(opts, tests, work, job[1])
+        ready = []
+        with lock:
+            opts.baseline[job[1]] = ok
+            for row in users[job[1]]:
+                waiting[row[0]].discard(job[1])
+                if not waiting[row[0]]:
+                    ready.append((estimate(row), ("mutant", row)))
+        return (job, ok), ready
+
+    jobs = [(opts.durations.get(t, 20.0) + max(map(estimate, users[t])), ("baseline", t))
+            for t in sorted(users)]
+    jobs += [(estimate(row), ("mutant", row)) for row in rows if not waiting[row[0]]]
+    for (kind, row), result in run_queue(opts.slots, jobs, step):
+        if kind == "baseline":
+            print("mutants: baseline %-20s %s" % (row, "passes" if result else "FAILS"),
+                  flush=True)
+            continue
+        name, status, reason, seconds = result
         where = "%s:%s %s" % (row[2], row[3], row[7])
         if status in ("killed", "equivalent"):
             passed += 1
@@ -367,6 +392,8 @@ def main():
     with open(os.path.join(opts.outdir, "durations.tsv"), "w") as handle:
         handle.write("".join("mutant_%s %s\n" % (records[key][0], records[key][2])
                              for key in sorted(records)))
+    if not opts.keep:
+        shutil.rmtree(work, ignore_errors=True)
     if own_scratch and not opts.keep:
         shutil.rmtree(opts.scratch, ignore_errors=True)
     if waived:
