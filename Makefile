@@ -38,8 +38,7 @@ lint: | $(RESULTS)
 # Self-checking unit and top-level tests
 test: | $(RESULTS)
 	@python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list \
-	  --template '$(SIM_TEMPLATE)' --batch-template '$(SIM_BATCH_TEMPLATE)' \
-	  --outdir $(BUILD)/test --jobs $(JOBS) \
+	  --template '$(SIM_TEMPLATE)' --outdir $(BUILD)/test --jobs $(JOBS) \
 	  --random-start='$(SIM_RANDOM_START)' --random-module='$(SIM_RANDOM_MODULE)' \
 	  $(if $(ONLY),--only $(ONLY)) | tee $(BUILD)/test.log
 	@grep -E "^(PASS|FAIL) " $(BUILD)/test.log | awk '{print $$1, $$2}' > $(RESULTS)/test.txt

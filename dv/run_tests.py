@@ -15,9 +15,6 @@ from job_slots import Slots, read_durations, run_measured, run_queue  # noqa: E4
 TOP_ESTIMATE = 60.0
 UNIT_ESTIMATE = 20.0
 
-# Tests that share one compile run together up to this many seconds
-BATCH_SECONDS = 300.0
-
 
 def read_list(path):
     tests = []
@@ -76,62 +73,6 @@ def run_one(test, template, outdir, timeout, start_template, module_template):
     return name, test_passed(code, text), code, time.time() - start, cpu, log_path
 
 
-def run_batch(tests, template, outdir, timeout):
-    """Run tests of one testbench and build in one batch of the simulator, compiled once. A
-    batch reports one CPU time, and each test gets the share of it that its run time takes."""
-    name, filelist, top, _, args = tests[0]
-    folder = os.path.join(outdir, "batch_" + name)
-    with open(folder + ".rows", "w") as rows:
-        for test in tests:
-            plusargs = [w for w in shlex.split(test[4]) if w[0] == "+"]
-            rows.write(" ".join(["--seed", test[3]] + plusargs) + "\n")
-    compile_args = " ".join(w for w in shlex.split(args) if w[0] != "+")
-    command = template.format(out=folder, rows=folder + ".rows", timeout=timeout, list=filelist,
-                              top=top, args=compile_args)
-    with open(folder + ".log", "w") as log:
-        code, cpu = run_measured(shlex.split(command), log, timeout * len(tests) + 300)
-    results, seconds = [], []
-    for n, test in enumerate(tests):
-        def read(suffix, default):
-            path = os.path.join(folder, "%d.%s" % (n, suffix))
-            return open(path, errors="replace").read().strip() if os.path.exists(path) else default
-        status = read("status", "timeout" if code == "timeout" else "no result")
-        text = read("log", "")
-        log_path = os.path.join(outdir, test[0] + ".log")
-        with open(log_path, "w") as log:
-            log.write(text + "\n")
-        seconds.append(float(read("seconds", "0") or 0))
-        status = int(status) if status.lstrip("-").isdigit() else status
-        results.append([test[0], test_passed(status, text), status, seconds[-1], 0.0, log_path])
-    for result, part in zip(results, seconds):
-        result[4] = cpu * part / (sum(seconds) or 1.0)
-    return results
-
-
-def batches(tests, durations):
-    """Group the tests that share a testbench, build and start state into batches of about
-    BATCH_SECONDS by the durations table, the longest first; return (seconds, tests) pairs."""
-    groups = {}
-    for test in tests:
-        words = shlex.split(test[4])
-        shared = not any(w.startswith("random_start=") for w in words)
-        key = (test[1], test[2]) + tuple(w for w in words if w[0] != "+") if shared else test
-        groups.setdefault(key, []).append(test)
-    jobs = []
-    for members in groups.values():
-        bins = []
-        for test in sorted(members, key=lambda t: -estimate(t, durations)):
-            seconds = estimate(test, durations)
-            fit = [b for b in bins if b[0] + seconds <= BATCH_SECONDS]
-            if fit:
-                fit[0][0] += seconds
-                fit[0][1].append(test)
-            else:
-                bins.append([seconds, [test]])
-        jobs += [(seconds, members) for seconds, members in bins]
-    return jobs
-
-
 def estimate(test, durations):
     """Last known seconds of a test, else of its coverage run, which orders tests alike, else a
     guess by its testbench."""
@@ -144,8 +85,6 @@ def main():
     parser.add_argument("--list", required=True)
     parser.add_argument("--known", default="dv/known_issues.list")
     parser.add_argument("--template", required=True)
-    parser.add_argument("--batch-template", default="",
-                        help="the simulator's command for a batch of tests compiled once")
     parser.add_argument("--outdir", required=True)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
@@ -173,17 +112,10 @@ def main():
     started = time.time()
     cpu_total = 0.0
     measured = []
-
-    def run_job(job):
-        if len(job) > 1:
-            return run_batch(job, opts.batch_template, opts.outdir, opts.timeout), []
-        return [run_one(job[0], opts.template, opts.outdir, opts.timeout, opts.random_start,
-                        opts.random_module)], []
-
-    jobs = batches(tests, durations) if opts.batch_template else [
-        (estimate(t, durations), [t]) for t in tests]
-    results = (result for ended in run_queue(slots, jobs, run_job) for result in ended)
-    for name, ok, code, seconds, cpu, log in results:
+    for name, ok, code, seconds, cpu, log in run_queue(
+            slots, [(estimate(t, durations), t) for t in tests],
+            lambda t: (run_one(t, opts.template, opts.outdir, opts.timeout, opts.random_start,
+                               opts.random_module), [])):
         cpu_total += cpu
         measured.append("%s %.0f\n" % (name, cpu))
         times = "%6.1f s %6.1f cpu s" % (seconds, cpu)
