@@ -18,9 +18,6 @@ export SIM_EXE SYN_EXE PNR_EXE EQ_EXE
 # Templates for the test runner
 SIM_TEMPLATE = $(SIM_EXE) sim --threads 1 -f {list} --top {top} --seed {seed} {args}
 
-# Batch of tests compiled once: each line of {rows} holds one test's seed and plusargs
-SIM_BATCH_TEMPLATE = bash tools/sim_batch.sh {out} {rows} {timeout} -f {list} --top {top} {args}
-
 # Random start state, for the random_start=MODULE,... word of a test line
 SIM_RANDOM_START = --two-state=random:{seed}
 SIM_RANDOM_MODULE = --two-state-module {module}
