@@ -165,8 +165,9 @@ def run_queue(slots, jobs, function):
 
 
 if __name__ == "__main__":
-    # Take one pool slot for a shell runner: 'job_slots.py take STEP' returns once the slot is
-    # held, and the caller writes one byte back to the pool when its step ends
-    if len(sys.argv) != 3 or sys.argv[1] != "take" or not os.environ.get("JOB_POOL"):
-        sys.exit("usage: JOB_POOL=PIPE job_slots.py take STEP")
-    Slots(1).take(read_durations().get(sys.argv[2], 0.0))
+    # Take one pool slot for a shell runner: 'job_slots.py take STEP SECONDS' returns once the
+    # slot is held, ranked by the step's seconds in the table or else the given ones, and the
+    # caller writes one byte back to the pool when its step ends
+    if len(sys.argv) != 4 or sys.argv[1] != "take" or not os.environ.get("JOB_POOL"):
+        sys.exit("usage: JOB_POOL=PIPE job_slots.py take STEP SECONDS")
+    Slots(1).take(read_durations().get(sys.argv[2], float(sys.argv[3])))

@@ -29,11 +29,12 @@ proofs=(
   "regulator_stale_cover chn_regulator.sby cover_stale"
 )
 
-# Start the longest first by the table of step durations, the listed order otherwise
+# Start the longest first by the table of step durations, and a proof it does not list before all
 mapfile -t proofs < <(for p in "${proofs[@]}"; do
   set -- $p
-  echo "$(awk -v step="formal:$1" '$1 == step {print $2}' "$here/../dv/durations.tsv") $p"
-done | sort -s -k1,1nr | cut -d' ' -f2-)
+  awk -v step="formal:$1" -v proof="$p" '$1 == step {seconds = $2}
+    END {print (seconds == "" ? 1e9 : seconds), proof}' "$here/../dv/durations.tsv"
+done | sort -s -k1,1gr | cut -d' ' -f2-)
 
 # Run one proof; a wall-clock limit, an error or an undecided result is a failure
 run_one() {
@@ -70,7 +71,7 @@ for p in "${proofs[@]}"; do
   set -- $p
   # Wait for a slot; in the shared pool, behind any longer step of another runner
   if [ -n "${JOB_POOL:-}" ]; then
-    python3 "$here/../dv/job_slots.py" take "formal:$1" || exit 1
+    python3 "$here/../dv/job_slots.py" take "formal:$1" "$limit" || exit 1
   else
     IFS= read -r -n 1 -u 9 _
   fi
