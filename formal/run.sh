@@ -10,7 +10,7 @@ out="$(cd "$out" && pwd)"
 jobs="${FORMAL_JOBS:-$(nproc 2>/dev/null || echo 2)}"
 limit="${FORMAL_TIMEOUT:-1800}"
 
-# Proof name, sby file and task, the longest first so that no long proof starts last
+# Proof name, sby file and task
 proofs=(
   "cmdq chn_cmdq.sby prove"
   "cmdq_one_port chn_cmdq.sby prove_one_port"
@@ -30,6 +30,13 @@ proofs=(
   "regulator_cover chn_regulator.sby cover"
   "regulator_stale_cover chn_regulator.sby cover_stale"
 )
+
+# Start the longest first by the table of step durations, and a proof it does not list before all
+mapfile -t proofs < <(for p in "${proofs[@]}"; do
+  set -- $p
+  awk -v step="formal:$1" -v proof="$p" '$1 == step {seconds = $2}
+    END {print (seconds == "" ? 1e9 : seconds), proof}' "$here/../dv/durations.tsv"
+done | sort -s -k1,1gr | cut -d' ' -f2-)
 
 # Run one proof; a wall-clock limit, an error or an undecided result is a failure
 run_one() {
@@ -64,9 +71,14 @@ else
 fi
 for p in "${proofs[@]}"; do
   set -- $p
-  IFS= read -r -n 1 -u 9 token
+  # Wait for a slot; in the shared pool, behind any longer step of another runner
+  if [ -n "${JOB_POOL:-}" ]; then
+    python3 "$here/../dv/job_slots.py" take "formal:$1" "$limit" || exit 1
+  else
+    IFS= read -r -n 1 -u 9 _
+  fi
   echo "formal: start $1"
-  { run_one "$1" "$2" "$3"; printf %s "$token" >&9; } &
+  { run_one "$1" "$2" "$3"; printf + >&9; } &
 done
 wait
 
@@ -79,6 +91,12 @@ for p in "${proofs[@]}"; do
   [ -f "$out/$1.result" ] && cpu_total=$((cpu_total + $(sed -n 's/.* \([0-9]*\)cpu$/\1/p' "$out/$1.result")))
 done
 echo "formal: $cpu_total cpu s in ${#proofs[@]} proofs"
+
+# Write the seconds of each proof for the table of step durations
+for p in "${proofs[@]}"; do
+  set -- $p
+  [ -f "$out/$1.result" ] && sed -n 's/^[A-Z]* \([^ ]*\) \([0-9]*\)s .*/formal:\1 \2/p' "$out/$1.result"
+done > "$out/durations.tsv"
 for p in "${proofs[@]}"; do
   set -- $p
   if [ -f "$out/$1.result" ] && grep -q "^PASS " "$out/$1.result"; then

@@ -10,11 +10,11 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv"))
-from job_slots import Slots, held  # noqa: E402
+from job_slots import Slots, read_durations, run_measured, run_queue  # noqa: E402
 from run_tests import expand_args, read_list, test_passed  # noqa: E402
 
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test"]
@@ -53,15 +53,10 @@ def first_reason(text):
     return lines[-1][:160] if lines else "no output"
 
 
-def run(command, cwd, log_path, timeout):
+def run(command, cwd, log_path, timeout, env=None):
     """Run one command; return its exit code or 'timeout', and its output."""
     with open(log_path, "w") as log:
-        try:
-            proc = subprocess.run(shlex.split(command), cwd=cwd, stdout=log,
-                                  stderr=subprocess.STDOUT, timeout=timeout)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
+        code, _ = run_measured(shlex.split(command), log, timeout, cwd=cwd, env=env)
     with open(log_path, errors="replace") as log:
         return code, log.read()
 
@@ -135,33 +130,25 @@ def resolve(row, source):
                           len(now), len(then))
 
 
-def baseline(opts, tests, names):
-    """Run each named test once on an unchanged copy; a fault only counts against a test that
-    passes without it."""
+def baseline_copy(opts):
+    """Copy the unchanged sources, on which each test runs once: a fault only counts against a
+    test that passes without it."""
     work = os.path.join(opts.scratch, "baseline")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for folder in COPIED:
         if os.path.isdir(os.path.join(opts.source, folder)):
             shutil.copytree(os.path.join(opts.source, folder), os.path.join(work, folder))
+    return work
 
-    def one(test):
-        filelist, top, seed, args = tests[test]
-        args = expand_args(args, seed, opts.random_start, opts.random_module)
-        command = opts.template.format(list=filelist, top=top, seed=seed, args=args, dut=top)
-        code, text = run(command, work, os.path.join(opts.outdir, "baseline.%s.log" % test),
-                         opts.timeout)
-        return test, code != "timeout" and test_passed(code, text)
 
-    results = {}
-    names = [n for n in names if n in tests]
-    with ThreadPoolExecutor(max_workers=max(1, len(names))) as pool:
-        for test, ok in pool.map(held(opts.slots, one), names):
-            results[test] = ok
-            print("mutants: baseline %-20s %s" % (test, "passes" if ok else "FAILS"), flush=True)
-    if not opts.keep:
-        shutil.rmtree(work, ignore_errors=True)
-    return results
+def baseline(opts, tests, work, test):
+    filelist, top, seed, args = tests[test]
+    args = expand_args(args, seed, opts.random_start, opts.random_module)
+    command = opts.template.format(list=filelist, top=top, seed=seed, args=args, dut=top)
+    code, text = run(command, work, os.path.join(opts.outdir, "baseline.%s.log" % test),
+                     opts.timeout)
+    return code != "timeout" and test_passed(code, text)
 
 
 def plant(row, source, scratch):
@@ -233,9 +220,11 @@ def judge(row, opts, tests):
         if fields["id"] in opts.equivalent:
             config = os.path.join(opts.source, opts.equivalent[fields["id"]])
             log_path = os.path.join(opts.outdir, name + ".eqv.log")
+            # The proof holds one job slot, so it runs one solver at a time
             code, text = run("bash %s %s %s %s %s" % (
                 os.path.join(opts.source, "formal", "eqv", "prove.sh"), config, opts.source, work,
-                os.path.join(work, "eqv")), opts.source, log_path, opts.eqv_timeout)
+                os.path.join(work, "eqv")), opts.source, log_path, opts.eqv_timeout,
+                dict(os.environ, EQV_JOBS="1"))
             if code == 0:
                 return name, "equivalent", "proved by %s%s" % (opts.equivalent[fields["id"]], moved), \
                     time.time() - start
@@ -340,31 +329,71 @@ def main():
     print("mutants: %d faults on %s, copies in %s" % (
         len(rows), "the shared job pool" if opts.slots.shared else "%d jobs" % opts.jobs,
         opts.scratch), flush=True)
-    needed = sorted({r[7] for r in rows} | {t for r in rows for t in opts.added.get(r[0], [])})
-    opts.baseline = baseline(opts, tests, needed)
+    opts.durations = read_durations()
+    opts.baseline = {}
+    work = baseline_copy(opts)
     passed = failed = waived = 0
-    records = []
-    with ThreadPoolExecutor(max_workers=len(rows)) as pool:
-        for row, (name, status, reason, seconds) in zip(
-                rows, pool.map(held(opts.slots, lambda r: judge(r, opts, tests)), rows)):
-            where = "%s:%s %s" % (row[2], row[3], row[7])
-            if status in ("killed", "equivalent"):
-                passed += 1
-                verdict = "PASS"
-            elif status == "survived" and name in waivers:
-                waived += 1
-                verdict = "WAIVED"
-                reason = waivers[name]
-            else:
-                failed += 1
-                verdict = "FAIL"
-            print("%-6s %-10s %-9s %6.1f s  %s  (%s)" % (verdict, name, status, seconds, where,
-                                                       reason), flush=True)
-            records.append("\t".join([row[0], status, "%.1f" % seconds, row[7], reason]))
+    records = {}
+    position = {row[0]: index for index, row in enumerate(rows)}
+
+    # A fault runs once the baselines of its tests are done. Steps start longest first by the
+    # durations table, a baseline ranking by itself and its longest fault, so that no
+    # equivalence proof starts last.
+    def estimate(row):
+        return opts.durations.get("mutant_" + row[0], 10.0)
+
+    waiting = {row[0]: {t for t in [row[7]] + opts.added.get(row[0], []) if t in tests}
+               for row in rows}
+    users, lock = {}, threading.Lock()
+    for row in rows:
+        for test in waiting[row[0]]:
+            users.setdefault(test, []).append(row)
+
+    def step(job):
+        if job[0] == "mutant":
+            return (job, judge(job[1], opts, tests)), []
+        ok = baseline(opts, tests, work, job[1])
+        ready = []
+        with lock:
+            opts.baseline[job[1]] = ok
+            for row in users[job[1]]:
+                waiting[row[0]].discard(job[1])
+                if not waiting[row[0]]:
+                    ready.append((estimate(row), ("mutant", row)))
+        return (job, ok), ready
+
+    jobs = [(opts.durations.get(t, 20.0) + max(map(estimate, users[t])), ("baseline", t))
+            for t in sorted(users)]
+    jobs += [(estimate(row), ("mutant", row)) for row in rows if not waiting[row[0]]]
+    for (kind, row), result in run_queue(opts.slots, jobs, step):
+        if kind == "baseline":
+            print("mutants: baseline %-20s %s" % (row, "passes" if result else "FAILS"),
+                  flush=True)
+            continue
+        name, status, reason, seconds = result
+        where = "%s:%s %s" % (row[2], row[3], row[7])
+        if status in ("killed", "equivalent"):
+            passed += 1
+            verdict = "PASS"
+        elif status == "survived" and name in waivers:
+            waived += 1
+            verdict = "WAIVED"
+            reason = waivers[name]
+        else:
+            failed += 1
+            verdict = "FAIL"
+        print("%-6s %-10s %-9s %6.1f s  %s  (%s)" % (verdict, name, status, seconds, where,
+                                                   reason), flush=True)
+        records[position[row[0]]] = [row[0], status, "%.1f" % seconds, row[7], reason]
 
     with open(os.path.join(opts.outdir, "results.tsv"), "w") as handle:
         handle.write("id\tstatus\tseconds\ttest\treason\n")
-        handle.write("\n".join(records) + "\n")
+        handle.write("".join("\t".join(records[key]) + "\n" for key in sorted(records)))
+    with open(os.path.join(opts.outdir, "durations.tsv"), "w") as handle:
+        handle.write("".join("mutant_%s %s\n" % (records[key][0], records[key][2])
+                             for key in sorted(records)))
+    if not opts.keep:
+        shutil.rmtree(work, ignore_errors=True)
     if own_scratch and not opts.keep:
         shutil.rmtree(opts.scratch, ignore_errors=True)
     if waived:
