@@ -151,6 +151,7 @@ module tb_channel
       .phy_idle(phy_idle),
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
+      .ref_level(),
       .pstate(pstate),
       .data_busy(data_busy),
       .refab_issued(refab_issued),

@@ -60,7 +60,9 @@ module tb_refresh_limit;
       .ref_level(),
       .ref_urgent(ref_urgent),
       .mr4_wake(mr4_wake),
-      .mr4_alarm(mr4_alarm)
+      .mr4_alarm(mr4_alarm),
+      .ref_refab_issued(),
+      .ref_refpb_issued()
   );
 
   integer errors = 0;
