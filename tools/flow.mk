@@ -6,8 +6,9 @@ PNR_EXE ?= laypnr
 EQ_EXE ?= eqcheck
 
 # Simulator: compile and run one testbench; $(1) file list, $(2) top, $(3) seed, $(4) plusargs.
-# Run on one thread, because each test holds one slot of the job pool and the default threads
-# take about 40% more CPU time for the same result.
+# Run on one thread, because each test holds one slot of the job pool. With spare cores the
+# default threads took up to 40% more CPU time for the same result. With one core per test they
+# made no difference.
 SIM_RUN = $(SIM_EXE) sim --threads 1 -f $(1) --top $(2) --seed $(3) $(4)
 
 # Synthesis lint: latches, loops, undriven and multiply driven nets
