@@ -122,7 +122,7 @@ module chn_switch #(
   localparam integer WAIT_W = 20;
   localparam integer CYC_W = CHN_TP_W + 2;
   localparam integer MARGIN_W = CHN_CR_DEBT_W;
-  localparam integer LEVEL_W = 8;
+  localparam integer LEVEL_W = CHN_SW_LEVEL_W;
   localparam signed [LEVEL_W-1:0] LEVEL_MAX = 127;
 
   localparam integer TP_LAST_NUM = CHN_TP_NUM - 1;

@@ -44,7 +44,7 @@ module chn_switch_chan #(
 
   localparam integer NC = NUM_CH;
   localparam integer CYC_W = CHN_TP_W + 2;
-  localparam integer LEVEL_W = 8;
+  localparam integer LEVEL_W = CHN_SW_LEVEL_W;
 
   input wire clk;
   input wire rst_n;
@@ -260,8 +260,9 @@ module chn_switch_chan #(
   end
 
   // Hold the scheduler's column commands and ACTs on a channel whose PREA or REFAB of the
-  // preparation or of the drain's pull-in has waited eight cycles, until that REFAB has issued. Page hits would otherwise
-  // keep the PREA back until the queue runs dry, and the debt would be paid after the last data.
+  // preparation or of the drain's pull-in has waited eight cycles, until that REFAB has issued.
+  // Page hits would otherwise keep the PREA back until the queue runs dry, and the debt would be
+  // paid after the last data.
   // After three holds that an urgent refresh has ended, no hold is taken before the REFAB,
   // because urgent REFPBs that fall due faster than tRFCpb keep the PREA back and would
   // otherwise hold the queue for good.

@@ -64,8 +64,10 @@ localparam [1:0] CHN_RATE_6400 = 2'd0;
 localparam [1:0] CHN_RATE_3200 = 2'd1;
 localparam [1:0] CHN_RATE_1600 = 2'd2;
 
-// Signed refresh debt, in refresh ticks
+// Signed refresh debt, in refresh ticks, and the switch sequencer's thresholds on it, one bit
+// wider so that the limit less the room and its pull-in margin cannot wrap
 localparam integer CHN_REF_LEVEL_W = 7;
+localparam integer CHN_SW_LEVEL_W = CHN_REF_LEVEL_W + 1;
 
 // Decoded DRAM commands
 localparam integer CHN_CMD_W = 5;
