@@ -2,7 +2,7 @@
 
 // Knobs: HS_LAT_MAX bounds every handshake answer, RD_DELAY_MAX the read return (cycles after
 // the enable, at most 16), RELOCK_MIN/MAX the relock of a frequency change (+PHY_RELOCK_MIN=N
-// raises the minimum at run time). PHYUPD_INTERVAL > 0
+// and +PHY_RELOCK_MAX=N set them at run time). PHYUPD_INTERVAL > 0
 // (or set_phyupd()) raises PHY updates about that often. LP_NOACK_PCT leaves that share of
 // low-power requests unanswered. START_INIT starts the PHY and device initialized at START_RATE.
 module chn_phy_model
@@ -98,6 +98,7 @@ module chn_phy_model
   int init_wait;
   int relock_wait;
   int relock_min;
+  int relock_max;
   bit freq_change;
   logic [1:0] freq_target;
   logic init_start_q;
@@ -239,6 +240,8 @@ module chn_phy_model
     if (rng_switch == 0) rng_switch = 1;
     relock_min = RELOCK_MIN;
     void'($value$plusargs("PHY_RELOCK_MIN=%d", relock_min));
+    relock_max = RELOCK_MAX;
+    void'($value$plusargs("PHY_RELOCK_MAX=%d", relock_max));
     phyupd_interval = PHYUPD_INTERVAL;
     phyupd_timer = PHYUPD_INTERVAL;
     busy_slots = 0;
@@ -462,7 +465,7 @@ module chn_phy_model
         init_wait = -1;
         if (freq_change) begin
           dfi_init_complete <= 1'b0;
-          relock_wait = rnd_switch(relock_min, RELOCK_MAX);
+          relock_wait = rnd_switch(relock_min, relock_max);
         end else begin
           rate_q <= freq_target;
           dfi_init_complete <= 1'b1;
