@@ -649,6 +649,7 @@ module tb_top #(
 
   task automatic finish_test();
     int device_errors = model_errors();
+    watch_summary();
     if (device_errors > 0) report_error($sformatf("PHY and device models reported %0d errors", device_errors));
     $display("%s", mem.summary());
     for (int c = 0; c < NC; c++)
@@ -1439,12 +1440,13 @@ module tb_top #(
   endtask
 
   // Frequency switch under traffic
-  task automatic do_switch(int target, bit check_budget);
+  task automatic do_switch(int target, bit check_counter);
     bit [31:0] status;
     longint start;
     longint relock;
     longint t_req;
     int waited = 0;
+    int switches_before = switches.size();
     for (int c = 0; c < NC; c++) begin
       t_freq_start[c] = -1;
       t_relock_done[c] = -1;
@@ -1454,7 +1456,7 @@ module tb_top #(
     $display("[%0t] switch: request to rate code %0d, device refresh debt %0d intervals on channel 0", $time,
              target, g_ch[0].u_phy.u_device.debt_intervals());
     sw_watch_start();
-    u_apb.wr(CHN_REG_SWITCH, 32'(target) | 32'h100);
+    request_switch(target);
     forever begin
       u_apb.rd(CHN_REG_STATUS, status);
       if (!status[CHN_ST_SWITCH_BUSY] && status[CHN_ST_RATE+:2] == 2'(target)) break;
@@ -1469,8 +1471,9 @@ module tb_top #(
              sw_wr_total);
     wait_cycles(400);
 
-    // The switch runs both channels together, so the blackout starts at the last data on either
-    // channel and the relock is the longer one
+    // The watch checks the blackout. Report the reading from the last data enable on the DFI, and
+    // the controller's counter against the watch where asked.
+    if (check_counter) check_blackout_counter($sformatf("switch to rate %0d", target), switches_before);
     start = -1;
     relock = 0;
     for (int c = 0; c < NC; c++) begin
@@ -1492,16 +1495,13 @@ module tb_top #(
       end
       blackout = (t_first_after[c] - start) / CLK_PS;
       budget = 64 + txsr_cycles + relock;
-      $display("BLACKOUT switch to rate %0d ch%0d %0d cycles, budget %0d (64 + tXSR %0d + relock %0d)",
+      $display("BLACKOUT switch to rate %0d ch%0d DFI reading %0d cycles, budget %0d (64 + tXSR %0d + relock %0d)",
                target, c, blackout, budget, txsr_cycles, relock);
       $display("  ch%0d cycles from the last data: request %0d, SRE %0d, FSP-OP MRW %0d, handshake %0d to %0d (relock done %0d), SRX %0d, ZQLATCH %0d, first command %0d",
                c, (t_req - start) / CLK_PS, (t_sre[c] - start) / CLK_PS, (t_fsp_mrw[c] - start) / CLK_PS,
                (t_freq_start[c] - start) / CLK_PS, (t_hs_end[c] - start) / CLK_PS,
                (t_relock_done[c] - start) / CLK_PS, (t_srx[c] - start) / CLK_PS,
                (t_zq_after[c] - start) / CLK_PS, blackout);
-      if (check_budget && blackout > budget)
-        report_error($sformatf("switch to rate %0d ch%0d: blackout %0d cycles over the budget of %0d",
-                               target, c, blackout, budget));
     end
   endtask
 
@@ -2166,6 +2166,7 @@ module tb_top #(
       "governor_queue": test_governor_queue();
       "switch_debt_limit": test_switch_debt_limit();
       "switch_shadow_line": test_switch_shadow_line();
+      "switch_fast_relock": test_switch_fast_relock();
       "refresh_rules": test_refresh_rules();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase

@@ -203,8 +203,6 @@
     for (int c = 0; c < NC; c++) for (int s = 0; s < 5; s++) res_hi[c][s] = cnt_res(c, states[s]);
     cnt_baseline();
     sw_before = switches.size();
-    sw_blackout_max = 0;
-    sw_blackout_low_max = 0;
 
     // Switches under traffic, one request to the active rate, then idle and more traffic
     cnt_traffic(20, 40);
@@ -251,10 +249,9 @@
              $time, v, switches.size() - sw_before, same_rate);
     cnt_check("CNT_SWITCHES", v, switches.size() - sw_before + same_rate, switches.size() - sw_before + same_rate);
     u_apb.rd(CHN_REG_CNT_BLACKOUT_MAX, v);
-    // The counter runs to the swap, which lies between the end of tZQLAT and the first queue command
-    $display("[%0t] counters: CNT_BLACKOUT_MAX %0d, the DFI measure gives %0d to %0d", $time, v, sw_blackout_low_max,
-             sw_blackout_max);
-    cnt_check("CNT_BLACKOUT_MAX", v, sw_blackout_low_max, sw_blackout_max);
+    $display("[%0t] counters: CNT_BLACKOUT_MAX %0d, the watch measured at most %0d since the clear", $time, v,
+             sw_cnt_max);
+    cnt_check("CNT_BLACKOUT_MAX", v, sw_cnt_max, sw_cnt_max);
 
     // A clear at rest clears every counter
     u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);

@@ -67,29 +67,14 @@
     end
   endfunction
 
-  // Switch records seen on the DFI. A switch is seen from the MRW of MR16 of its preparation to
-  // the first queue command after its ZQLATCH.
-  //
-  // The blackout starts at the later of the end of the last data transfer at the old rate and
-  // the end of any refresh that was mandatory at arming, or at arming when the active copies were
-  // empty then. Arming is not visible on the DFI, so the watch takes a start that is never later.
-  // Arming follows the preparation, whose mode-register writes and refreshes are all over by
-  // then. With the copies empty at arming the start is arming, which comes after the cycle of the
-  // last column command, and otherwise the start is the end of a data transfer of a column
-  // command issued after arming. Either way the start is no earlier than the cycle after the last
-  // column command and no earlier than the end of the preparation's last known refresh or MRW.
-  //
-  // A refresh is known to be the preparation's when it issued before a point known to precede
-  // arming, or when it issued after the last column command of its channel at a debt at which
-  // that command cannot be urgent, and below the self-refresh threshold. The drain starts no
-  // refresh that is not mandatory once its active copy has emptied, the REFAB before self-refresh
-  // entry comes only above that threshold, and the device model tells a refresh that can be
-  // mandatory from its debt and command, allowing one interval for the phase of the controller's
-  // timer. The check takes this start and the first queue command, the
-  // longest reading. The report also gives the shortest reading, from the latest possible start
-  // (the end of the last data transfer at the pins, or the first SRE) to the end of tZQLAT.
+  // Switch records. The watch follows each switch on the DFI from the MRW of MR16 that starts its
+  // preparation to the first queue command after its swap. Arming, the swap and the value that
+  // CNT_BLACKOUT_MAX takes come from the sequencer's bound checker, which is the probe that the
+  // specification's section on checkers in the simulator describes. Everything else is measured
+  // on the DFI and in the device model.
   typedef struct {
     longint t_prep;
+    longint t_arm;
     longint t_sre;
     longint t_sre_last;
     longint t_fsp_op;
@@ -97,21 +82,22 @@
     longint t_relock;
     longint t_srx;
     longint t_zq;
-    longint t_first;
     longint t_swap;
-    longint t_settle;
-    longint t_arm_lo;
-    longint t_data;
-    longint t_col;
-    longint start_lo;
-    longint start_hi;
-    int prep_refs;
+    longint t_first;
+    longint t_enable;
+    longint last_data;
+    longint last_ref;
     int from_rate;
     int to_rate;
     bit by_software;
+    longint relock;
     longint blackout;
-    longint blackout_lo;
+    longint blackout_alt;
+    longint counter;
+    longint dfi_reading;
     longint budget;
+    longint bound;
+    longint limit;
   } watch_switch_t;
 
   localparam int SW_IDLE = 0;
@@ -119,6 +105,32 @@
   localparam int SW_HANDSHAKE = 2;
   localparam int SW_RELOCKED = 3;
   localparam int SW_LATCHED = 4;
+  localparam int SW_SWAPPED = 5;
+
+  // Cycles after the swap in which the first queue command is looked for
+  localparam int SW_FIRST_WAIT = 32;
+
+  // Phase of the controller's refresh interval timer against the device model's
+  localparam int SW_TICK_PHASE = 16;
+
+  // The sequencer's commands reach the DFI one cycle after it issues them, so its arming and swap
+  // are moved by that cycle into the cycles of the DFI
+  localparam int PROBE_LEAD = 1;
+
+  // Sequencer probe
+`ifndef CHN_GATE_LEVEL
+  localparam bit PROBE_ON = 1'b1;
+  wire probe_armed = u_dut.u_switch.u_switch_chk.sw_armed;
+  wire probe_swap = u_dut.u_switch.u_switch_chk.sw_swap;
+  wire probe_done = u_dut.u_switch.u_switch_chk.sw_done;
+  wire [15:0] probe_blackout = u_dut.u_switch.u_switch_chk.sw_blackout;
+`else
+  localparam bit PROBE_ON = 1'b0;
+  wire probe_armed = 1'b0;
+  wire probe_swap = 1'b0;
+  wire probe_done = 1'b0;
+  wire [15:0] probe_blackout = '0;
+`endif
 
   watch_switch_t switches[$];
   watch_switch_t sw_cur;
@@ -126,118 +138,263 @@
   int sw_request_target = -1;
   int sw_targets[$];
   bit sw_watch_ready = 0;
+  bit sw_trace = 0;
   longint sw_last_swap = 0;
-  longint sw_data_last = -1;
-  longint sw_col_last = -1;
-  longint sw_col_last_ch[NC];
-  longint sw_prep_mrw = -1;
+  longint sw_data_end = -1;
+  longint sw_enable_last = -1;
   bit sw_init_q = 0;
+  bit sw_armed_q = 0;
   logic [NC-1:0] sw_complete_q = '0;
   logic [NC-1:0] sw_relocked = '0;
-  int sw_budget_misses = 0;
-  int sw_undecided = 0;
-  longint sw_blackout_max = 0;
-  longint sw_blackout_low_max = 0;
 
-  initial for (int c = 0; c < NC; c++) sw_col_last_ch[c] = -1;
+  // Arming and what the device model held then, per channel
+  longint sw_arm_at = -1;
+  int sw_arm_debt[NC];
+  int sw_arm_urgent_lo[NC];
+  int sw_arm_urgent_hi[NC];
+  bit sw_arm_ref_on = 0;
+  longint sw_tick_last[NC];
+  longint sw_arm_tick_before[NC];
+  longint sw_arm_tick_after[NC];
+  int sw_owed_q[NC];
+  longint sw_arm_ref_at[NC];
+  int sw_arm_ref_ph[NC];
+  bit sw_arm_ref_ab[NC];
+
+  // Results over the run
+  int sw_budget_misses = 0;
+  int sw_bound_breaks = 0;
+  int sw_counter_mismatches = 0;
+  int sw_mission_checked = 0;
+  int sw_bound_checked = 0;
+  longint sw_mission_spare_min = -1;
+  longint sw_bound_spare_min = -1;
+  longint sw_blackout_max = 0;
+  longint sw_cnt_max = 0;
+
+  // The fast-relock tests hold every switch to the mission's budget, whatever its relock
+  bit sw_mission_strict = 0;
+
+  initial begin
+    if ($test$plusargs("WATCH_TRACE")) sw_trace = 1;
+    for (int c = 0; c < NC; c++) begin
+      sw_tick_last[c] = -1;
+      sw_owed_q[c] = 0;
+      sw_arm_ref_at[c] = -1;
+    end
+  end
 
   function automatic longint max_of(longint a, longint b);
     return (a > b) ? a : b;
   endfunction
 
-  // Refresh log of a channel's device model
-  function automatic int watch_ref_count(int c);
-    if (c == 0) return g_ch[0].u_phy.u_device.ref_log_size();
-    return g_ch[NC-1].u_phy.u_device.ref_log_size();
+  // Last controller cycle of the CK that lies offset CK after the CK of a slot at a cycle and
+  // phase. At 1600 MT/s a CK spans the cycle of its slot and the next one.
+  function automatic longint ck_last_cycle(longint at, int ph, int rate, int offset);
+    if (rate == CHN_RATE_6400) return (2 * at + longint'(ph) + longint'(offset)) / 2;
+    if (rate == CHN_RATE_3200) return at + longint'(offset);
+    return at + 2 * longint'(offset) + 1;
   endfunction
 
-  function automatic void watch_ref_entry(int c, int k, output longint at, output bit all_bank,
-                                          output bit maybe_urgent, output int debt_before);
-    longint offset;
-    // The PHY model counts cycles from its own reset
-    if (c == 0) begin
-      g_ch[0].u_phy.u_device.ref_log_entry(k, at, all_bank, maybe_urgent, debt_before);
-      offset = cycle - longint'(g_ch[0].u_phy.cycle);
+  // Refresh state of a channel's device model
+  function automatic int watch_owed(int c);
+    if (c == 0) return g_ch[0].u_phy.u_device.guard_owed;
+    return g_ch[NC-1].u_phy.u_device.guard_owed;
+  endfunction
+
+  function automatic int watch_debt(int c);
+    if (c == 0) return g_ch[0].u_phy.u_device.guard_debt();
+    return g_ch[NC-1].u_phy.u_device.guard_debt();
+  endfunction
+
+  function automatic int watch_code(int c, bit next);
+    if (c == 0) return next ? g_ch[0].u_phy.u_device.guard_next_code : g_ch[0].u_phy.u_device.guard_code;
+    return next ? g_ch[NC-1].u_phy.u_device.guard_next_code : g_ch[NC-1].u_phy.u_device.guard_code;
+  endfunction
+
+  // Debt at which refresh is urgent under an MR4 code, by the table of the Refresh section
+  function automatic int watch_urgent_debt(int code);
+    int limit = int'(snoop_ref_limits[3:0]);
+    if (!snoop_ref_ctrl[1] || (code & 7) <= 3) return limit;
+    if ((code & 7) == 4) return limit - 1;
+    return limit - 2;
+  endfunction
+
+  // Bound for any relock, which is the mission's budget from a relock of tFC of the new set on
+  function automatic longint watch_bound(int to_rate, longint relock);
+    return 64 + watch_tp_cycles(to_rate, CHN_TP_TXSR) + max_of(relock, watch_relock_floor(to_rate));
+  endfunction
+
+  function automatic longint watch_relock_floor(int to_rate);
+    return watch_tp_cycles(to_rate, CHN_TP_TFC);
+  endfunction
+
+  // Note arming and the refresh debt of each channel then
+  function automatic void watch_arm();
+    sw_arm_at = cycle + PROBE_LEAD;
+    sw_arm_ref_on = snoop_ref_ctrl[0];
+    for (int c = 0; c < NC; c++) begin
+      automatic int u_cur = watch_urgent_debt(watch_code(c, 0));
+      automatic int u_next = watch_urgent_debt(watch_code(c, 1));
+      sw_arm_debt[c] = watch_debt(c);
+      sw_arm_urgent_lo[c] = (u_cur < u_next) ? u_cur : u_next;
+      sw_arm_urgent_hi[c] = (u_cur < u_next) ? u_next : u_cur;
+      sw_arm_tick_before[c] = sw_tick_last[c];
+      sw_arm_tick_after[c] = -1;
+      sw_arm_ref_at[c] = -1;
+    end
+    if (sw_trace)
+      $display("[%0t] watch: armed at cycle %0d, device debt %0d, urgent at %0d", $time, cycle, sw_arm_debt[0],
+               sw_arm_urgent_lo[0]);
+  endfunction
+
+  // Blackout of the current switch at its swap. A refresh is taken as mandatory at arming when
+  // the device model's debt is at its urgent level. The controller's count can lead or trail the
+  // model's by one across an interval end within SW_TICK_PHASE cycles of arming, so both
+  // readings are kept in that case and either may match the counter.
+  function automatic void watch_blackout(inout watch_switch_t s);
+    longint start_sure;
+    longint start_maybe;
+    longint last_ref = -1;
+    int tfc_ck;
+    start_sure = max_of(sw_data_end, s.t_arm - 1);
+    start_maybe = start_sure;
+    for (int c = 0; c < NC; c++) begin
+      automatic int debt_lo = sw_arm_debt[c];
+      automatic int debt_hi = sw_arm_debt[c];
+      automatic bit sure;
+      automatic bit maybe;
+      if (sw_arm_tick_before[c] >= 0 && s.t_arm - sw_arm_tick_before[c] <= SW_TICK_PHASE) debt_lo--;
+      if (sw_arm_tick_after[c] >= 0 && sw_arm_tick_after[c] - s.t_arm <= SW_TICK_PHASE) debt_hi++;
+      sure = sw_arm_ref_on && debt_lo >= sw_arm_urgent_hi[c];
+      maybe = sw_arm_ref_on && debt_hi >= sw_arm_urgent_lo[c];
+      if (!maybe) continue;
+      if (sw_arm_ref_at[c] < 0) begin
+        if (sure)
+          report_error($sformatf("blackout: switch %0d -> %0d armed with refresh mandatory on channel %0d (device debt %0d), but no refresh issued before the swap",
+                                 s.from_rate, s.to_rate, c, sw_arm_debt[c]));
+        continue;
+      end
+      tfc_ck = chn_dv_pkg::tp(s.from_rate, sw_arm_ref_ab[c] ? CHN_TP_TRFCAB : CHN_TP_TRFCPB);
+      last_ref = max_of(last_ref, ck_last_cycle(sw_arm_ref_at[c], sw_arm_ref_ph[c], s.from_rate, tfc_ck - 1));
+      if (sure) start_sure = max_of(start_sure, last_ref);
+      start_maybe = max_of(start_maybe, last_ref);
+      $display("[%0t] watch: channel %0d armed with device debt %0d (urgent at %0d to %0d), refresh at cycle %0d ends in cycle %0d, %s mandatory",
+               $time, c, sw_arm_debt[c], sw_arm_urgent_lo[c], sw_arm_urgent_hi[c], sw_arm_ref_at[c], last_ref,
+               sure ? "surely" : "possibly");
+    end
+    s.last_data = sw_data_end;
+    s.last_ref = last_ref;
+    s.t_enable = sw_enable_last;
+    s.blackout = s.t_swap - start_sure;
+    s.blackout_alt = (start_maybe != start_sure) ? s.t_swap - start_maybe : -1;
+  endfunction
+
+  // Check one closed switch against the counter, the mission's budget and the bound
+  function automatic void watch_judge(inout watch_switch_t s);
+    longint txsr = watch_tp_cycles(s.to_rate, CHN_TP_TXSR);
+    longint relock_floor = watch_relock_floor(s.to_rate);
+    longint figure = s.blackout;
+    string tag;
+    s.relock = s.t_relock - s.t_init;
+    s.budget = 64 + txsr + s.relock;
+    s.bound = watch_bound(s.to_rate, s.relock);
+    s.limit = (s.relock >= relock_floor || sw_mission_strict) ? s.budget : s.bound;
+    s.dfi_reading = (s.t_first >= 0 && s.t_enable >= 0) ? s.t_first - s.t_enable : -1;
+
+    // Counter against the watch
+    if (s.counter < 0) begin
+      sw_counter_mismatches++;
+      report_error($sformatf("blackout: switch %0d -> %0d: the sequencer reported no blackout after its swap",
+                             s.from_rate, s.to_rate));
+    end else if (s.counter == s.blackout) begin
+      figure = s.blackout;
+    end else if (s.blackout_alt >= 0 && s.counter == s.blackout_alt) begin
+      figure = s.blackout_alt;
     end else begin
-      g_ch[NC-1].u_phy.u_device.ref_log_entry(k, at, all_bank, maybe_urgent, debt_before);
-      offset = cycle - longint'(g_ch[NC-1].u_phy.cycle);
+      sw_counter_mismatches++;
+      figure = (s.blackout_alt > s.blackout) ? s.blackout_alt : s.blackout;
+      report_error($sformatf("blackout: switch %0d -> %0d: CNT_BLACKOUT_MAX takes %0d, the watch measures %0d%s",
+                             s.from_rate, s.to_rate, s.counter, s.blackout,
+                             s.blackout_alt >= 0 ? $sformatf(" or %0d", s.blackout_alt) : ""));
     end
-    at += offset;
-  endfunction
+    s.blackout = figure;
+    if (figure > sw_blackout_max) sw_blackout_max = figure;
+    if (figure > sw_cnt_max) sw_cnt_max = figure;
 
-  // Lowest cycle that arming can take: after the preparation's last MRW and after the end of
-  // every refresh known to be the preparation's. Also counts those refreshes and gives the
-  // latest end of any refresh before the first SRE.
-  // Self-refresh threshold of a switch to a rate: DEBT_LIMIT less the intervals that fit in tXSR
-  // plus tZQLAT of the new profile plus 16 cycles, at least one
-  function automatic int watch_sr_threshold(int to_rate);
-    int interval = int'(snoop_ref_interval[15:0]);
-    int span = watch_tp_cycles(to_rate, CHN_TP_TXSR) + watch_tp_cycles(to_rate, CHN_TP_TZQLAT) + 16;
-    int room;
-    if (snoop_ref_ctrl[2]) interval = interval / 4;
-    if (interval < 1) interval = 1;
-    room = (span + interval - 1) / interval;
-    if (room < 1) room = 1;
-    return int'(snoop_ref_limits[3:0]) - room;
-  endfunction
+    tag = (s.relock >= relock_floor || sw_mission_strict) ? "mission's budget" : "bound for a relock below tFC";
+    $display("[%0t] watch: %s switch %0d -> %0d, prepared at cycle %0d, armed +%0d, SRE +%0d and +%0d, FSP-OP MRW +%0d, handshake +%0d, relock %0d cycles, SRX +%0d, ZQLATCH +%0d, swap +%0d, first queue command %s",
+             $time, s.by_software ? "software" : "governor", s.from_rate, s.to_rate, s.t_prep, s.t_arm - s.t_prep,
+             s.t_sre - s.t_prep, s.t_sre_last - s.t_prep, s.t_fsp_op - s.t_prep, s.t_init - s.t_prep, s.relock,
+             s.t_srx - s.t_prep, s.t_zq - s.t_prep, s.t_swap - s.t_prep,
+             s.t_first >= 0 ? $sformatf("+%0d", s.t_first - s.t_prep) : "none");
+    $display("  blackout %0d cycles, counter %0d, budget %0d (64 + tXSR %0d + relock %0d), bound %0d, held to the %s (%0d, spare %0d); last data in cycle +%0d (enable +%0d), arming +%0d, mandatory refresh end %s, DFI reading %0d",
+             figure, s.counter, s.budget, txsr, s.relock, s.bound, tag, s.limit, s.limit - figure,
+             s.last_data - s.t_prep, s.t_enable - s.t_prep, s.t_arm - s.t_prep,
+             s.last_ref >= 0 ? $sformatf("+%0d", s.last_ref - s.t_prep) : "none", s.dfi_reading);
 
-  function automatic longint watch_arm_low(longint t_prep, longint t_sre, int from_rate, int to_rate,
-                                           output int prep_refs, output longint ref_end_last);
-    longint at[$];
-    longint stop[$];
-    bit known[$];
-    bit changed = 1;
-    longint low = sw_prep_mrw;
-    int threshold = watch_sr_threshold(to_rate);
-    ref_end_last = -1;
-    for (int c = 0; c < NC; c++)
-      for (int k = 0; k < watch_ref_count(c); k++) begin
-        longint t;
-        bit all_bank, maybe_urgent;
-        int debt_before;
-        watch_ref_entry(c, k, t, all_bank, maybe_urgent, debt_before);
-        if (t < t_prep || t >= t_sre) continue;
-        at.push_back(t);
-        stop.push_back(t + watch_tp_cycles(from_rate, all_bank ? CHN_TP_TRFCAB : CHN_TP_TRFCPB));
-        // The REFAB before self-refresh entry comes at a debt above the self-refresh threshold
-        known.push_back(!maybe_urgent && debt_before < threshold && t > sw_col_last_ch[c]);
-        ref_end_last = max_of(ref_end_last, stop[$]);
-      end
-    while (changed) begin
-      changed = 0;
-      foreach (at[i]) begin
-        if (!known[i] && at[i] < low) known[i] = 1;
-        if (known[i] && stop[i] > low) begin
-          low = stop[i];
-          changed = 1;
-        end
-      end
+    // Bound for any relock
+    if (figure > s.bound) begin
+      sw_bound_breaks++;
+      sw_budget_misses++;
+      report_error($sformatf("blackout BOUND BROKEN: switch %0d -> %0d: %0d cycles over the specification's bound of %0d for a relock of %0d",
+                             s.from_rate, s.to_rate, figure, s.bound, s.relock));
     end
-    prep_refs = 0;
-    foreach (known[i]) if (known[i]) prep_refs++;
-    return low;
+
+    // Mission's budget where the relock is at least the floor, or in a fast-relock test
+    if (s.relock >= relock_floor || sw_mission_strict) begin
+      sw_mission_checked++;
+      if (sw_mission_spare_min < 0 || s.budget - figure < sw_mission_spare_min) sw_mission_spare_min = s.budget - figure;
+      if (figure > s.budget) begin
+        sw_budget_misses++;
+        report_error($sformatf("blackout MISSION MISS: switch %0d -> %0d: %0d cycles over the mission's budget of %0d (relock %0d, %s %0d)",
+                               s.from_rate, s.to_rate, figure, s.budget, s.relock,
+                               s.relock >= relock_floor ? "at least" : "below", relock_floor));
+      end
+    end else begin
+      sw_bound_checked++;
+      if (sw_bound_spare_min < 0 || s.bound - figure < sw_bound_spare_min) sw_bound_spare_min = s.bound - figure;
+    end
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sw_phase = SW_IDLE;
+      sw_arm_at = -1;
+      sw_data_end = -1;
     end else if (init_done_seen) begin
       automatic int rate0 = watch_rate(0);
       automatic bit mr16 = 0;
       automatic bit sre = 0;
       automatic bit zq = 0;
       automatic bit queue_cmd = 0;
-      automatic bit prep = (sw_phase == SW_PREP && sw_cur.t_sre < 0);
+
+      // Old-rate data on the device bus, and refresh commands after arming
       for (int c = 0; c < NC; c++) begin
-        if ((dfi_rddata_en[c*2+:2] | dfi_wrdata_en[c*2+:2]) != 0) sw_data_last = cycle + 1;
+        automatic int r = watch_rate(c);
+        automatic int owed = watch_owed(c);
+        if (owed != sw_owed_q[c]) begin
+          sw_tick_last[c] = cycle;
+          if (sw_arm_at >= 0 && sw_arm_tick_after[c] < 0) sw_arm_tick_after[c] = cycle;
+        end
+        sw_owed_q[c] = owed;
         for (int ph = 0; ph < 2; ph++) begin
           automatic logic [4:0] cmd = dfi_cmd[(c*2+ph)*5+:5];
-          if (cmd == CHN_CMD_RD || cmd == CHN_CMD_WR) begin
-            sw_col_last = cycle;
-            sw_col_last_ch[c] = cycle;
+          if (dfi_rddata_en[c*2+ph] === 1'b1) begin
+            sw_data_end = max_of(sw_data_end, ck_last_cycle(cycle, ph, r, chn_dv_pkg::tp(r, CHN_TP_RL) -
+                                                            chn_dv_pkg::tp(r, CHN_TP_PHYRDEN)));
+            sw_enable_last = cycle;
           end
-          // Mode-register writes of the preparation
-          if (prep && !sre && cmd == CHN_CMD_MRW) sw_prep_mrw = cycle;
+          if (dfi_wrdata_en[c*2+ph] === 1'b1) begin
+            sw_data_end = max_of(sw_data_end, ck_last_cycle(cycle, ph, r, chn_dv_pkg::tp(r, CHN_TP_WL) -
+                                                            chn_dv_pkg::tp(r, CHN_TP_PHYWRDATA)));
+            sw_enable_last = cycle;
+          end
+          if ((cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB) && sw_arm_at >= 0 && sw_arm_ref_at[c] < 0) begin
+            sw_arm_ref_at[c] = cycle;
+            sw_arm_ref_ph[c] = ph;
+            sw_arm_ref_ab[c] = (cmd == CHN_CMD_REFAB);
+          end
           if (c == 0 && cmd == CHN_CMD_MRW && dfi_ma[ph*8+:8] == CHN_MR_FSP) mr16 = 1;
           if (cmd == CHN_CMD_SRE) sre = 1;
           if (c == 0 && cmd == CHN_CMD_MRW && dfi_ma[ph*8+:8] == CHN_MR_FSP && sw_phase == SW_PREP &&
@@ -249,6 +406,10 @@
         end
       end
 
+      // Arming from the probe
+      if (probe_armed === 1'b1 && !sw_armed_q) watch_arm();
+      sw_armed_q = (probe_armed === 1'b1);
+
       case (sw_phase)
         SW_IDLE:
           if (mr16) begin
@@ -256,30 +417,15 @@
             sw_cur.t_prep = cycle;
             sw_cur.from_rate = rate0;
             sw_cur.by_software = (sw_request_target >= 0);
-            sw_prep_mrw = cycle;
             sw_phase = SW_PREP;
+            if (!PROBE_ON) report_error("blackout: a switch started, but a netlist has no sequencer probe to measure it");
             if (sw_watch_ready) sw_watch_start();
           end
         SW_PREP: begin
           if (sre && sw_cur.t_sre < 0) sw_cur.t_sre = cycle;
           if (sre) sw_cur.t_sre_last = cycle;
-          // Both channels are in self-refresh at the handshake, so no data of the old rate follows
           if (dfi_init_start[0] === 1'b1 && !sw_init_q) begin
             if (sw_cur.t_sre < 0) sw_cur.t_sre = cycle;
-            sw_cur.t_data = sw_data_last;
-            sw_cur.t_col = sw_col_last;
-            begin
-              // The transfer ends at the device pins up to RL - PHYRDEN or WL - PHYWRDATA later
-              automatic longint pins = max_of(watch_tp_cycles(sw_cur.from_rate, CHN_TP_RL) -
-                                              watch_tp_cycles(sw_cur.from_rate, CHN_TP_PHYRDEN),
-                                              watch_tp_cycles(sw_cur.from_rate, CHN_TP_WL) -
-                                              watch_tp_cycles(sw_cur.from_rate, CHN_TP_PHYWRDATA));
-              automatic longint ref_end_last;
-              sw_cur.t_arm_lo = watch_arm_low(sw_cur.t_prep, sw_cur.t_sre, sw_cur.from_rate,
-                                              int'(dfi_frequency[1:0]), sw_cur.prep_refs, ref_end_last);
-              sw_cur.start_lo = max_of(sw_cur.t_arm_lo, sw_col_last + 1);
-              sw_cur.start_hi = max_of(max_of(sw_data_last + pins, sw_cur.t_sre), ref_end_last);
-            end
             sw_cur.t_init = cycle;
             sw_relocked = '0;
             sw_cur.to_rate = int'(dfi_frequency[1:0]);
@@ -300,38 +446,12 @@
             sw_cur.t_zq = cycle;
             sw_phase = SW_LATCHED;
           end
-        SW_LATCHED: begin
-          automatic longint settle = sw_cur.t_zq + watch_tp_cycles(sw_cur.to_rate, CHN_TP_TZQLAT);
-          if (queue_cmd || cycle > settle + 16) begin
-            automatic longint txsr = watch_tp_cycles(sw_cur.to_rate, CHN_TP_TXSR);
-            automatic longint relock = sw_cur.t_relock - sw_cur.t_init;
-            sw_cur.t_first = queue_cmd ? cycle : -1;
-            sw_cur.t_settle = settle;
-            sw_cur.t_swap = queue_cmd ? cycle : settle;
-            sw_cur.budget = 64 + txsr + relock;
-            // Longest reading to the first queue command, shortest to the end of tZQLAT
-            sw_cur.blackout = sw_cur.t_swap - sw_cur.start_lo;
-            sw_cur.blackout_lo = settle - sw_cur.start_hi;
-            if (sw_cur.blackout > sw_blackout_max) sw_blackout_max = sw_cur.blackout;
-            if (sw_cur.blackout_lo > sw_blackout_low_max) sw_blackout_low_max = sw_cur.blackout_lo;
-            $display("[%0t] watch: %s switch %0d -> %0d, prepared at cycle %0d, SRE +%0d and +%0d, FSP-OP MRW +%0d, handshake +%0d, relock %0d cycles, SRX +%0d, ZQLATCH +%0d, swap +%0d (%s)",
-                     $time, sw_cur.by_software ? "software" : "governor", sw_cur.from_rate, sw_cur.to_rate,
-                     sw_cur.t_prep, sw_cur.t_sre - sw_cur.t_prep, sw_cur.t_sre_last - sw_cur.t_prep,
-                     sw_cur.t_fsp_op - sw_cur.t_prep,
-                     sw_cur.t_init - sw_cur.t_prep, relock, sw_cur.t_srx - sw_cur.t_prep,
-                     sw_cur.t_zq - sw_cur.t_prep, sw_cur.t_swap - sw_cur.t_prep,
-                     queue_cmd ? "first queue command" : "ZQLATCH plus tZQLAT");
-            $display("  blackout %0d cycles (at least %0d), budget %0d (64 + tXSR %0d + relock %0d); start at +%0d: last column command +%0d, end of the preparation +%0d after %0d known refreshes, last data +%0d",
-                     sw_cur.blackout, sw_cur.blackout_lo, sw_cur.budget, txsr, relock, sw_cur.start_lo - sw_cur.t_prep,
-                     sw_cur.t_col - sw_cur.t_prep, sw_cur.t_arm_lo - sw_cur.t_prep, sw_cur.prep_refs,
-                     sw_cur.t_data - sw_cur.t_prep);
-            if (sw_cur.blackout > sw_cur.budget) begin
-              sw_budget_misses++;
-              if (sw_cur.blackout_lo <= sw_cur.budget) sw_undecided++;
-              report_error($sformatf("switch %0d -> %0d: blackout %0d cycles (at least %0d) over the budget of %0d",
-                                     sw_cur.from_rate, sw_cur.to_rate, sw_cur.blackout, sw_cur.blackout_lo,
-                                     sw_cur.budget));
-            end
+        SW_SWAPPED: begin
+          if (probe_done === 1'b1 && sw_cur.counter < 0) sw_cur.counter = longint'(probe_blackout);
+          if (queue_cmd && sw_cur.t_first < 0) sw_cur.t_first = cycle;
+          if (sw_cur.t_first >= 0 || cycle > sw_cur.t_swap + SW_FIRST_WAIT) begin
+            watch_judge(sw_cur);
+
             // A software switch goes to a requested target, and the latest one ends the requests
             if (sw_cur.by_software) begin
               automatic int hit[$] = sw_targets.find_last_index(x) with (x == sw_cur.to_rate);
@@ -346,33 +466,72 @@
             end
             switches.push_back(sw_cur);
             sw_last_swap = sw_cur.t_swap;
+            sw_arm_at = -1;
             sw_watch = 0;
             sw_phase = SW_IDLE;
           end
         end
-        default: sw_phase = SW_IDLE;
+        default: ;
       endcase
+
+      // Swap from the probe, which closes the blackout
+      if (probe_swap === 1'b1 && sw_phase != SW_IDLE && sw_phase != SW_SWAPPED) begin
+        sw_cur.t_swap = cycle + PROBE_LEAD;
+        sw_cur.t_arm = sw_arm_at;
+        sw_cur.counter = -1;
+        if (sw_phase != SW_LATCHED)
+          report_error($sformatf("blackout: swap at cycle %0d before the DFI showed the handshake, SRX and ZQLATCH (watch phase %0d)",
+                                 cycle, sw_phase));
+        if (sw_arm_at < 0 || sw_arm_at < sw_cur.t_prep)
+          report_error($sformatf("blackout: swap at cycle %0d without arming since the preparation at cycle %0d",
+                                 cycle, sw_cur.t_prep));
+        watch_blackout(sw_cur);
+        if (probe_done === 1'b1) sw_cur.counter = longint'(probe_blackout);
+        if (sw_trace)
+          $display("[%0t] watch: swap at cycle %0d, sequencer blackout %0d, done %b", $time, sw_cur.t_swap, probe_blackout,
+                   probe_done);
+        sw_phase = SW_SWAPPED;
+      end
     end
     sw_init_q = (dfi_init_start[0] === 1'b1);
     for (int c = 0; c < NC; c++) sw_complete_q[c] = (dfi_init_complete[c] === 1'b1);
   end
 
-  // The controller's own blackout counter against the budget of the switch the watch saw last.
-  // The counters are cleared before the request, so CNT_BLACKOUT_MAX holds that switch alone.
+  // Counter clears as written on the APB, so that the watch knows what CNT_BLACKOUT_MAX holds
+  always @(posedge pclk)
+    if (rst_n && psel && penable && pready && pwrite && !pslverr && paddr == CHN_REG_CNT_CTRL && pwdata[0])
+      sw_cnt_max = 0;
+
+  // CNT_BLACKOUT_MAX against the longest blackout that the watch measured since the last clear,
+  // once the watch has closed the switch that the caller waits for
   task automatic check_blackout_counter(string who, int switches_before);
     bit [31:0] v;
     longint t0 = cycle;
     while ((sw_phase != SW_IDLE || switches.size() <= switches_before) && cycle - t0 < 20000) @(posedge clk);
     if (switches.size() <= switches_before) begin
-      report_error($sformatf("%s: the DFI watch saw no switch", who));
+      report_error($sformatf("%s: the watch saw no switch", who));
       return;
     end
     u_apb.rd(CHN_REG_CNT_BLACKOUT_MAX, v);
-    $display("[%0t] %s: CNT_BLACKOUT_MAX %0d cycles, DFI watch %0d (at least %0d), budget %0d", $time, who, v,
-             switches[$].blackout, switches[$].blackout_lo, switches[$].budget);
-    if (v > switches[$].budget)
-      report_error($sformatf("%s: CNT_BLACKOUT_MAX %0d over the budget of %0d", who, v, switches[$].budget));
+    $display("[%0t] %s: CNT_BLACKOUT_MAX %0d cycles, watch %0d since the last clear, last switch %0d against %0d",
+             $time, who, v, sw_cnt_max, switches[$].blackout, switches[$].limit);
+    if (longint'(v) != sw_cnt_max)
+      report_error($sformatf("%s: CNT_BLACKOUT_MAX %0d, the watch measured at most %0d since the last clear", who, v,
+                             sw_cnt_max));
   endtask
+
+  // Summary of every switch of the test
+  function automatic void watch_summary();
+    if (switches.size() == 0) return;
+    $display("watch: %0d switches, longest blackout %0d cycles, %0d over their limit, %0d counter mismatches",
+             switches.size(), sw_blackout_max, sw_budget_misses, sw_counter_mismatches);
+    if (sw_mission_checked > 0)
+      $display("watch: %0d switches held to the mission's budget, least spare %0d cycles", sw_mission_checked,
+               sw_mission_spare_min);
+    if (sw_bound_checked > 0)
+      $display("watch: %0d switches with a relock below tFC held to the bound, least spare %0d cycles",
+               sw_bound_checked, sw_bound_spare_min);
+  endfunction
 
   function automatic int count_switches(bit by_software);
     int n = 0;
@@ -409,3 +568,50 @@
     if (NC == 1) return 0;
     return ^(line & ch_mask[29:0]);
   endfunction
+
+  // Switches at every pair of rates with the PHY relocking well below tFC, held to the mission's
+  // budget. The test runs with a short relock range, so the mission's budget is missed by design
+  // and each switch must still keep the bound for any relock.
+  task automatic test_switch_fast_relock();
+    int targets[6] = '{CHN_RATE_3200, CHN_RATE_1600, CHN_RATE_6400, CHN_RATE_1600, CHN_RATE_3200, CHN_RATE_6400};
+    bit seen[3][3];
+    int first = switches.size();
+    $display("[%0t] switch_fast_relock: 6400 -> 3200 -> 1600 -> 6400 -> 1600 -> 3200 -> 6400, relock below tFC",
+             $time);
+    sw_mission_strict = 1;
+    bring_up();
+    set_traffic_knobs(2, 90, 16);
+    for (int p = 0; p < NP; p++) fill_region(p, region_base(p), 2048);
+    wait_idle(200000, "fill");
+    u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);
+
+    // Every other switch starts at rest, so that its blackout starts at arming
+    foreach (targets[i]) begin
+      int count_before = switches.size();
+      if (i % 2 == 0) begin
+        random_traffic(12, 40, 0, 0, 2048, 0, 3);
+        wait_cycles(150);
+      end else begin
+        wait_idle(200000, "traffic before a switch at rest");
+        wait_cycles(200);
+      end
+      request_switch(targets[i]);
+      wait_switch_idle(40000, "switch_fast_relock");
+      check_blackout_counter($sformatf("switch_fast_relock: switch %0d", i), count_before);
+      wait_idle(200000, "traffic across the switch");
+    end
+
+    // Every ordered pair of rates must have run
+    for (int f = 0; f < 3; f++) for (int t = 0; t < 3; t++) seen[f][t] = 0;
+    for (int k = first; k < switches.size(); k++) begin
+      seen[switches[k].from_rate][switches[k].to_rate] = 1;
+      $display("MEASURED switch_fast_relock %0d->%0d blackout %0d counter %0d relock %0d budget %0d bound %0d",
+               switches[k].from_rate, switches[k].to_rate, switches[k].blackout, switches[k].counter,
+               switches[k].relock, switches[k].budget, switches[k].bound);
+      if (switches[k].relock >= watch_relock_floor(switches[k].to_rate))
+        report_error($sformatf("switch_fast_relock: relock of %0d cycles is not below tFC", switches[k].relock));
+    end
+    for (int f = 0; f < 3; f++)
+      for (int t = 0; t < 3; t++)
+        if (f != t && !seen[f][t]) report_error($sformatf("switch_fast_relock: no switch from rate %0d to %0d", f, t));
+  endtask
