@@ -2593,7 +2593,7 @@ The top-level tests below run on the testbench of the whole block with the
 bound checkers of every unit. Each one checks every read against the
 transaction-level memory model, every command against the device model's
 timing and power-state rules, and every switch blackout against its budget as
-`Frequency switch`_ defines it, measured from the DFI. In every top-level test
+`Frequency switch`_ defines it, by the watch below. In every top-level test
 the device model also counts the refresh debt itself, from the programmed
 interval in controller cycles, scaled by the MR4 code it last returned, and
 from the refresh commands it receives, with the settings the test wrote on the
@@ -2612,14 +2612,37 @@ due then. A REF command counts as urgent when the table of `Refresh`_ makes
 that command urgent at the debt before it or one more, and the spacing of a
 command issued just before the request is left out as well.
 
-The DFI watch cannot see arming, so it starts each blackout at the later of the
-cycle after the last RD or WR and the end of the last refresh or MRW known to
-belong to the preparation, which is never later than the start that
-`Frequency switch`_ defines. A refresh belongs to the preparation when it
-issued before such a point, or after the last RD or WR of its channel at a debt
-that cannot make it urgent in this sense and below the self-refresh threshold,
-because the drain starts no other refresh once its copy has emptied and the
-REFAB before self-refresh entry comes only above that threshold.
+The blackout watch of the testbench measures every switch as
+`Frequency switch`_ defines it. It takes arming, the swap and the value that
+CNT_BLACKOUT_MAX takes from the sequencer probe, which
+`Checkers in the simulator`_ describes, and everything else from the DFI and
+the device model:
+
+- The last data transfer ends in the cycle that holds the last data slot on
+  the device bus of either channel. That slot lies RL minus PHYRDEN CK (WL
+  minus PHYWRDATA CK for a write) of the old rate after the slot of the last
+  ``dfi_rddata_en`` or ``dfi_wrdata_en``, MRR data included, and at 1600 MT/s
+  it takes two cycles.
+- A refresh is mandatory at arming when the device model's debt of its
+  channel is at the urgent level of `Refresh`_ in the cycle of arming. It is
+  the first REFAB or REFPB of that channel from arming on, and it ends tRFCab
+  or tRFCpb of the old timing set after its command. The model's count can
+  lead or trail the controller's by one for 16 cycles around an interval end,
+  so where an interval ends that close to arming, the watch accepts either
+  reading.
+- The blackout counts the cycles after the latest of these ends, or from the
+  cycle of arming on, up to and including the swap.
+
+For every switch the watch requires the value that CNT_BLACKOUT_MAX takes to
+equal its own figure, and a read of CNT_BLACKOUT_MAX to equal the longest
+figure since the last clear. Every blackout must stay within the budget of
+the requirements, 64 cycles plus tXSR plus the relock, where the relock is at
+least tFC of the new timing set, and within the bound for any relock that
+`Frequency switch`_ gives where the relock is shorter. Every test reports
+each switch with its steps, its figure, its counter value, its budget and its
+bound. An error that names a MISSION MISS is a blackout over the budget of
+the requirements, and one that names a BOUND BROKEN is a blackout over the
+bound for any relock.
 
 .. list-table::
    :header-rows: 1
@@ -2648,8 +2671,8 @@ REFAB before self-refresh entry comes only above that threshold.
        within the bounds of a read made under traffic or a clear made under
        traffic. The residency counters must match the device model's time in
        each power state, CNT_SWITCHES the switches seen on the DFI plus the
-       requests to the active rate, and CNT_BLACKOUT_MAX the range of the
-       blackouts measured on the DFI. A clear at rest clears every counter.
+       requests to the active rate, and CNT_BLACKOUT_MAX the longest blackout
+       that the watch measured. A clear at rest clears every counter.
    * - ``top_mixed_large_a``, ``top_mixed_large_b``,
        ``top_mixed_small_a``, ``top_mixed_small_b``
      - large, small
@@ -2768,6 +2791,15 @@ REFAB before self-refresh entry comes only above that threshold.
        enters the shadow copy while the write still waits in the active copy.
        The read must return the written data, and the WR of L must issue
        after the read was accepted in at least one round.
+   * - ``top_switch_fast_relock_large``, ``top_switch_fast_relock_small``
+     - large, small
+     - The PHY model relocks in 20 to 40 cycles, well below tFC. Six switches
+       run every ordered pair of the three rates, every other one under
+       traffic and the rest at rest, so that some blackouts start at arming.
+       Every switch is held to the budget of the requirements whatever its
+       relock, so these tests fail by design with a MISSION MISS on each
+       switch, and a BOUND BROKEN would be a fault. Every read must return
+       the right data, and CNT_BLACKOUT_MAX must match the watch.
    * - ``top_refresh_rules_large``, ``top_refresh_rules_small``
      - large, small
      - Per-bank refresh at the tests' per-bank interval, whose quarter is
@@ -3051,3 +3083,31 @@ of ``dv/checkers/``.
 
 The timing unit test does not bind the timing checker, because it issues
 illegal commands on purpose.
+
+The blackout watch of the top-level testbench reads one probe inside the
+design: four inputs of the sequencer's checker ``chn_switch_chk``, which is
+bound into ``chn_switch`` as ``u_switch_chk``. The testbench reads them by
+hierarchical name (``u_dut.u_switch.u_switch_chk``). A synthesized netlist has
+no such names, so the netlist test measures no blackout, and a switch in it
+is an error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Asserted
+   * - ``sw_armed``
+     - From the cycle of arming, in which admission moves to the shadow
+       copies, up to and including the swap cycle
+   * - ``sw_swap``
+     - In the swap cycle, once per switch
+   * - ``sw_done``
+     - In the cycle after the swap, in which the sequencer reports the
+       switch to the counters
+   * - ``sw_blackout``
+     - While ``sw_done`` is high, the blackout of the switch as
+       CNT_BLACKOUT_MAX takes it
+
+The sequencer's commands reach the DFI one cycle after the cycle in which it
+issues them. The watch therefore counts arming and the swap one cycle later,
+in the cycle in which the DFI would show a command issued with them.
