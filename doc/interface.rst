@@ -2638,9 +2638,12 @@ equal its own figure, and a read of CNT_BLACKOUT_MAX to equal the longest
 figure since the last clear. Every blackout must stay within the budget of
 the requirements, 64 cycles plus tXSR plus the relock, where the relock is at
 least tFC of the new timing set, and within the bound for any relock that
-`Frequency switch`_ gives where the relock is shorter. Every test reports
-each switch with its steps, its figure, its counter value, its budget and its
-bound. An error that names a MISSION MISS is a blackout over the budget of
+`Frequency switch`_ gives where the relock is shorter. The reading from the
+DFI alone that `Frequency switch`_ describes is held to the same limits where
+the blackout starts at the end of the data and the first queue command comes
+within 8 cycles of the swap, which shows that the shadow copy held work then.
+Every test reports each switch with its steps, its figure, its counter value,
+its budget and its bound. An error that names a MISSION MISS is a blackout over the budget of
 the requirements, and one that names a BOUND BROKEN is a blackout over the
 bound for any relock.
 

@@ -107,8 +107,10 @@
   localparam int SW_LATCHED = 4;
   localparam int SW_SWAPPED = 5;
 
-  // Cycles after the swap in which the first queue command is looked for
+  // Cycles after the swap in which the first queue command is looked for, and in which it shows
+  // that the shadow copy held work at the swap
   localparam int SW_FIRST_WAIT = 32;
+  localparam int SW_DFI_WAIT = 8;
 
   // Phase of the controller's refresh interval timer against the device model's
   localparam int SW_TICK_PHASE = 16;
@@ -169,6 +171,8 @@
   int sw_bound_checked = 0;
   longint sw_mission_spare_min = -1;
   longint sw_bound_spare_min = -1;
+  int sw_dfi_checked = 0;
+  longint sw_dfi_spare_min = -1;
   longint sw_blackout_max = 0;
   longint sw_cnt_max = 0;
 
@@ -290,6 +294,24 @@
     s.blackout_alt = (start_maybe != start_sure) ? s.t_swap - start_maybe : -1;
   endfunction
 
+  // Hold a figure of a switch to the bound for any relock, and to the mission's budget where the
+  // relock is at least tFC or the test asks for it
+  function automatic void watch_limits(watch_switch_t s, longint figure, string what);
+    longint relock_floor = watch_relock_floor(s.to_rate);
+    if (figure > s.bound) begin
+      sw_bound_breaks++;
+      sw_budget_misses++;
+      report_error($sformatf("blackout BOUND BROKEN: switch %0d -> %0d: %s %0d cycles over the specification's bound of %0d for a relock of %0d",
+                             s.from_rate, s.to_rate, what, figure, s.bound, s.relock));
+    end
+    if ((s.relock >= relock_floor || sw_mission_strict) && figure > s.budget) begin
+      sw_budget_misses++;
+      report_error($sformatf("blackout MISSION MISS: switch %0d -> %0d: %s %0d cycles over the mission's budget of %0d (relock %0d, %s tFC %0d)",
+                             s.from_rate, s.to_rate, what, figure, s.budget, s.relock,
+                             s.relock >= relock_floor ? "at least" : "below", relock_floor));
+    end
+  endfunction
+
   // Check one closed switch against the counter, the mission's budget and the bound
   function automatic void watch_judge(inout watch_switch_t s);
     longint txsr = watch_tp_cycles(s.to_rate, CHN_TP_TXSR);
@@ -333,27 +355,23 @@
              s.last_data - s.t_prep, s.t_enable - s.t_prep, s.t_arm - s.t_prep,
              s.last_ref >= 0 ? $sformatf("+%0d", s.last_ref - s.t_prep) : "none", s.dfi_reading);
 
-    // Bound for any relock
-    if (figure > s.bound) begin
-      sw_bound_breaks++;
-      sw_budget_misses++;
-      report_error($sformatf("blackout BOUND BROKEN: switch %0d -> %0d: %0d cycles over the specification's bound of %0d for a relock of %0d",
-                             s.from_rate, s.to_rate, figure, s.bound, s.relock));
-    end
-
-    // Mission's budget where the relock is at least the floor, or in a fast-relock test
     if (s.relock >= relock_floor || sw_mission_strict) begin
       sw_mission_checked++;
       if (sw_mission_spare_min < 0 || s.budget - figure < sw_mission_spare_min) sw_mission_spare_min = s.budget - figure;
-      if (figure > s.budget) begin
-        sw_budget_misses++;
-        report_error($sformatf("blackout MISSION MISS: switch %0d -> %0d: %0d cycles over the mission's budget of %0d (relock %0d, %s %0d)",
-                               s.from_rate, s.to_rate, figure, s.budget, s.relock,
-                               s.relock >= relock_floor ? "at least" : "below", relock_floor));
-      end
     end else begin
       sw_bound_checked++;
       if (sw_bound_spare_min < 0 || s.bound - figure < sw_bound_spare_min) sw_bound_spare_min = s.bound - figure;
+    end
+    watch_limits(s, figure, "blackout");
+
+    // The reading from the DFI alone is held to the same limits where the blackout starts at the
+    // end of the data and the first queue command follows the swap closely enough to show that
+    // the shadow copy held work then
+    if (s.t_first >= 0 && s.t_first - s.t_swap <= SW_DFI_WAIT && s.last_data >= s.t_arm - 1 &&
+        s.last_data >= s.last_ref) begin
+      sw_dfi_checked++;
+      if (sw_dfi_spare_min < 0 || s.limit - s.dfi_reading < sw_dfi_spare_min) sw_dfi_spare_min = s.limit - s.dfi_reading;
+      watch_limits(s, s.dfi_reading, "DFI reading");
     end
   endfunction
 
@@ -531,6 +549,9 @@
     if (sw_bound_checked > 0)
       $display("watch: %0d switches with a relock below tFC held to the bound, least spare %0d cycles",
                sw_bound_checked, sw_bound_spare_min);
+    if (sw_dfi_checked > 0)
+      $display("watch: %0d readings from the DFI alone held to the same limits, least spare %0d cycles",
+               sw_dfi_checked, sw_dfi_spare_min);
   endfunction
 
   function automatic int count_switches(bit by_software);
