@@ -260,6 +260,7 @@
     longint start_sure;
     longint start_maybe;
     longint last_ref = -1;
+    longint ref_end;
     int tfc_ck;
     start_sure = max_of(sw_data_end, s.t_arm - 1);
     start_maybe = start_sure;
@@ -280,11 +281,12 @@
         continue;
       end
       tfc_ck = chn_dv_pkg::tp(s.from_rate, sw_arm_ref_ab[c] ? CHN_TP_TRFCAB : CHN_TP_TRFCPB);
-      last_ref = max_of(last_ref, ck_last_cycle(sw_arm_ref_at[c], sw_arm_ref_ph[c], s.from_rate, tfc_ck - 1));
-      if (sure) start_sure = max_of(start_sure, last_ref);
-      start_maybe = max_of(start_maybe, last_ref);
+      ref_end = ck_last_cycle(sw_arm_ref_at[c], sw_arm_ref_ph[c], s.from_rate, tfc_ck - 1);
+      last_ref = max_of(last_ref, ref_end);
+      if (sure) start_sure = max_of(start_sure, ref_end);
+      start_maybe = max_of(start_maybe, ref_end);
       $display("[%0t] watch: channel %0d armed with device debt %0d (urgent at %0d to %0d), refresh at cycle %0d ends in cycle %0d, %s mandatory",
-               $time, c, sw_arm_debt[c], sw_arm_urgent_lo[c], sw_arm_urgent_hi[c], sw_arm_ref_at[c], last_ref,
+               $time, c, sw_arm_debt[c], sw_arm_urgent_lo[c], sw_arm_urgent_hi[c], sw_arm_ref_at[c], ref_end,
                sure ? "surely" : "possibly");
     end
     s.last_data = sw_data_end;
@@ -541,8 +543,8 @@
   // Summary of every switch of the test
   function automatic void watch_summary();
     if (switches.size() == 0) return;
-    $display("watch: %0d switches, longest blackout %0d cycles, %0d over their limit, %0d counter mismatches",
-             switches.size(), sw_blackout_max, sw_budget_misses, sw_counter_mismatches);
+    $display("watch: %0d switches, longest blackout %0d cycles, %0d figures over their limit (%0d over the bound), %0d counter mismatches",
+             switches.size(), sw_blackout_max, sw_budget_misses, sw_bound_breaks, sw_counter_mismatches);
     if (sw_mission_checked > 0)
       $display("watch: %0d switches held to the mission's budget, least spare %0d cycles", sw_mission_checked,
                sw_mission_spare_min);
