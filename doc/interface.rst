@@ -2796,7 +2796,8 @@ bound for any relock.
        after the read was accepted in at least one round.
    * - ``top_switch_fast_relock_large``, ``top_switch_fast_relock_small``
      - large, small
-     - The PHY model relocks in 20 to 40 cycles, well below tFC. Six switches
+     - The PHY model draws its relock from 20 to 40 cycles, so that with its
+       handshake latency every relock stays well below tFC. Six switches
        run every ordered pair of the three rates, every other one under
        traffic and the rest at rest, so that some blackouts start at arming.
        Every switch is held to the budget of the requirements whatever its
