@@ -24,6 +24,7 @@ module chn_refresh_fv #(
     mrr_valid,
     mrr_tag,
     mrr_data,
+    upd_want,
     ref_req_ready
 );
 
@@ -43,6 +44,7 @@ module chn_refresh_fv #(
   input wire mrr_valid;
   input wire [CHN_TAG_W-1:0] mrr_tag;
   input wire [CHN_OP_W-1:0] mrr_data;
+  input wire upd_want;
   input wire ref_req_ready;
 
   localparam integer NB = NUM_BANKS;
@@ -80,6 +82,7 @@ module chn_refresh_fv #(
       .mrr_valid       (mrr_valid),
       .mrr_tag         (mrr_tag),
       .mrr_data        (mrr_data),
+      .upd_want        (upd_want),
       .ref_req_valid   (ref_req_valid),
       .ref_req_cd      (ref_req_cd),
       .ref_req_ready   (ref_req_ready),
@@ -90,6 +93,8 @@ module chn_refresh_fv #(
       .ref_debt        (ref_debt),
       .ref_level       (),
       .ref_urgent      (ref_urgent),
+      .ref_near        (),
+      .ref_sr_block    (),
       .mr4_wake        (mr4_wake),
       .mr4_alarm       (mr4_alarm),
       .ref_refab_issued(ref_refab_issued),

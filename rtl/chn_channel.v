@@ -256,6 +256,9 @@ module chn_channel #(
 
   // Holds and clock enables
   wire upd_hold;
+  wire upd_want;
+  wire ref_near;
+  wire ref_sr_block;
   wire phy_hs_timeout;
   wire lp_timeout;
   wire pwr_hold;
@@ -406,7 +409,9 @@ module chn_channel #(
       .osc_req_valid(osc_req_valid),
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
+      .ref_near(ref_near),
       .upd_hold(upd_hold),
+      .upd_want(upd_want),
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
       .mrr_data(mrr_data),
@@ -461,6 +466,7 @@ module chn_channel #(
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
       .mrr_data(mrr_data),
+      .upd_want(upd_want),
       .ref_req_valid(ref_req_valid),
       .ref_req_cd(ref_req_cd),
       .ref_req_ready(ref_req_ready),
@@ -471,6 +477,8 @@ module chn_channel #(
       .ref_debt(ref_debt),
       .ref_level(ref_level),
       .ref_urgent(ref_urgent),
+      .ref_near(ref_near),
+      .ref_sr_block(ref_sr_block),
       .mr4_wake(mr4_wake),
       .mr4_alarm(mr4_alarm),
       .ref_refab_issued(refab_issued),
@@ -493,6 +501,7 @@ module chn_channel #(
       .q_latcrit_pending(q_latcrit_pending),
       .ref_due(ref_due),
       .ref_urgent(ref_urgent),
+      .ref_sr_block(ref_sr_block),
       .mr4_wake(mr4_wake),
       .osc_due(osc_req_valid),
       .upd_hold(upd_hold),

@@ -28,7 +28,9 @@ module chn_phy_if #(
     osc_req_valid,
     osc_req_cd,
     osc_req_ready,
+    ref_near,
     upd_hold,
+    upd_want,
     mrr_valid,
     mrr_tag,
     mrr_data,
@@ -92,7 +94,9 @@ module chn_phy_if #(
   output wire osc_req_valid;
   output wire [CHN_CD_W-1:0] osc_req_cd;
   input wire osc_req_ready;
+  input wire ref_near;
   output wire upd_hold;
+  output wire upd_want;
   output wire mrr_valid;
   output wire [CHN_TAG_W-1:0] mrr_tag;
   output wire [CHN_OP_W-1:0] mrr_data;
@@ -337,6 +341,7 @@ module chn_phy_if #(
       .cfg_phy(cfg_phy),
       .init_done(init_done),
       .sw_armed(sw_armed),
+      .ref_near(ref_near),
       .tm_bus_idle(tm_bus_idle),
       .dfi_idle(phy_idle),
       .mrr_valid(mrr_valid),
@@ -346,6 +351,7 @@ module chn_phy_if #(
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
       .upd_hold(upd_hold),
+      .upd_want(upd_want),
       .drift_alarm(drift_alarm),
       .hs_timeout(hs_timeout),
       .dfi_phyupd_req(dfi_phyupd_req),

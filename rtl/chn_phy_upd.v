@@ -6,6 +6,7 @@ module chn_phy_upd (
     cfg_phy,
     init_done,
     sw_armed,
+    ref_near,
     tm_bus_idle,
     dfi_idle,
     mrr_valid,
@@ -15,6 +16,7 @@ module chn_phy_upd (
     osc_req_cd,
     osc_req_ready,
     upd_hold,
+    upd_want,
     drift_alarm,
     hs_timeout,
     dfi_phyupd_req,
@@ -58,6 +60,7 @@ module chn_phy_upd (
   input wire [CHN_CY_W-1:0] cfg_phy;
   input wire init_done;
   input wire sw_armed;
+  input wire ref_near;
   input wire tm_bus_idle;
   input wire dfi_idle;
   input wire mrr_valid;
@@ -67,6 +70,7 @@ module chn_phy_upd (
   output reg [CHN_CD_W-1:0] osc_req_cd;
   input wire osc_req_ready;
   output reg upd_hold;
+  output wire upd_want;
   output reg drift_alarm;
   output wire hs_timeout;
   input wire dfi_phyupd_req;
@@ -138,12 +142,19 @@ module chn_phy_upd (
     end
   end
 
+  // Open no window while a refresh is urgent or a tick from it, and ask the refresh manager to
+  // pay one first. A window opened earlier then ends before the refresh can turn urgent.
+  wire upd_pending = (ustate == U_IDLE) & (dfi_phyupd_req | ctl_pending);
+  assign upd_want = upd_pending & ref_near;
+
   // Update window: hold the scheduler, drain, then run the handshake
   always @(*) begin
     ustate_next = ustate;
     case (ustate)
       U_IDLE: begin
-        if (dfi_phyupd_req) begin
+        if (ref_near) begin
+          ustate_next = U_IDLE;
+        end else if (dfi_phyupd_req) begin
           ustate_next = U_PHY_DRAIN;
         end else if (ctl_pending) begin
           ustate_next = U_CTL_DRAIN;

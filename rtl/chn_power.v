@@ -15,6 +15,7 @@ module chn_power #(
     q_latcrit_pending,
     ref_due,
     ref_urgent,
+    ref_sr_block,
     mr4_wake,
     osc_due,
     upd_hold,
@@ -51,6 +52,7 @@ module chn_power #(
   input wire q_latcrit_pending;
   input wire ref_due;
   input wire ref_urgent;
+  input wire ref_sr_block;
   input wire mr4_wake;
   input wire osc_due;
   input wire upd_hold;
@@ -244,10 +246,12 @@ module chn_power #(
     step_cmd = CHN_CMD_NOP;
     if (target != pstate_q) begin
       case (pstate_q)
+        // Release the scheduler on the walk into self-refresh until the refresh manager has paid
+        // what is owed, so that the debt at the exit is at most zero
         CHN_PST_ACTIVE:
         if (target == CHN_PST_PD) begin
           step_cmd = CHN_CMD_PDE;
-        end else begin
+        end else if (!ref_sr_block) begin
           step_cmd = any_open ? CHN_CMD_PREA : CHN_CMD_SRE;
         end
         CHN_PST_PD: step_cmd = CHN_CMD_PDX;

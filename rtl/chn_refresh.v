@@ -17,6 +17,7 @@ module chn_refresh #(
     mrr_valid,
     mrr_tag,
     mrr_data,
+    upd_want,
     ref_req_valid,
     ref_req_cd,
     ref_req_ready,
@@ -27,6 +28,8 @@ module chn_refresh #(
     ref_debt,
     ref_level,
     ref_urgent,
+    ref_near,
+    ref_sr_block,
     mr4_wake,
     mr4_alarm,
     ref_refab_issued,
@@ -53,6 +56,7 @@ module chn_refresh #(
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CHN_OP_W-1:0] mrr_data;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire upd_want;
   output wire ref_req_valid;
   output wire [CHN_CD_W-1:0] ref_req_cd;
   input wire ref_req_ready;
@@ -63,6 +67,8 @@ module chn_refresh #(
   output wire [CHN_CR_DEBT_W-1:0] ref_debt;
   output signed [CHN_REF_LEVEL_W-1:0] ref_level;
   output wire ref_urgent;
+  output wire ref_near;
+  output wire ref_sr_block;
   output wire mr4_wake;
   output wire mr4_alarm;
   output wire ref_refab_issued;
@@ -212,8 +218,7 @@ module chn_refresh #(
   reg signed  [DEBT_W-1:0] pay;
   wire signed [DEBT_W-1:0] nb_s = NB[DEBT_W-1:0];
 
-  // A REFAB refreshes every bank, so with PER_BANK set it pays a whole round. CREDIT stops only
-  // the pull-in, so such a REFAB can take the debt below minus CREDIT.
+  // A REFAB refreshes every bank, so with PER_BANK set it pays a whole round
   always @(*) begin
     pay = $signed({{(DEBT_W - 2) {1'b0}}, refpb_count});
     if (refab_seen) begin
@@ -277,6 +282,13 @@ module chn_refresh #(
   wire near_limit = debt_q >= urgent_s - 7'sd1;
   wire wake_debt = debt_pos & near_limit;
 
+  // A REFAB with PER_BANK set waits, with its banks closed, until it pulls in no more than
+  // CREDIT. It never waits past DEBT_LIMIT, which matters only where DEBT_LIMIT + CREDIT is
+  // below a round.
+  wire signed [DEBT_W-1:0] round_floor = nb_s + credit_s;
+  wire signed [DEBT_W-1:0] refab_floor = (round_floor < limit_s) ? round_floor : limit_s;
+  wire refab_low = debt_q < refab_floor;
+
   // A tick that makes refresh urgent is due in its own cycle, so that no self-refresh entry can
   // start in the cycle the refresh turns urgent
   wire tick_due = cfg_enable & tick & near_limit;
@@ -284,8 +296,11 @@ module chn_refresh #(
   // Read MR4 periodically
   reg [CHN_CR_MR4_INTERVAL_W-1:0] mr4_count_q;
   reg mr4_due_q;
+  localparam [CHN_CR_MR4_INTERVAL_W:0] MR4_LEAD = 2;
   wire mr4_run = cfg_mr4_en & init_done & (cfg_mr4_interval != {CHN_CR_MR4_INTERVAL_W{1'b0}});
-  wire mr4_expire = mr4_run & ~mr4_due_q & (mr4_count_q >= cfg_mr4_interval - 1'b1);
+  // Set the read due one cycle early, so that its request comes MR4_INTERVAL after the last MRR
+  wire mr4_expire = mr4_run & ~mr4_due_q &
+      (({1'b0, mr4_count_q} + MR4_LEAD) >= {1'b0, cfg_mr4_interval});
   wire mr4_data_in = mrr_valid & (mrr_tag == CHN_MRR_DST_REFRESH);
 
   // Rank the MR4 codes by refresh rate
@@ -355,7 +370,14 @@ module chn_refresh #(
   wire want_armed = cfg_enable & drain_busy & debt_pos;
   wire want_pull = cfg_enable & init_done & ~sw_armed & q_empty & (debt_q > credit_s) &
       (~sw_own_power | debt_pos);
+  // Pay one refresh ahead of an update window that waits for a debt within a tick of urgent
+  wire want_upd = cfg_enable & init_done & ~sw_armed & upd_want & wake_debt;
   wire job_cancel;
+
+  // A due MR4 read takes the place of a refresh that is not urgent and of an RFM, whose spacing
+  // to the previous refresh would otherwise hold the read past its bound
+  wire mr4_preempt = want_mr4 & ~mandatory & ~job_issue &
+      ((job_q == JOB_REF) | (job_q == JOB_RFM));
 
   reg [1:0] job_d;
   reg [BI_W-1:0] job_bank_d;
@@ -378,7 +400,7 @@ module chn_refresh #(
         job_d = JOB_RFM;
         job_bank_d = rfm_pick;
         job_all_d = 1'b0;
-      end else if (want_armed || want_pull) begin
+      end else if (want_armed || want_pull || want_upd) begin
         job_d = JOB_REF;
         job_bank_d = rr_bank_q;
         job_all_d = ~cfg_per_bank;
@@ -387,6 +409,8 @@ module chn_refresh #(
       // Turn a per-bank job that becomes urgent under the fallback into a REFAB, and never back,
       // so that a change of the MR4 code cannot keep restarting it
       job_all_d = 1'b1;
+    end else if (mr4_preempt) begin
+      job_d = JOB_MR4;
     end
   end
 
@@ -433,7 +457,9 @@ module chn_refresh #(
       prep_stop | ((job_q == JOB_RFM) & ~rfm_live[job_bank_q]) |
       ((job_q != JOB_REF) & (job_q != JOB_NONE) & mandatory);
 
-  assign ref_req_valid = (job_q != JOB_NONE) & can_start & ~drain_stop & ~prep_stop;
+  wire refab_wait = (job_q == JOB_REF) & job_all_q & cfg_per_bank & ~any_open & refab_low;
+
+  assign ref_req_valid = (job_q != JOB_NONE) & can_start & ~drain_stop & ~prep_stop & ~refab_wait;
   assign ref_req_cd = req_cd;
 
   always @(posedge clk or negedge rst_n) begin
@@ -583,6 +609,12 @@ module chn_refresh #(
   assign ref_clear = ~mandatory;
   // Urgent refresh stops a walk into self-refresh, which a refresh pulled in does not
   assign ref_urgent = init_done & (st_active | st_pd) & (mandatory | tick_due);
+  // Refuse a new update window from a tick before the refresh turns urgent, so that no window is
+  // open when it does
+  assign ref_near = init_done & cfg_enable & (st_active | st_pd) & (wake_debt | mandatory);
+  // Refuse self-refresh entry while anything is owed, also by a tick in the same cycle, so that
+  // the debt at the exit is at most zero
+  assign ref_sr_block = init_done & cfg_enable & (debt_pos | (tick & ~debt_q[DEBT_W-1]));
   // A due MR4 read wakes the device from every parked state, which cannot absorb it
   assign mr4_wake = init_done & want_mr4;
   assign ref_debt = ~debt_pos ? {CHN_CR_DEBT_W{1'b0}} :

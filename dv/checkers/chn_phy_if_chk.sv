@@ -7,6 +7,7 @@ module chn_phy_if_chk #(
     rst_n,
     iss_cd,
     upd_hold,
+    ref_near,
     tm_wr_lat,
     pos,
     rate_mask,
@@ -36,6 +37,7 @@ module chn_phy_if_chk #(
   input wire rst_n;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire upd_hold;
+  input wire ref_near;
   input wire [CHN_TP_W-1:0] tm_wr_lat;
   input wire [7:0] pos;
   input wire [1:0] rate_mask;
@@ -196,6 +198,11 @@ module chn_phy_if_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) dfi_ctrlupd_req |-> upd_hold)
   else $error("phy_if: controller update requested outside a window");
 
+  // No window opens while a refresh is urgent or a tick from it
+  a_upd_near :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(upd_hold) |-> !$past(ref_near))
+  else $error("phy_if: update window opened with a refresh near");
+
   a_ctrlupd_hold_req :
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_ctrlupd_req && !dfi_ctrlupd_ack |=> dfi_ctrlupd_req)
@@ -210,6 +217,7 @@ bind chn_phy_if chn_phy_if_chk #(
     .rst_n(rst_n),
     .iss_cd(iss_cd),
     .upd_hold(upd_hold),
+    .ref_near(ref_near),
     .tm_wr_lat(tm_wr_lat),
     .pos(pos),
     .rate_mask(rate_mask),

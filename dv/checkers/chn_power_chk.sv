@@ -8,6 +8,8 @@ module chn_power_chk #(
     init_done,
     sw_armed,
     sw_own_power,
+    ref_due,
+    ref_sr_block,
     iss_cd,
     pwr_cd,
     pwr_hold,
@@ -25,6 +27,8 @@ module chn_power_chk #(
   input wire init_done;
   input wire sw_armed;
   input wire sw_own_power;
+  input wire ref_due;
+  input wire ref_sr_block;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [CHN_CD_W-1:0] pwr_cd;
   input wire pwr_hold;
@@ -103,6 +107,17 @@ module chn_power_chk #(
   ))
   else $error("power: handshake timeout with no handshake waiting");
 
+  // No self-refresh entry while refresh is owed, and no power-down while refresh is due
+  a_sre_paid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pwr_valid && pwr_cmd == CHN_CMD_SRE) |-> !ref_sr_block)
+  else $error("power: self-refresh entry with refresh owed");
+
+  a_pde_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pwr_valid && pwr_cmd == CHN_CMD_PDE && pstate == CHN_PST_ACTIVE) |-> !ref_due)
+  else $error("power: power-down entry with refresh due");
+
   a_merge_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     pwr_valid |-> (iss_cd[CHN_CD_CMD+:CHN_CMD_W] == pwr_cmd))
@@ -118,6 +133,8 @@ bind chn_power chn_power_chk #(
     .init_done(init_done),
     .sw_armed(sw_armed),
     .sw_own_power(sw_own_power),
+    .ref_due(ref_due),
+    .ref_sr_block(ref_sr_block),
     .iss_cd(iss_cd),
     .pwr_cd(pwr_cd),
     .pwr_hold(pwr_hold),

@@ -8,6 +8,7 @@ module chn_refresh_chk #(
     cfg_ref,
     init_done,
     sw_armed,
+    sw_own_power,
     active_empty,
     pstate,
     debt_q,
@@ -20,7 +21,10 @@ module chn_refresh_chk #(
     ref_block_act,
     ref_block_col,
     ref_clear,
-    ref_debt
+    ref_debt,
+    ref_near,
+    ref_sr_block,
+    refab_seen
 );
 
   `include "chn_defs.vh"
@@ -31,6 +35,7 @@ module chn_refresh_chk #(
   input wire [CHN_CR_W-1:0] cfg_ref;
   input wire init_done;
   input wire sw_armed;
+  input wire sw_own_power;
   input wire active_empty;
   input wire [CHN_PST_W-1:0] pstate;
   input wire [6:0] debt_q;
@@ -44,6 +49,9 @@ module chn_refresh_chk #(
   input wire [NUM_BANKS-1:0] ref_block_col;
   input wire ref_clear;
   input wire [CHN_CR_DEBT_W-1:0] ref_debt;
+  input wire ref_near;
+  input wire ref_sr_block;
+  input wire refab_seen;
 
   wire [CHN_CR_DEBT_W-1:0] limit = cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W];
   wire [CHN_CR_DEBT_W-1:0] credit = cfg_ref[CHN_CR_CREDIT+:CHN_CR_DEBT_W];
@@ -102,14 +110,44 @@ module chn_refresh_chk #(
         urgent_banks
     );
 
-  // Only a REFAB with PER_BANK set, worth a whole round, goes below minus CREDIT
+  // Pull-in stops at minus CREDIT. Only the sequencer's REFAB before a switch, and a REFAB with
+  // PER_BANK set where DEBT_LIMIT + CREDIT is below a round, go further.
+  wire [5:0] limit_credit = {2'b00, limit} + {2'b00, credit};
+  wire short_round = limit_credit < NUM_BANKS;
+  wire within_credit = debt >= -$signed({3'b000, credit});
+  reg switch_pull_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) switch_pull_q <= 1'b0;
+    else switch_pull_q <= sw_own_power | (switch_pull_q & ~within_credit);
+  end
+
   a_debt_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) stable_cfg |-> (debt >= -$signed(
-      {3'b000, credit}
-  ) || (per_bank && debt >= -$signed(
+  assert property (@(posedge clk) disable iff (!rst_n) stable_cfg |-> (within_credit ||
+      (per_bank && (switch_pull_q || short_round) && debt >= -$signed(
       NUM_BANKS + 2
   ))))
   else $error("refresh: debt %0d below its credit", debt);
+
+  // A REFAB with PER_BANK set pulls in no more than CREDIT, or issues at DEBT_LIMIT
+  wire signed [6:0] round_floor = $signed(NUM_BANKS) - $signed({3'b000, credit});
+  wire signed [6:0] limit_s = $signed({3'b000, limit});
+  a_refab_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (refab_seen && per_bank && enabled && !sw_own_power && stable_cfg)
+        |-> (debt >= round_floor || debt >= limit_s))
+  else $error("refresh: per-bank REFAB at debt %0d pulls in past CREDIT %0d", debt, credit);
+
+  // Self-refresh entry is refused while anything is owed
+  a_sr_block :
+  assert property (@(posedge clk) disable iff (!rst_n) (enabled && debt > 0) |-> ref_sr_block)
+  else $error("refresh: self-refresh entry allowed at debt %0d", debt);
+
+  // Update windows are refused while the refresh is urgent
+  a_near_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mandatory && (pstate == CHN_PST_ACTIVE || pstate == CHN_PST_PD) && stable_cfg &&
+        mr4_code_q == $past(mr4_code_q)) |-> ref_near)
+  else $error("refresh: update window allowed with refresh urgent at debt %0d", debt);
 
   a_req_active :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -129,12 +167,16 @@ module chn_refresh_chk #(
   )-1:0]])
   else $error("refresh: per-bank refresh requested to an open bank");
 
+  // A job ends before the next starts, except that a due MR4 read takes over from a refresh
+  // that is not urgent and from an RFM
   a_job_step :
   assert property (@(posedge clk) disable iff (!rst_n) (job_q != $past(
       job_q
   )) |-> ($past(
       job_q
-  ) == 2'd0 || job_q == 2'd0))
+  ) == 2'd0 || job_q == 2'd0 || (job_q == 2'd3 && !$past(
+      mandatory
+  ))))
   else $error("refresh: job %0d replaced by job %0d", $past(job_q), job_q);
 
   a_drain_end :
@@ -159,6 +201,7 @@ bind chn_refresh chn_refresh_chk #(
     .cfg_ref(cfg_ref),
     .init_done(init_done),
     .sw_armed(sw_armed),
+    .sw_own_power(sw_own_power),
     .active_empty(active_empty),
     .pstate(pstate),
     .debt_q(debt_q),
@@ -171,5 +214,8 @@ bind chn_refresh chn_refresh_chk #(
     .ref_block_act(ref_block_act),
     .ref_block_col(ref_block_col),
     .ref_clear(ref_clear),
-    .ref_debt(ref_debt)
+    .ref_debt(ref_debt),
+    .ref_near(ref_near),
+    .ref_sr_block(ref_sr_block),
+    .refab_seen(refab_seen)
 );

@@ -30,6 +30,7 @@ module tb_power;
   reg q_latcrit_pending = 1'b0;
   reg ref_due = 1'b0;
   reg ref_urgent = 1'b0;
+  reg ref_sr_block = 1'b0;
   reg mr4_wake = 1'b0;
   reg osc_due = 1'b0;
   reg upd_hold = 1'b0;
@@ -66,6 +67,7 @@ module tb_power;
       .q_latcrit_pending(q_latcrit_pending),
       .ref_due(ref_due),
       .ref_urgent(ref_urgent),
+      .ref_sr_block(ref_sr_block),
       .mr4_wake(mr4_wake),
       .osc_due(osc_due),
       .upd_hold(upd_hold),
@@ -178,6 +180,7 @@ module tb_power;
         if ((ref_urgent || mr4_wake) && (cmd == CHN_CMD_PDE || cmd == CHN_CMD_SRE)) begin
           fail($sformatf("entry command %0d with an urgent refresh or MR4 read due", cmd));
         end
+        if (ref_sr_block && cmd == CHN_CMD_SRE) fail("self-refresh entry with refresh owed");
         if (osc_due && dev == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE) begin
           fail("power-down entry with an oscillator run due");
         end
@@ -461,6 +464,30 @@ module tb_power;
     @(negedge clk);
     ref_due = 1'b0;
     ref_urgent = 1'b0;
+
+    // Refresh still owed holds the walk into self-refresh in ACTIVE with the scheduler free,
+    // and self-refresh follows once it is paid
+    wait_state(CHN_PST_PD, 200, took);
+    @(negedge clk);
+    ref_sr_block = 1'b1;
+    wait_cmd(CHN_CMD_PDX, SR_IDLE + 100, took);
+    if (took < 0) begin
+      fail("owed: no PDX on the way to self-refresh");
+    end else begin
+      repeat (4) @(posedge clk);
+      hold_for(100, "refresh owed on the walk into self-refresh");
+      if (pwr_hold) fail("owed: scheduler held while refresh is owed");
+      else $display("[%0d] owed: the walk waits in ACTIVE with the scheduler free", cyc);
+      @(negedge clk);
+      ref_sr_block = 1'b0;
+      wait_state(CHN_PST_SR, 50, took);
+      if (took < 0) fail("owed: no self-refresh once the refresh was paid");
+      else $display("[%0d] owed: self-refresh %0d cycles after the refresh was paid", cyc, took);
+    end
+    queue_request(1, 1);
+    wait_state(CHN_PST_ACTIVE, 200, took);
+    if (took < 0) fail("owed: no wake from self-refresh");
+    drain_queue();
 
     // A due MR4 read wakes self-refresh, which cannot absorb it
     wait_state(CHN_PST_SR, SR_IDLE + PD_IDLE + 200, took);

@@ -42,6 +42,9 @@ module tb_refresh;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
   wire signed [CHN_REF_LEVEL_W-1:0] ref_level;
   wire ref_urgent;
+  wire ref_near;
+  wire ref_sr_block;
+  reg upd_want = 1'b0;
   wire mr4_wake;
   wire mr4_alarm;
   wire ref_refab_issued;
@@ -64,6 +67,7 @@ module tb_refresh;
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
       .mrr_data(mrr_data),
+      .upd_want(upd_want),
       .ref_req_valid(ref_req_valid),
       .ref_req_cd(ref_req_cd),
       .ref_req_ready(ref_req_ready),
@@ -74,6 +78,8 @@ module tb_refresh;
       .ref_debt(ref_debt),
       .ref_level(ref_level),
       .ref_urgent(ref_urgent),
+      .ref_near(ref_near),
+      .ref_sr_block(ref_sr_block),
       .mr4_wake(mr4_wake),
       .mr4_alarm(mr4_alarm),
       .ref_refab_issued(ref_refab_issued),
@@ -127,18 +133,113 @@ module tb_refresh;
   integer debt_peak = -100;
   integer refab_pb_debt = -100;
   integer refab_pb_count = 0;
-  wire signed [6:0] debt_now = u_dut.debt_q;
+  wire signed [CHN_REF_LEVEL_W-1:0] debt_now = ref_level;
 
 
-  // Check the signed level against the status, which shows it clamped to 0 to 15
+  // Own count of the debt: one per interval of the programmed rate, less the issued refresh
+  // commands, frozen in self-refresh and restarted by a new unit or interval
+  integer model_debt = 0;
+  integer model_count = 0;
+  integer model_code = 3;
+  logic model_per_bank = 1'b0;
+  integer model_interval = 0;
+  integer level_off_run = 0;
+  integer level_checked = 0;
+  integer model_ticks = 0;
+
+  function automatic integer rate_rank(input integer code);
+    case (code)
+      0, 1: return 0;
+      2: return 1;
+      3: return 2;
+      4: return 3;
+      default: return 4;
+    endcase
+  endfunction
+
+  function automatic integer scaled_period(input integer interval, input integer code);
+    case (code)
+      0, 1: return interval * 4;
+      2: return interval * 2;
+      3: return interval;
+      4: return interval / 2;
+      default: return interval / 4;
+    endcase
+  endfunction
+
+  // Compare the signed level with the own count, and the status, which shows it clamped to 0 to
+  // 15. The two counts may differ by one for two cycles, the phase of a tick or a rate change.
   integer n_level_below = 0;
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      model_debt = 0;
+      model_count = 0;
+    end else begin
       integer shown;
+      integer interval;
+      integer code_used;
+      integer period;
+      integer paid;
+      integer mrr_code;
+      logic on;
+      logic changed;
+      logic tick;
+      logic faster;
+
       shown = (ref_level < 0) ? 0 : (ref_level > 15) ? 15 : int'(ref_level);
       if (ref_level < 0) n_level_below++;
       if (int'(ref_debt) != shown)
         fail($sformatf("signed level %0d but reported debt %0d", ref_level, ref_debt));
+      if (int'(ref_level) != model_debt) begin
+        level_off_run++;
+        if (level_off_run > 2 || int'(ref_level) - model_debt > 1 ||
+            model_debt - int'(ref_level) > 1)
+          fail($sformatf("signed level %0d, own count of ticks and refreshes %0d",
+                         ref_level, model_debt));
+      end else begin
+        level_off_run = 0;
+      end
+      level_checked++;
+      if (on && ref_level > 0 && !ref_sr_block) fail("self-refresh entry allowed with debt owed");
+      if (ref_sr_block && ref_level < 0) fail("self-refresh entry refused below zero");
+
+      // Step the own count with this cycle's settings, tick and commands
+      interval = int'(cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W]);
+      on = cfg_ref[CHN_CR_ENABLE] && init_done;
+      changed = (cfg_ref[CHN_CR_PER_BANK] != model_per_bank) || (interval != model_interval);
+      model_per_bank = cfg_ref[CHN_CR_PER_BANK];
+      model_interval = interval;
+      code_used = cfg_ref[CHN_CR_MR4_EN] ? model_code : 3;
+      period = scaled_period(interval, code_used);
+      mrr_code = int'(mrr_data[2:0]);
+      faster = mrr_valid && mrr_tag == CHN_MRR_DST_REFRESH && cfg_ref[CHN_CR_MR4_EN] &&
+          rate_rank(mrr_code) > rate_rank(model_code);
+      paid = 0;
+      for (int p = 0; p < 2; p++) begin
+        if (iss_cd[p*CHN_CD_W+CHN_CD_V]) begin
+          if (iss_cd[p*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFPB) paid += 1;
+          if (iss_cd[p*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB)
+            paid += model_per_bank ? NB : 1;
+        end
+      end
+      tick = 1'b0;
+      if (!on || changed || period == 0) begin
+        model_count = 0;
+      end else if (faster) begin
+        model_count = model_count >> (rate_rank(mrr_code) - rate_rank(model_code));
+      end else if (model_count + 1 >= period) begin
+        tick = 1'b1;
+        model_count = 0;
+      end else begin
+        model_count++;
+      end
+      if (tick && pstate != CHN_PST_SR && pstate != CHN_PST_SRPD && pstate != CHN_PST_DS) begin
+        model_debt++;
+        model_ticks++;
+      end
+      model_debt -= paid;
+      if (!on || changed) model_debt = 0;
+      if (mrr_valid && mrr_tag == CHN_MRR_DST_REFRESH) model_code = mrr_code;
     end
   end
 
@@ -218,6 +319,8 @@ module tb_refresh;
             end
             n_ref++;
             if (cfg_ref[CHN_CR_PER_BANK]) begin
+              if (debt_now < ((NB - CREDIT < LIMIT) ? NB - CREDIT : LIMIT))
+                fail($sformatf("per-bank REFAB at debt %0d pulls in past CREDIT", debt_now));
               refab_pb_debt = debt_now;
               refab_pb_count++;
             end
@@ -483,13 +586,23 @@ module tb_refresh;
     expect_range("per-bank refreshes in 40 intervals", refs, 39, 41);
     if (n_ref != 0 && n_refpb == 0) fail("per-bank mode issued no REFPB");
 
+    // An update window that waits on a refresh a tick from urgent gets one paid under traffic
+    if (!ref_near) fail($sformatf("update: refresh not near at debt %0d under traffic", ref_level));
+    @(negedge clk);
+    upd_want = 1'b1;
+    for (int i = 0; i < 4 * INTERVAL && ref_near; i++) @(posedge clk);
+    if (ref_near) fail("update: refresh still near with an update waiting");
+    else $display("[%0d] update: refresh paid down to debt %0d under traffic", cyc, ref_level);
+    @(negedge clk);
+    upd_want = 1'b0;
+
     // A faster MR4 rate turns the urgent per-bank refresh into a REFAB, one interval below the
     // limit at twice the rate and two below it at four times the rate. REFPB is held back here,
     // so that every refresh under traffic is such a REFAB.
     @(negedge clk);
     cfg_ref[CHN_CR_MR4_EN] = 1'b1;
     mr4_code = 4;
-    while (u_dut.mr4_code_q != 3'd4) @(posedge clk);
+    while (model_code != 4) @(posedge clk);
     @(negedge clk);
     stall_refpb = 1;
     urgent_at = LIMIT - 1;
@@ -502,7 +615,7 @@ module tb_refresh;
     else $display("[%0d] fallback at x2: debt peaked at %0d, limit %0d", cyc, debt_peak, LIMIT);
     @(negedge clk);
     mr4_code = 5;
-    while (u_dut.mr4_code_q != 3'd5) @(posedge clk);
+    while (model_code != 5) @(posedge clk);
     @(negedge clk);
     urgent_at = LIMIT - 2;
     debt_peak = -100;
@@ -515,7 +628,7 @@ module tb_refresh;
     @(negedge clk);
     stall_refpb = 0;
     mr4_code = 3;
-    while (u_dut.mr4_code_q != 3'd3) @(posedge clk);
+    while (model_code != 3) @(posedge clk);
     @(negedge clk);
     urgent_at = LIMIT;
     cfg_ref[CHN_CR_MR4_EN] = 1'b0;
@@ -576,6 +689,9 @@ module tb_refresh;
     end else begin
       $display("[%0d] issued flags: %0d REFAB and %0d REFPB", cyc, n_flag_refab, n_flag_refpb);
     end
+    if (level_checked == 0 || model_ticks == 0) fail("the signed level was never checked");
+    else $display("[%0d] signed level matched the own count over %0d cycles and %0d ticks", cyc,
+                  level_checked, model_ticks);
     if (n_level_below == 0) fail("the signed level never went below zero");
     else $display("[%0d] signed level below zero in %0d cycles", cyc, n_level_below);
 
