@@ -747,11 +747,14 @@ All DFI handshakes are level based and run per channel.
        ``dfi_lp_req`` and the PHY drops ``dfi_lp_ack``.
    * - PHY update
      - The PHY raises ``dfi_phyupd_req``. The controller stops issuing, waits
-       until no data is in flight and raises ``dfi_phyupd_ack``. The PHY drops
+       until no data is in flight and raises ``dfi_phyupd_ack``. While a
+       refresh is near or urgent (see Refresh), the controller first pays
+       one refresh before it stops issuing. The PHY drops
        the request, then the controller drops the acknowledge and resumes.
    * - Controller update
      - Every PHY_CTRLUPD cycles the controller stops issuing, waits until the
-       bus is idle and raises ``dfi_ctrlupd_req``. The PHY raises
+       bus is idle and raises ``dfi_ctrlupd_req``. A refresh that is near or
+       urgent is paid first, as for a PHY update. The PHY raises
        ``dfi_ctrlupd_ack``, the controller drops the request and the PHY drops
        the acknowledge. Traffic resumes after that.
    * - Retraining
@@ -1810,10 +1813,11 @@ While traffic is pending the refresh manager postpones refresh until the
 refresh becomes urgent, which is at DEBT_LIMIT unless the fallback below
 applies. When the channel is idle it pulls refresh in, down to a debt of
 minus CREDIT, or down to zero while a frequency switch prepares, where the
-sequencer pulls in further (see Frequency switch). CREDIT limits
-only the pull-in. A REFAB with PER_BANK set can take the debt below minus
-CREDIT, and the refresh manager then pulls nothing in until the debt has
-risen above minus CREDIT. While the device is in self-refresh (SR, SRPD or
+sequencer pulls in further (see Frequency switch). No command of the refresh
+manager takes the debt below minus CREDIT. A REFAB with PER_BANK set lowers
+the debt by 16, so it issues only once the debt is at least 16 - CREDIT, or
+at DEBT_LIMIT where DEBT_LIMIT + CREDIT is below 16. While it waits for that
+debt, its banks stay closed and blocked. While the device is in self-refresh (SR, SRPD or
 DS) the debt is frozen. It does not grow, because the device refreshes
 itself, and nothing postponed before the entry is paid back. The debt never
 exceeds DEBT_LIMIT, also across a switch, as long as you keep to the
@@ -1850,11 +1854,11 @@ last MR4 read gave, relative to the nominal rate of code 011.
    * - set
      - twice nominal (code 100)
      - DEBT_LIMIT - 1
-     - REFAB
+     - REFAB, issued at a debt of at least min(16 - CREDIT, DEBT_LIMIT)
    * - set
      - four times nominal (codes 101 to 111)
      - DEBT_LIMIT - 2
-     - REFAB
+     - REFAB, issued at a debt of at least min(16 - CREDIT, DEBT_LIMIT)
 
 When refresh becomes urgent, the refresh manager drops an RFM or MR4 read
 that has not issued yet, and a per-bank refresh that has not issued turns into
@@ -1870,7 +1874,9 @@ With MR4_EN set, the refresh manager reads MR4 every MR4_INTERVAL cycles. The
 codes above scale the interval by a power of two. Codes 000 and 111 also set
 STATUS.MR4_ALARM and INT_STATUS.MR4, and the interval still follows the code.
 The interval of the MR4 reads runs from the issue of one MRR to the request of
-the next. The MR4 read starts ahead of an RFM. An MRR needs a cycle without a
+the next. The MR4 read starts ahead of an RFM, and a due MR4 read takes the
+place of an RFM or of a refresh that is not urgent, once its current command
+has issued. An MRR needs a cycle without a
 column command and a free read slot, so once the MR4 read has waited 8 cycles
 the scheduler issues no new RD, WR or CASWS until it has issued, as for the
 oscillator reads (see PHY maintenance). The MRR then issues within this many
@@ -1897,6 +1903,19 @@ issued. An ACT to a bank issues only while its count, including an ACT to the
 bank issued in the cycle before, is below MMT. A REFPB, REFAB or RFMPB lowers
 the count that this rule sees two cycles after the command.
 
+Refresh is near when the debt is above zero and at least the urgent
+threshold minus 2^s, where s is 1 for MR4 code 100, 2 for codes 101 to 111
+and 0 otherwise, so that refresh turns near one nominal interval before it
+turns urgent at every rate. While refresh is near or urgent and the device
+is active or in PD, no new PHY-update or controller-update window opens, and
+no PDE issues (see Power states). A near refresh wakes the device from PD.
+An update that waits makes the refresh manager pay refresh first (REFPB with
+PER_BANK set, otherwise REFAB), also under traffic, until refresh is no
+longer near. A power-down or window that started before refresh turned near
+has therefore ended when it turns urgent, as long as it is shorter than
+P_NEAR, which is REF_INTERVAL with MR4_EN clear and 4 x floor(REF_INTERVAL /
+4) with MR4_EN set, and the urgent threshold is above 2^s.
+
 The REF command of an urgent refresh issues at most W controller cycles after
 the tick that made it urgent. In the formula, r is the number of CK per
 controller cycle (2 at 6400 MT/s, 1 at 3200 MT/s and 1/2 at 1600 MT/s), and
@@ -1916,14 +1935,18 @@ in CK::
      - The debt and job registers, and dropping an RFM or MR4 read that has
        not issued
    * - X
-     - ceil(tCKE + tXP) + L + 3 with PD_EN set, otherwise 0
-     - A power-down entered just before the tick. It lasts at least tCKE,
-       and L is the time the PHY takes to drop ``dfi_lp_ack`` (at most
-       HS_TIMEOUT cycles when HS_TIMEOUT is not 0).
+     - 0 when X_PD < P_NEAR and the urgent threshold is above 2^s, otherwise
+       X_PD with PD_EN set and 0 without
+     - A power-down entered just before the tick. X_PD is
+       ceil(tCKE + tXP) + L + 3. The power-down lasts at least tCKE, and L
+       is the time the PHY takes to drop ``dfi_lp_ack`` (at most HS_TIMEOUT
+       cycles when HS_TIMEOUT is not 0).
    * - U
-     - Set by the PHY
-     - The longest time that PHY-requested and controller-requested update
-       windows hold the command bus within one refresh interval
+     - 0 when U_PHY < P_NEAR and the urgent threshold is above 2^s,
+       otherwise U_PHY
+     - U_PHY is the longest time, set by the PHY, that PHY-requested and
+       controller-requested update windows hold the command bus within one
+       refresh interval
    * - max(tRAS, tRTP, tWRPRE)
      -
      - From the last ACT, RD or WR to the refresh's banks, all issued no
@@ -1943,26 +1966,36 @@ in CK::
 
 The terms add up causes that can follow each other, so W is an upper bound,
 not a typical wait. W_PB is W for REFPB and W_AB is W for REFAB, with
-PER_BANK as programmed.
+PER_BANK as programmed. P is REF_INTERVAL, or REF_INTERVAL / 4 with MR4_EN
+set, the shortest interval the MR4 codes produce.
 
 The debt stays within DEBT_LIMIT only if an urgent refresh ends before the
 tick that would raise the debt above DEBT_LIMIT. You must therefore program
 
-* with PER_BANK clear, W_AB < P, where P is REF_INTERVAL, or REF_INTERVAL / 4
-  with MR4_EN set, the shortest interval the MR4 codes produce,
+* with PER_BANK clear, W_AB < P,
 * with PER_BANK set, W_PB < REF_INTERVAL, and with MR4_EN set also
   W_AB < 3 x REF_INTERVAL / 4, because the REFAB of the fallback has two
-  intervals of REF_INTERVAL / 2, or three of REF_INTERVAL / 4,
-* with SR_EN set, also ceil(tXSR) + 4 + U + ceil(S) < P, because a
-  self-refresh exit can come just before the tick that makes refresh urgent,
-  and no command issues for tXSR after it.
+  intervals of REF_INTERVAL / 2, or three of REF_INTERVAL / 4, and
+  DEBT_LIMIT + CREDIT >= 16, or the REFAB pulls in 16 - DEBT_LIMIT
+  refreshes,
+* with SR_EN set, also ceil(tXSR) + W < DEBT_LIMIT x P, because the power
+  manager enters self-refresh only at a debt of zero or less, a tick can
+  come in the cycle after the exit, and no command issues for tXSR after
+  it.
 
 In the second rule, tRFCab is left out of S, because a REFAB with PER_BANK set
 comes at least 13 intervals after the previous one (the previous REFAB lowered
 the debt by 16), so you must also keep 13 x REF_INTERVAL / 4 above
-ceil(tRFCab). An idle channel pulls refresh in before its self-refresh timer
-expires, so the debt at self-refresh entry is usually far below DEBT_LIMIT.
-The third rule covers the case where it is not.
+ceil(tRFCab). The self-refresh entry of a switch follows the sequencer's own
+rule (see Frequency switch).
+
+The README's timing sets keep every rule with power-down, self-refresh,
+update windows, oscillator runs and MR4 reads enabled. With per-bank refresh
+every 97 cycles, DEBT_LIMIT and CREDIT of 8 and MR4_EN set, W_PB and W_AB are
+60 cycles at every rate, against 97 and 72.75, X_PD is at most 13 + L against
+P_NEAR = 96, the urgent thresholds 8, 7 and 6 are above 1, 2 and 4, and
+ceil(tXSR) + W_AB is at most 176 against 192. Update windows of the PHY must
+then stay under 96 cycles.
 
 The rules hold while the MR4 code stays the same. An MR4 read that returns a
 faster code keeps the part of the running interval that has passed, so the
@@ -2019,9 +2052,13 @@ falls due wakes the device from PD and keeps it out of PD.
 Once the idle timer of self-refresh has run out, the walk into self-refresh
 goes on through the PDX and PREA that lead there. On that walk, only an urgent
 refresh (see Refresh), a due MR4 read, new traffic, an update and a switch
-bring the device back. A refresh that could only be pulled in and an
-oscillator run wait for the next wake, because the device refreshes itself in
-self-refresh. No PDE or SRE issues in the cycle in which a wake appears. The wake hold keeps the
+bring the device back. A refresh that would only take the debt below zero
+and an oscillator run wait for the next wake, because the device refreshes itself in
+self-refresh. No PDE or SRE issues in the cycle in which a wake appears. SRE
+issues only at a refresh debt of zero or less, counting a tick in its own
+cycle. On the walk, the power manager therefore leaves the scheduler free in
+ACTIVE until the refresh manager has pulled the debt down to zero, and no PDE
+issues from ACTIVE while a refresh is due or near (see Refresh). The wake hold keeps the
 device parked until the oldest queued request of the channel is WAKE_AGE
 cycles old or WAKE_COUNT requests are queued. A request of a LAT_CRIT port
 wakes the device at once.

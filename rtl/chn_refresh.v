@@ -280,7 +280,13 @@ module chn_refresh #(
   wire mandatory = cfg_enable & init_done & (debt_q >= urgent_s);
   wire debt_pos = debt_q > 7'sd0;
   wire near_limit = debt_q >= urgent_s - 7'sd1;
-  wire wake_debt = debt_pos & near_limit;
+
+  // Refresh is near from 2^s ticks before it turns urgent, s being the MR4 rate shift, so a
+  // nominal interval ahead at every rate. Near refresh wakes power-down and holds off update
+  // windows, which then end before it turns urgent.
+  wire [2:0] lead = 3'd1 << rate_shift(code_now);
+  wire signed [DEBT_W-1:0] lead_s = $signed({{(DEBT_W - 3) {1'b0}}, lead});
+  wire wake_debt = debt_pos & (debt_q >= urgent_s - lead_s);
 
   // A REFAB with PER_BANK set waits, with its banks closed, until it pulls in no more than
   // CREDIT. It never waits past DEBT_LIMIT, which matters only where DEBT_LIMIT + CREDIT is
@@ -609,8 +615,7 @@ module chn_refresh #(
   assign ref_clear = ~mandatory;
   // Urgent refresh stops a walk into self-refresh, which a refresh pulled in does not
   assign ref_urgent = init_done & (st_active | st_pd) & (mandatory | tick_due);
-  // Refuse a new update window from a tick before the refresh turns urgent, so that no window is
-  // open when it does
+  // Refuse a new update window while refresh is near or urgent
   assign ref_near = init_done & cfg_enable & (st_active | st_pd) & (wake_debt | mandatory);
   // Refuse self-refresh entry while anything is owed, also by a tick in the same cycle, so that
   // the debt at the exit is at most zero
