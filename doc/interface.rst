@@ -1790,7 +1790,11 @@ REF_INTERVAL is the spacing of refresh commands in controller cycles, so it
 does not depend on the rate. With PER_BANK set, the refresh manager issues
 REFPB and the banks take turns in index order, so you program the per-bank
 interval. The interval is scaled by the MR4 code when MR4_EN is set, and
-follows the nominal code while MR4_EN is clear.
+follows the nominal code while MR4_EN is clear. The first interval starts in
+the cycle after the ZQLATCH of initialization, when INIT_DONE is set. A code
+read from MR4 applies from the third cycle after the cycle in which
+``dfi_rddata_valid`` carries the first beat of its MRR data, for a faster and
+a slower code alike.
 
 Each interval adds one to the refresh debt of the channel. The debt counts
 commands of the programmed kind, so with PER_BANK set it counts REFPB. The
