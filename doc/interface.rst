@@ -1897,7 +1897,9 @@ next command. A read that falls due while the device is parked wakes it (see
 Power states) and is requested once the device is active again, so it comes
 later by up to T_EXIT of that section, which for deep sleep includes
 16 x tXDSM. A read that falls due from the self-refresh entry of a switch to
-its swap is requested after the swap.
+its swap, or that is still waiting when that entry issues, is requested again
+after the swap, and the bound counts from there. The self-refresh entry is
+the sequencer's, so it can go ahead of a read that waits for its own timing.
 
 With RFM_EN set, every bank has a rolling activation count that grows by one
 per ACT. At IMT the refresh manager issues RFMPB to that bank. A refresh of
