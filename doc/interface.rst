@@ -1821,7 +1821,10 @@ sequencer pulls in further (see Frequency switch). No command of the refresh
 manager takes the debt below minus CREDIT. A REFAB with PER_BANK set lowers
 the debt by 16, so it issues only once the debt is at least 16 - CREDIT, or
 at DEBT_LIMIT where DEBT_LIMIT + CREDIT is below 16. While it waits for that
-debt, its banks stay closed and blocked. While the device is in self-refresh (SR, SRPD or
+debt, its banks stay closed and blocked. The sequencer's REFAB before a switch can
+go further (see Frequency switch). With PER_BANK clear it stays within CREDIT
+as long as DEBT_LIMIT + CREDIT is at least the self-refresh room plus 2, and
+with PER_BANK set it can leave the debt at minus 18. While the device is in self-refresh (SR, SRPD or
 DS) the debt is frozen. It does not grow, because the device refreshes
 itself, and nothing postponed before the entry is paid back. The debt never
 exceeds DEBT_LIMIT, also across a switch, as long as you keep to the
