@@ -382,8 +382,7 @@ module chn_refresh #(
 
   // A due MR4 read takes the place of a refresh that is not urgent and of an RFM, whose spacing
   // to the previous refresh would otherwise hold the read past its bound
-  wire mr4_preempt = want_mr4 & ~mandatory & ~job_issue &
-      ((job_q == JOB_REF) | (job_q == JOB_RFM));
+  wire mr4_preempt = want_mr4 & ~mandatory & ~job_issue & ((job_q == JOB_REF) | (job_q == JOB_RFM));
 
   reg [1:0] job_d;
   reg [BI_W-1:0] job_bank_d;

@@ -146,7 +146,9 @@ module chn_refresh_chk #(
   a_near_urgent :
   assert property (@(posedge clk) disable iff (!rst_n)
     (mandatory && (pstate == CHN_PST_ACTIVE || pstate == CHN_PST_PD) && stable_cfg &&
-        mr4_code_q == $past(mr4_code_q)) |-> ref_near)
+        mr4_code_q == $past(
+      mr4_code_q
+  )) |-> ref_near)
   else $error("refresh: update window allowed with refresh urgent at debt %0d", debt);
 
   a_req_active :

@@ -172,7 +172,7 @@ module tb_refresh;
   integer n_level_below = 0;
   always @(posedge clk) begin
     if (!rst_n) begin
-      model_debt = 0;
+      model_debt  = 0;
       model_count = 0;
     end else begin
       integer shown;
@@ -181,10 +181,10 @@ module tb_refresh;
       integer period;
       integer paid;
       integer mrr_code;
-      logic on;
-      logic changed;
-      logic tick;
-      logic faster;
+      logic   on;
+      logic   changed;
+      logic   tick;
+      logic   faster;
 
       shown = (ref_level < 0) ? 0 : (ref_level > 15) ? 15 : int'(ref_level);
       if (ref_level < 0) n_level_below++;
@@ -194,8 +194,8 @@ module tb_refresh;
         level_off_run++;
         if (level_off_run > 2 || int'(ref_level) - model_debt > 1 ||
             model_debt - int'(ref_level) > 1)
-          fail($sformatf("signed level %0d, own count of ticks and refreshes %0d",
-                         ref_level, model_debt));
+          fail($sformatf(
+               "signed level %0d, own count of ticks and refreshes %0d", ref_level, model_debt));
       end else begin
         level_off_run = 0;
       end
@@ -690,8 +690,13 @@ module tb_refresh;
       $display("[%0d] issued flags: %0d REFAB and %0d REFPB", cyc, n_flag_refab, n_flag_refpb);
     end
     if (level_checked == 0 || model_ticks == 0) fail("the signed level was never checked");
-    else $display("[%0d] signed level matched the own count over %0d cycles and %0d ticks", cyc,
-                  level_checked, model_ticks);
+    else
+      $display(
+          "[%0d] signed level matched the own count over %0d cycles and %0d ticks",
+          cyc,
+          level_checked,
+          model_ticks
+      );
     if (n_level_below == 0) fail("the signed level never went below zero");
     else $display("[%0d] signed level below zero in %0d cycles", cyc, n_level_below);
 
