@@ -2597,11 +2597,17 @@ timing and power-state rules, and every switch blackout against its budget as
 the device model also counts the refresh debt itself, from the programmed
 interval in controller cycles, scaled by the MR4 code it last returned, and
 from the refresh commands it receives, with the settings the test wrote on the
-APB. It reports a debt above DEBT_LIMIT that lasts more than 16 cycles (the
-phase of the controller's interval timer), and a credit beyond CREDIT plus one
-that lasts as long, except after a REFAB with PER_BANK set. The one more
-covers a new MR4 code, which the controller applies when the read data returns
-and the model some cycles later. Its interval timer runs on in self-refresh,
+APB. Its first interval starts at the ZQLATCH of initialization. A write of
+REF_CTRL or REF_INTERVAL restarts it three cycles after the ``pclk`` edge that
+samples PENABLE high, when the register file takes the write, and a new MR4
+code applies three cycles after the cycle in which ``dfi_rddata_valid``
+carries the first beat of the MRR data, as in the controller. The model's
+ticks then stay within a few cycles of the controller's, which matters
+because an interval that ends in self-refresh on one side of an SR edge and
+outside it on the other changes the count for good. It reports a debt above
+DEBT_LIMIT that lasts more than 16 cycles (the phase of the controller's
+interval timer), and a credit beyond CREDIT plus one that lasts as long,
+except after a REFAB with PER_BANK set. Its interval timer runs on in self-refresh,
 where intervals that end add nothing to the debt, and a faster MR4 code shifts
 REF_INTERVAL right, which drops a fraction of a cycle. With PER_BANK set it
 counts a REFAB as a whole round of REFPB, because it refreshes every bank. It

@@ -154,6 +154,8 @@ module chn_lpddr5_model
   int guard_code;
   int guard_next_code;
   longint guard_code_at;
+  localparam int MR4_APPLY_CYCLES = 3;
+  longint mr4_data_tick[longint];
   longint guard_over_since;
   bit guard_credit_over;
   bit guard_credit_check;
@@ -646,6 +648,7 @@ module chn_lpddr5_model
         else value = mr_fsp[fsp_op][mav];
         if (mav == CHN_MR_REFRESH) begin
           guard_mr4_read(tick, value);
+          mr4_data_tick[tick+longint'(tp(cur_rate, CHN_TP_RL))*tpc()] = tick;
           mr4_value[7] = 1'b0;
         end
         if (mav == CHN_MR_OSC_LSB || mav == CHN_MR_OSC_MSB) osc_read(tick, mav);
@@ -713,7 +716,8 @@ module chn_lpddr5_model
         if (!zq_started) fail(tick, "ZQLATCH without ZQSTART");
         else need_from(tick, t_zqstart, CHN_TP_TZQCAL, what, "ZQSTART");
         t_zqlatch = tick;
-        if (!debt_on) guard_start = tick / 2 + (longint'(tp(cur_rate, CHN_TP_TZQLAT)) * tpc() + 1) / 2;
+        // The first interval of the controller starts with the ZQLATCH of initialization
+        if (!debt_on) guard_start = tick / 2;
         debt_on = 1'b1;
       end
 
@@ -833,7 +837,8 @@ module chn_lpddr5_model
   // Settings rewritten while the guard runs. A new interval or refresh mode restarts the debt at
   // zero with no credit for refresh pulled in before, and so does enabling refresh again.
   function automatic void update_ref_guard(bit enable, int interval, bit per_bank, int limit,
-                                           int credit, bit mr4_en, int mr4_interval);
+                                           int credit, bit mr4_en, int mr4_interval,
+                                           int elapsed = 0);
     bit restart;
     restart = guard_run && (!guard_on || interval != guard_interval || per_bank != guard_per_bank);
     mr4_settings(mr4_en, mr4_interval);
@@ -843,8 +848,9 @@ module chn_lpddr5_model
       guard_code = 3;
       guard_code_at = -1;
     end
+    // The register file took the write some cycles before the APB transfer ended
     if (restart) begin
-      guard_acc = 0;
+      guard_acc = (elapsed > 0 && elapsed < interval) ? longint'(elapsed) * GUARD_UNIT : 0;
       guard_owed = 0;
       guard_done = 0;
       guard_done16 = 0;
@@ -887,6 +893,12 @@ module chn_lpddr5_model
     return guard_owed - guard_done;
   endfunction
 
+  // Cycles until the interval timer ends its running interval at the code in use
+  function automatic int guard_next_tick();
+    if (!guard_run || guard_interval == 0) return -1;
+    return int'((guard_cost(guard_code) - guard_acc + GUARD_UNIT - 1) / GUARD_UNIT);
+  endfunction
+
   function automatic void guard_reset();
     guard_run = 1'b0;
     guard_start = -1;
@@ -897,6 +909,7 @@ module chn_lpddr5_model
     guard_code = 3;
     guard_next_code = 3;
     guard_code_at = -1;
+    mr4_data_tick.delete();
     guard_over_since = -1;
     guard_credit_over = 1'b0;
     guard_debt_max = 0;
@@ -937,8 +950,20 @@ module chn_lpddr5_model
     guard_last_mr4 = now;
     if (!guard_mr4_en) return;
     guard_next_code = int'(value[2:0]);
-    if (guard_cost(guard_next_code) < guard_cost(guard_code)) guard_code_at = now + guard_grace;
-    else guard_code_at = now;
+
+    // Fall back on the grace where no data returns, as after a reset
+    guard_code_at = now + guard_grace;
+  endfunction
+
+  // The controller takes a new MR4 code in the third cycle after the one in which the PHY returns
+  // the first beat of the read, so the model applies it then, in either direction
+  function automatic void read_returned(longint dev_tick, longint at_cycle);
+    if (!mr4_data_tick.exists(dev_tick)) return;
+    mr4_data_tick.delete(dev_tick);
+    if (guard_trace)
+      $display("lpddr5 ch%0d cycle %0d: MR4 data returned, code %0d applies at cycle %0d", CH, at_cycle,
+               guard_next_code, at_cycle + MR4_APPLY_CYCLES);
+    if (guard_mr4_en && guard_code_at >= 0) guard_code_at = at_cycle + MR4_APPLY_CYCLES;
   endfunction
 
   function automatic void temp_change(logic [7:0] value);

@@ -64,6 +64,7 @@ module chn_phy_model
   typedef struct {
     logic [CHN_PH_DATA_W-1:0] data;
     longint cycle;
+    longint dev_tick;
   } rd_beat_t;
 
   typedef struct {
@@ -410,6 +411,7 @@ module chn_phy_model
           last_return = r;
           b.data = dev_rd_data[p*CHN_PH_DATA_W+:CHN_PH_DATA_W];
           b.cycle = r;
+          b.dev_tick = t;
           rd_out.push_back(b);
           void'(rd_enables.pop_front());
         end
@@ -426,6 +428,7 @@ module chn_phy_model
       if (rd_out.size() != 0 && rd_out[0].cycle == longint'(cycle) + 1) begin
         rvalid[p] = 1'b1;
         rdata[p*CHN_PH_DATA_W+:CHN_PH_DATA_W] = rd_out[0].data;
+        u_device.read_returned(rd_out[0].dev_tick, longint'(cycle) + 1);
         void'(rd_out.pop_front());
       end
       dfi_rddata <= rdata;

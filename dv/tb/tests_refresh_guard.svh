@@ -43,7 +43,12 @@
   bit [31:0] snoop_ref_limits = 32'h0808;
   bit [31:0] snoop_mr4_interval = 32'd400000;
 
-  function automatic void dev_update_ref_guard();
+  // The register file takes a write two to four cycles after the pclk edge that samples PENABLE
+  // high, so the device model restarts its interval three cycles after that edge
+  localparam int SNOOP_TAKE_CYCLES = 3;
+  longint snoop_access_cycle = -1;
+
+  function automatic void dev_update_ref_guard(int elapsed = 0);
     bit enable = snoop_ref_ctrl[0];
     bit per_bank = snoop_ref_ctrl[1];
     bit mr4_en = snoop_ref_ctrl[2];
@@ -51,9 +56,10 @@
     int limit = int'(snoop_ref_limits[3:0]);
     int credit = int'(snoop_ref_limits[11:8]);
     int mr4_interval = int'(snoop_mr4_interval[23:0]);
-    g_ch[0].u_phy.u_device.update_ref_guard(enable, interval, per_bank, limit, credit, mr4_en, mr4_interval);
+    g_ch[0].u_phy.u_device.update_ref_guard(enable, interval, per_bank, limit, credit, mr4_en, mr4_interval,
+                                            elapsed);
     g_ch[NC-1].u_phy.u_device.update_ref_guard(enable, interval, per_bank, limit, credit, mr4_en,
-                                               mr4_interval);
+                                               mr4_interval, elapsed);
   endfunction
 
   always @(posedge pclk) begin
@@ -62,17 +68,22 @@
       snoop_ref_interval = 32'd1560;
       snoop_ref_limits = 32'h0808;
       snoop_mr4_interval = 32'd400000;
+      snoop_access_cycle = -1;
       dev_update_ref_guard();
-    end else if (psel && penable && pready && pwrite && !pslverr) begin
-      case (paddr)
-        CHN_REG_REF_CTRL: snoop_ref_ctrl = pwdata;
-        CHN_REG_REF_INTERVAL: snoop_ref_interval = pwdata;
-        CHN_REG_REF_LIMITS: snoop_ref_limits = pwdata;
-        CHN_REG_MR4_INTERVAL: snoop_mr4_interval = pwdata;
-        default: ;
-      endcase
-      if (paddr inside {CHN_REG_REF_CTRL, CHN_REG_REF_INTERVAL, CHN_REG_REF_LIMITS, CHN_REG_MR4_INTERVAL})
-        dev_update_ref_guard();
+    end else if (psel && penable) begin
+      if (snoop_access_cycle < 0) snoop_access_cycle = cycle;
+      if (pready && pwrite && !pslverr) begin
+        case (paddr)
+          CHN_REG_REF_CTRL: snoop_ref_ctrl = pwdata;
+          CHN_REG_REF_INTERVAL: snoop_ref_interval = pwdata;
+          CHN_REG_REF_LIMITS: snoop_ref_limits = pwdata;
+          CHN_REG_MR4_INTERVAL: snoop_mr4_interval = pwdata;
+          default: ;
+        endcase
+        if (paddr inside {CHN_REG_REF_CTRL, CHN_REG_REF_INTERVAL, CHN_REG_REF_LIMITS, CHN_REG_MR4_INTERVAL})
+          dev_update_ref_guard(int'(cycle - snoop_access_cycle) - SNOOP_TAKE_CYCLES);
+      end
+      if (pready) snoop_access_cycle = -1;
     end
   end
 
