@@ -2785,6 +2785,54 @@ REFAB before self-refresh entry comes only above that threshold.
        each rewrite and must count no debt above DEBT_LIMIT. MR4 reads with an
        MR4_INTERVAL of 1,000 cycles must come at most MR4_INTERVAL plus two
        T_MR4 plus one W apart.
+   * - ``top_refresh_pull_in``
+     - large
+     - Per-bank refresh at the tests' per-bank interval with DEBT_LIMIT and
+       CREDIT 8, MR4 reads every 400 cycles, power-down and self-refresh. In
+       six rounds the device's MR4 code is set (4, 2, 4, 3, 4 and 5), light
+       traffic runs, the idle channel pulls refresh in and parks, and traffic
+       comes back. The device model must flag no credit beyond CREDIT plus
+       one outside the exemption after a REFAB, no debt above DEBT_LIMIT and
+       no MR4 read later than T_MR4, the pull-in must reach CREDIT and each
+       channel must enter self-refresh.
+   * - ``top_mr4_pull_in_3200``, ``top_mr4_pull_in_6400``
+     - large
+     - Booted at 3200 or 6400 MT/s, with per-bank refresh and MR4 reads every
+       131 cycles. In eight rounds, steady traffic postpones refresh, and
+       then the idle channel pulls a long run of REFPB in, tpbR2pbR apart,
+       while MR4 reads fall due at moving offsets against that spacing. The
+       device model must hold every MR4 read to T_MR4 and count no debt
+       above DEBT_LIMIT.
+   * - ``top_refresh_readme_set``
+     - large
+     - The README's refresh settings (per-bank refresh every 97 cycles,
+       DEBT_LIMIT and CREDIT 8) with MR4 reads, power-down, self-refresh,
+       PHY-requested updates every 2,500 cycles, controller updates every
+       2,000 cycles and oscillator runs every 1,500 cycles all on, at MR4
+       codes 3, 4 and 3. Light traffic lets the channel park between
+       requests, and bursts on hot rows postpone refresh and stop at once, so
+       that the channel parks with a high debt. The device model must count
+       no debt above DEBT_LIMIT, and each channel must enter self-refresh.
+   * - ``top_switch_debt_room``
+     - large
+     - Per-bank refresh every 97 cycles with MR4 reads on, so the
+       self-refresh room of a switch counts intervals of a quarter of
+       REF_INTERVAL (6 or 7 of them), and DEBT_LIMIT 2, below the room. Six
+       switches go through every rate under traffic, with device MR4 codes
+       3, 4 and 5. The self-refresh threshold is below zero, so the sequencer
+       must pull refresh in below zero before self-refresh entry. The device
+       model must count no debt above DEBT_LIMIT across every switch.
+   * - ``top_sr_walk_due``
+     - large
+     - All-bank refresh every 400 cycles, which keeps every programming rule,
+       with CREDIT 0 and DEBT_LIMIT 1, so that every tick makes refresh
+       urgent, and power-down after 8 and self-refresh after 40 idle cycles.
+       In 32 rounds one read per port wakes the channels, and they walk into
+       self-refresh again. Each read is timed from the device model's next
+       tick on channel 0, so that the tick falls 0 to 15 cycles after the
+       walk starts. An interval must end on at least one walk, the walk must
+       stop for the urgent refresh, and the device model must count no debt
+       above DEBT_LIMIT.
 
 Cover points
 ~~~~~~~~~~~~

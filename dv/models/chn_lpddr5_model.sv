@@ -198,6 +198,7 @@ module chn_lpddr5_model
   longint guard_raise_cycle;
   int mr4_reads_checked;
   int mr4_late_reads;
+  int mr4_late_max;
   int mr4_used_max;
   bit sw_running;
   longint sw_swap_cycle;
@@ -1165,6 +1166,7 @@ module chn_lpddr5_model
   function automatic void mr4_report_late(longint tick);
     if (mr4_late_at < 0) return;
     mr4_late_reads++;
+    if (mr4_used - mr4_allow > mr4_late_max) mr4_late_max = mr4_used - mr4_allow;
     fail(tick, $sformatf(
          "MR4 read requested at cycle %0d, MR4_INTERVAL after the read at cycle %0d, not issued within %0d cycles (T_MR4 %0d, exit time %0d), late from cycle %0d",
          mr4_request,
@@ -1337,6 +1339,7 @@ module chn_lpddr5_model
     debt_low = 0;
     mr4_reads_checked = 0;
     mr4_late_reads = 0;
+    mr4_late_max = 0;
     mr4_used_max = 0;
     mr4_interval_max = 0;
     guard_overruns = 0;

@@ -2117,6 +2117,7 @@ module tb_top #(
   `include "tests_ds_admission.svh"
   `include "tests_governor2.svh"
   `include "tests_corner.svh"
+  `include "tests_refresh_debt.svh"
 
   // Test selection
   initial begin
@@ -2167,6 +2168,11 @@ module tb_top #(
       "switch_debt_limit": test_switch_debt_limit();
       "switch_shadow_line": test_switch_shadow_line();
       "refresh_rules": test_refresh_rules();
+      "refresh_pull_in": test_refresh_pull_in();
+      "mr4_pull_in": test_mr4_pull_in();
+      "refresh_readme_set": test_refresh_readme_set();
+      "switch_debt_room": test_switch_debt_room();
+      "sr_walk_due": test_sr_walk_due();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
