@@ -2597,26 +2597,29 @@ timing and power-state rules, and every switch blackout against its budget as
 the device model also counts the refresh debt itself, from the programmed
 interval in controller cycles, scaled by the MR4 code it last returned, and
 from the refresh commands it receives, with the settings the test wrote on the
-APB. Its first interval starts at the ZQLATCH of initialization. A write of
-REF_CTRL or REF_INTERVAL restarts it three cycles after the ``pclk`` edge that
-samples PENABLE high, when the register file takes the write, and a new MR4
-code applies three cycles after the cycle in which ``dfi_rddata_valid``
-carries the first beat of the MRR data, as in the controller. The model's
-ticks then stay within a few cycles of the controller's, which matters
-because an interval that ends in self-refresh on one side of an SR edge and
-outside it on the other changes the count for good. It reports a debt above
-DEBT_LIMIT that lasts more than 16 cycles (the phase of the controller's
+APB. It starts its first interval and applies each MR4 code when `Refresh`_
+says. It restarts the interval after a write of REF_CTRL or REF_INTERVAL when
+the register file takes the write, two to four cycles after the ``pclk`` edge
+that samples PENABLE high, and it takes SRE and SRX one cycle before they show
+on the DFI, as the controller does, so an interval that ends in the cycle
+before an SRE adds nothing and one that ends in the cycle before an SRX
+counts. Its ticks then stay within a few cycles of the controller's. This
+matters because an interval that ends in self-refresh on one side of an SR
+edge and outside it on the other changes the count for good. It reports a debt
+above DEBT_LIMIT that lasts more than 16 cycles (the phase of the controller's
 interval timer), and a credit beyond CREDIT plus one that lasts as long,
-except after a REFAB with PER_BANK set. Its interval timer runs on in self-refresh,
-where intervals that end add nothing to the debt, and a faster MR4 code shifts
-REF_INTERVAL right, which drops a fraction of a cycle. With PER_BANK set it
-counts a REFAB as a whole round of REFPB, because it refreshes every bank. It
-holds every MR4 read to the bound of `Refresh`_, counted from its request with
-T_MR4 at the rate of the request. A read that still waits at the self-refresh
-entry of a switch is taken as requested after the swap, like one that falls
-due then. A REF command counts as urgent when the table of `Refresh`_ makes
-that command urgent at the debt before it or one more, and the spacing of a
-command issued just before the request is left out as well.
+except after a REFAB with PER_BANK set that the sequencer requested (the
+testbench reads the sequencer's commands from its bound checker) or that
+issued where DEBT_LIMIT plus CREDIT is below 16. Its interval timer runs on in
+self-refresh, where intervals that end add nothing to the debt, and a faster
+MR4 code shifts REF_INTERVAL right, which drops a fraction of a cycle. With
+PER_BANK set it counts a REFAB as a whole round of REFPB, because it refreshes
+every bank. It holds every MR4 read to the bound of `Refresh`_, counted from
+its request with T_MR4 at the rate of the request. A read that still waits at
+the self-refresh entry of a switch is taken as requested after the swap, like
+one that falls due then. A REF command counts as urgent when the table of
+`Refresh`_ makes that command urgent at the debt before it or one more, and
+the spacing of a command issued just before the request is left out as well.
 
 The DFI watch cannot see arming, so it starts each blackout at the later of the
 cycle after the last RD or WR and the end of the last refresh or MRW known to
@@ -2811,8 +2814,13 @@ REFAB before self-refresh entry comes only above that threshold.
        2,000 cycles and oscillator runs every 1,500 cycles all on, at MR4
        codes 3, 4 and 3. Light traffic lets the channel park between
        requests, and bursts on hot rows postpone refresh and stop at once, so
-       that the channel parks with a high debt. The device model must count
-       no debt above DEBT_LIMIT, and each channel must enter self-refresh.
+       that the channel parks soon after. A last phase keeps hot rows at
+       code 4 and raises a PHY update 0 to 7 cycles after each tick that makes
+       the fallback REFAB urgent. The device model must count no debt above
+       DEBT_LIMIT, and each channel must enter self-refresh. The testbench
+       measures the PHY's longest drop of ``dfi_lp_ack`` and the most cycles
+       that update windows hold the bus within REF_INTERVAL, and the settings
+       must keep every programming rule of `Refresh`_ with those figures.
    * - ``top_switch_debt_room``
      - large
      - Per-bank refresh every 97 cycles with MR4 reads on, so the

@@ -170,6 +170,10 @@ module chn_lpddr5_model
   bit guard_trace;
   longint guard_under_since;
   bit guard_credit_exempt;
+  bit seq_source_known;
+  bit seq_refab_seen;
+  longint guard_tick_at;
+  bit guard_tick_counted;
 
   // Refresh commands with the debt before each, for the testbench's blackout watch
   typedef struct {
@@ -686,6 +690,7 @@ module chn_lpddr5_model
         pstate = CHN_PST_SR;
         t_sre = tick;
         wck_synced = 1'b0;
+        guard_sr_edge(tick, 1'b1);
       end
 
       CHN_CMD_SRX: begin
@@ -694,6 +699,7 @@ module chn_lpddr5_model
         t_fsp_change = NEVER;
         pstate = CHN_PST_ACTIVE;
         t_srx = tick;
+        guard_sr_edge(tick, 1'b0);
       end
 
       CHN_CMD_DSE: begin
@@ -872,6 +878,16 @@ module chn_lpddr5_model
     readback_check = enable;
   endfunction
 
+  // The testbench reports each REFAB that the sequencer requests, ahead of the command
+  function automatic void sequencer_refab();
+    seq_source_known = 1'b1;
+    seq_refab_seen = 1'b1;
+  endfunction
+
+  function automatic void set_sequencer_known(bit known);
+    seq_source_known = known;
+  endfunction
+
   // Pull-in past CREDIT does no harm to the data, so it is an error only where a test asks
   function automatic void set_credit_check(bit enable);
     guard_credit_check = enable;
@@ -919,6 +935,9 @@ module chn_lpddr5_model
     temp_late = 1'b0;
     guard_under_since = -1;
     guard_credit_exempt = 1'b0;
+    seq_refab_seen = 1'b0;
+    guard_tick_at = -1;
+    guard_tick_counted = 1'b0;
     osc_started = NEVER;
     ref_log.delete();
     mr4_state = MR4_IDLE;
@@ -1014,11 +1033,13 @@ module chn_lpddr5_model
     guard_acc += GUARD_UNIT;
     while (guard_acc >= guard_cost(guard_code)) begin
       guard_acc -= guard_cost(guard_code);
-      if (pstate != CHN_PST_SR && pstate != CHN_PST_SRPD && pstate != CHN_PST_DS) begin
+      guard_tick_at = now;
+      guard_tick_counted = pstate != CHN_PST_SR && pstate != CHN_PST_SRPD && pstate != CHN_PST_DS;
+      if (guard_tick_counted) begin
         guard_owed++;
         guard_raise_cycle = now;
         if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval, debt %0d", CH, now, guard_owed - guard_done);
-      end
+      end else if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval in self-refresh", CH, now);
     end
     debt = guard_owed - guard_done;
     if (debt > guard_debt_max) guard_debt_max = debt;
@@ -1057,6 +1078,23 @@ module chn_lpddr5_model
     end else guard_credit_over = 1'b0;
   endfunction
 
+  // The controller takes SRE and SRX a cycle before they show on the DFI, so an interval that
+  // ended in the cycle before an SRE is frozen and one that ended in the cycle before an SRX
+  // counts
+  function automatic void guard_sr_edge(longint tick, bit entry);
+    if (!guard_on || !guard_run || guard_tick_at != tick / 2 - 1) return;
+    if (entry && guard_tick_counted) begin
+      guard_owed--;
+      guard_tick_counted = 1'b0;
+      if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval before SRE taken back", CH, tick / 2);
+    end else if (!entry && !guard_tick_counted) begin
+      guard_owed++;
+      guard_tick_counted = 1'b1;
+      guard_raise_cycle = tick / 2;
+      if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval before SRX counted", CH, tick / 2);
+    end
+  endfunction
+
   // Whether a refresh command can be an urgent one, at either code in use around an MR4 read.
   // With per-bank refresh at the nominal rate or slower the urgent command is REFPB, and REFAB
   // only above DEBT_LIMIT, and at a faster rate it is REFAB. The controller's count may lead the
@@ -1091,7 +1129,11 @@ module chn_lpddr5_model
                guard_code, guard_interval, guard_per_bank ? " per bank" : "");
     if (ref_log.size() > 512) void'(ref_log.pop_front());
     mr4_refresh(tick, all_bank, e.maybe_urgent);
-    guard_credit_exempt = guard_per_bank && all_bank;
+    // Only the sequencer's REFAB, or one at a DEBT_LIMIT that leaves no other choice, may take the
+    // debt below minus CREDIT. Without word of the sequencer's commands every REFAB may.
+    guard_credit_exempt = guard_per_bank && all_bank &&
+        (!seq_source_known || seq_refab_seen || guard_limit + guard_credit < 16);
+    if (all_bank) seq_refab_seen = 1'b0;
     if (guard_per_bank && all_bank) guard_refab_per_bank++;
     if (guard_per_bank) guard_done16 += all_bank ? 256 : 16;
     else guard_done16 += all_bank ? 16 : 1;
@@ -1329,6 +1371,7 @@ module chn_lpddr5_model
     guard_on = 1'b0;
     guard_credit_check = 1'b0;
     guard_refab_per_bank = 0;
+    seq_refab_seen = 1'b0;
     guard_tolerance = 16;
     guard_grace = 40;
     guard_mr4_wait = 256;

@@ -183,18 +183,64 @@
   localparam int RS_PHASE = 3000;
   localparam int RS_AIM_CYCLES = 6000;
 
-  // W of the Refresh section with the power-down term X, the update term left out
-  function automatic int rs_w(int rate, bit refab, int lp_ack);
-    int x = ck_cycles(rate, chn_dv_pkg::tp(rate, CHN_TP_TCKE) + chn_dv_pkg::tp(rate, CHN_TP_TXP)) + lp_ack + 3;
-    return x + (refab ? rr_w_ab_per_bank(rate) : urgent_ref_bound(rate, 1));
-  endfunction
+  // The PHY's side of the X and U terms: the longest drop of dfi_lp_ack after dfi_lp_req falls,
+  // and the most cycles that update windows hold the command bus within any REF_INTERVAL
+  bit rs_watch_on = 0;
+  int rs_lp_drop_max[NC];
+  int rs_upd_max[NC];
+  longint rs_lp_fall[NC];
+  bit rs_upd_hist[NC][$];
+  int rs_upd_sum[NC];
+  logic [NC-1:0] rs_lp_req_q = '0;
+  logic [NC-1:0] rs_lp_ack_q = '0;
 
-  // Left side of the self-refresh rule for REFPB, the update term left out
-  function automatic int rs_sr_rule(int rate);
-    int spacing = watch_tp_cycles(rate, CHN_TP_TPBR2PBR);
-    if (watch_tp_cycles(rate, CHN_TP_TRFMPB) > spacing) spacing = watch_tp_cycles(rate, CHN_TP_TRFMPB);
-    if (watch_tp_cycles(rate, CHN_TP_TMRR) > spacing) spacing = watch_tp_cycles(rate, CHN_TP_TMRR);
-    return watch_tp_cycles(rate, CHN_TP_TXSR) + 4 + spacing;
+  initial
+    for (int c = 0; c < NC; c++) begin
+      rs_lp_drop_max[c] = 0;
+      rs_upd_max[c] = 0;
+      rs_lp_fall[c] = -1;
+      rs_upd_sum[c] = 0;
+    end
+
+  always @(posedge clk) begin
+    if (rs_watch_on)
+      for (int c = 0; c < NC; c++) begin
+        automatic bit open = dfi_phyupd_ack[c] === 1'b1 || dfi_ctrlupd_req[c] === 1'b1 || dfi_ctrlupd_ack[c] === 1'b1;
+        if (dfi_lp_req[c] !== 1'b1 && rs_lp_req_q[c]) rs_lp_fall[c] = cycle;
+        if (dfi_lp_ack[c] !== 1'b1 && rs_lp_ack_q[c] && rs_lp_fall[c] >= 0 && cycle - rs_lp_fall[c] > rs_lp_drop_max[c])
+          rs_lp_drop_max[c] = int'(cycle - rs_lp_fall[c]);
+        rs_upd_hist[c].push_back(open);
+        rs_upd_sum[c] += int'(open);
+        if (rs_upd_hist[c].size() > int'(snoop_ref_interval[15:0])) rs_upd_sum[c] -= int'(rs_upd_hist[c].pop_front());
+        if (rs_upd_sum[c] > rs_upd_max[c]) rs_upd_max[c] = rs_upd_sum[c];
+      end
+    rs_lp_req_q <= dfi_lp_req;
+    rs_lp_ack_q <= dfi_lp_ack;
+  end
+
+  // Programming rules of the Refresh section for per-bank refresh with MR4 reads, power-down,
+  // self-refresh and update windows, from the PHY's measured drop and windows
+  function automatic bit rs_rules_hold(int interval, int limit, int credit, int lp_drop, int upd, bit show);
+    int p_near = 4 * (interval / 4);
+    bit ok = 1;
+    if (limit + credit < 16) ok = 0;
+    for (int r = 0; r < 3; r++) begin
+      int x_pd = ck_cycles(r, chn_dv_pkg::tp(r, CHN_TP_TCKE) + chn_dv_pkg::tp(r, CHN_TP_TXP)) + lp_drop + 3;
+      // X and U drop out only where every urgent threshold lies above 2^s
+      bit near_covers = x_pd < p_near && upd < p_near && limit > 1 && limit - 1 > 2 && limit - 2 > 4;
+      int x = near_covers ? 0 : x_pd;
+      int u = near_covers ? 0 : upd;
+      int w_pb = urgent_ref_bound(r, 1) + x + u;
+      int w_ab = rr_w_ab_per_bank(r) + x + u;
+      int w = w_pb > w_ab ? w_pb : w_ab;
+      if (show)
+        $display("refresh_readme_set: rate code %0d, X_PD %0d, U_PHY %0d, P_NEAR %0d, W_PB %0d against %0d, W_AB %0d against %0d, ceil(tXSR) + W %0d against %0d",
+                 r, x_pd, upd, p_near, w_pb, interval, w_ab, 3 * interval / 4, watch_tp_cycles(r, CHN_TP_TXSR) + w,
+                 limit * interval / 4);
+      if (w_pb >= interval || 4 * w_ab >= 3 * interval || 13 * interval <= 4 * watch_tp_cycles(r, CHN_TP_TRFCAB)) ok = 0;
+      if (4 * (watch_tp_cycles(r, CHN_TP_TXSR) + w) >= limit * interval) ok = 0;
+    end
+    return ok;
   endfunction
 
   task automatic rs_hot(int cycles, int write_pct);
@@ -240,9 +286,6 @@
     $display("[%0t] refresh_readme_set: per-bank refresh every %0d cycles, DEBT_LIMIT %0d, CREDIT %0d, MR4, power-down, self-refresh, updates and oscillator runs",
              $time, interval, chn_dv_pkg::REF_DEBT_LIMIT, chn_dv_pkg::REF_CREDIT);
     chn_dv_pkg::ensure_sets();
-    for (int r = 0; r < 3; r++)
-      $display("refresh_readme_set: rate code %0d, W_PB %0d, W_AB %0d (3 x REF_INTERVAL / 4 = %0d), without updates and with the PHY dropping dfi_lp_ack at once; self-refresh rule %0d against %0d",
-               r, rs_w(r, 0, 0), rs_w(r, 1, 0), 3 * interval / 4, rs_sr_rule(r), interval / 4);
 
     program_profiles();
     program_map();
@@ -261,6 +304,7 @@
     g_ch[NC-1].u_phy.set_phyupd(RS_PHYUPD);
     set_traffic_knobs(0, 100, 32);
     rd_count_on = 1;
+    rs_watch_on = 1;
 
     foreach (codes[i]) begin
       rd_set_temperature(codes[i]);
@@ -297,6 +341,22 @@
     wait_idle(40000, "hot rows with aimed updates");
     rd_report("refresh_readme_set", "MR4 code 4, updates at the urgent tick");
     rd_count_on = 0;
+    rs_watch_on = 0;
+
+    // The settings must keep every rule with the PHY's measured terms
+    begin
+      int lp_drop = 0;
+      int upd = 0;
+      for (int c = 0; c < NC; c++) begin
+        $display("MEASURED refresh_readme_set_phy ch%0d dfi_lp_ack drop at most %0d cycles, update windows at most %0d cycles within REF_INTERVAL",
+                 c, rs_lp_drop_max[c], rs_upd_max[c]);
+        if (rs_lp_drop_max[c] > lp_drop) lp_drop = rs_lp_drop_max[c];
+        if (rs_upd_max[c] > upd) upd = rs_upd_max[c];
+        if (rs_upd_max[c] == 0) report_error($sformatf("refresh_readme_set: no update window seen on channel %0d", c));
+      end
+      if (!rs_rules_hold(interval, chn_dv_pkg::REF_DEBT_LIMIT, chn_dv_pkg::REF_CREDIT, lp_drop, upd, 1))
+        report_error("refresh_readme_set: the README's refresh settings break a programming rule of the Refresh section");
+    end
     rd_check_counts("refresh_readme_set", chn_dv_pkg::REF_DEBT_LIMIT, chn_dv_pkg::REF_CREDIT);
     if (rs_aimed < 4) report_error($sformatf("refresh_readme_set: only %0d PHY updates aimed at an urgent tick", rs_aimed));
     for (int c = 0; c < NC; c++)

@@ -44,8 +44,9 @@
   bit [31:0] snoop_mr4_interval = 32'd400000;
 
   // The register file takes a write two to four cycles after the pclk edge that samples PENABLE
-  // high, so the device model restarts its interval three cycles after that edge
-  localparam int SNOOP_TAKE_CYCLES = 3;
+  // high. The edge is sampled here against a cycle count that may already hold the clk edge of
+  // the same instant, so the device model restarts its interval four counts after it.
+  localparam int SNOOP_TAKE_CYCLES = 4;
   longint snoop_access_cycle = -1;
 
   function automatic void dev_update_ref_guard(int elapsed = 0);
@@ -86,6 +87,24 @@
       if (pready) snoop_access_cycle = -1;
     end
   end
+
+  // REFAB commands of the sequencer, which alone may pull refresh in past CREDIT, from the
+  // sequencer checker's view of its command ports. A netlist has no such names, so there the
+  // device model lets every REFAB with PER_BANK set pass CREDIT.
+`ifndef CHN_GATE_LEVEL
+  initial begin
+    g_ch[0].u_phy.u_device.set_sequencer_known(1'b1);
+    g_ch[NC-1].u_phy.u_device.set_sequencer_known(1'b1);
+  end
+
+  always @(posedge clk)
+    for (int c = 0; c < NC; c++)
+      if (u_dut.u_switch.u_switch_chk.seq_cmd_valid[c] === 1'b1 &&
+          u_dut.u_switch.u_switch_chk.seq_cmd_cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB) begin
+        if (c == 0) g_ch[0].u_phy.u_device.sequencer_refab();
+        else g_ch[NC-1].u_phy.u_device.sequencer_refab();
+      end
+`endif
 
   // Request a switch and poll until it is done, without the ready watch of do_switch
   task automatic switch_and_wait(int target, string who);
