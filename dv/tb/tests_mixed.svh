@@ -81,6 +81,34 @@
              mx_map_b ? "B (consecutive lines on alternate channels)" : "A", per_ch[0], per_ch[1], mx_seen.size());
   endtask
 
+  // Reads of many rows of one bank, so that its activation count crosses the RFM threshold in
+  // every run, whatever the random epochs do
+  localparam int MX_RFM_ROWS = 40;
+
+  task automatic mx_rfm_hammer();
+    bit [35:0] base = region_base(0);
+    int ch0, bg0, ba0, col0, row0;
+    int rows[$];
+    int rfm_before = rfm_count[0] + rfm_count[NC-1];
+    mx_place(base, ch0, bg0, ba0, col0, row0);
+    rows.push_back(row0);
+    post(make_txn(0, 0, 8'h2, base, 8'd1, 3'd5, BURST_INCR));
+    for (int i = 1; i < 65536 && rows.size() < MX_RFM_ROWS; i++) begin
+      int ch, bg, ba, col, row;
+      bit [35:0] a = base + 36'(i) * 36'd64;
+      bit seen = 0;
+      mx_place(a, ch, bg, ba, col, row);
+      foreach (rows[k]) if (rows[k] == row) seen = 1;
+      if (ch == ch0 && bg == bg0 && ba == ba0 && !seen) begin
+        rows.push_back(row);
+        post(make_txn(0, 0, 8'h2, a, 8'd1, 3'd5, BURST_INCR));
+      end
+    end
+    wait_idle(40000, "reads of one bank");
+    $display("[%0t] mixed: %0d reads of distinct rows of ch%0d bank group %0d bank %0d, %0d RFM commands", $time,
+             rows.size(), ch0, bg0, ba0, rfm_count[0] + rfm_count[NC-1] - rfm_before);
+  endtask
+
   // Event counts
   int mx_incr = 0;
   int mx_wrap = 0;
@@ -170,6 +198,7 @@
     sw_watch_ready = 1;
     set_traffic_knobs(2, 80, 16);
     mx_check_hash();
+    mx_rfm_hammer();
 
     for (int epoch = 0; epoch < MX_EPOCHS; epoch++) begin
       int actions = $urandom_range(2, 4);
