@@ -2672,7 +2672,8 @@ REFAB before self-refresh entry comes only above that threshold.
        second hash, in which line address bit 0 alone selects the channel,
        so consecutive lines go to different channels. Every run first checks
        that eight consecutive lines reach the channel, bank group, bank and
-       column that the hash gives.
+       column that the hash gives, and then reads rows of one bank until its
+       activation count crosses the RFM threshold.
    * - ``top_refresh_guarantee_pb_s1``, ``top_refresh_guarantee_pb_s2``,
        ``top_refresh_guarantee_ab_s1``, ``top_refresh_guarantee_ab_s2``
      - large
