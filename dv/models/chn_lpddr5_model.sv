@@ -1266,8 +1266,11 @@ module chn_lpddr5_model
     if (c == CHN_CMD_MRW && mav == CHN_MR_FSP && pstate == CHN_PST_SR && t_fsp_change == tick) begin
       sw_running = 1'b1;
       sw_swap_cycle = -1;
+      // A read still waiting at the switch's SRE is requested again after the swap, so only one
+      // that was late before that SRE is reported
       if (mr4_state == MR4_PENDING) begin
-        mr4_report_late(tick);
+        if (mr4_late_at >= 0 && mr4_late_at < t_sre / 2) mr4_report_late(tick);
+        mr4_late_at = -1;
         mr4_state = MR4_SWITCH;
       end
     end
