@@ -2600,26 +2600,26 @@ from the refresh commands it receives, with the settings the test wrote on the
 APB. It starts its first interval and applies each MR4 code when `Refresh`_
 says. It restarts the interval after a write of REF_CTRL or REF_INTERVAL when
 the register file takes the write, two to four cycles after the ``pclk`` edge
-that samples PENABLE high, and it takes SRE and SRX one cycle before they show
-on the DFI, as the controller does, so an interval that ends in the cycle
-before an SRE adds nothing and one that ends in the cycle before an SRX
-counts. Its ticks then stay within a few cycles of the controller's. This
-matters because an interval that ends in self-refresh on one side of an SR
-edge and outside it on the other changes the count for good. It reports a debt
-above DEBT_LIMIT that lasts more than 16 cycles (the phase of the controller's
-interval timer), and a credit beyond CREDIT plus one that lasts as long,
-except after a REFAB with PER_BANK set that the sequencer requested (the
-testbench reads the sequencer's commands from its bound checker) or that
-issued where DEBT_LIMIT plus CREDIT is below 16. Its interval timer runs on in
-self-refresh, where intervals that end add nothing to the debt, and a faster
-MR4 code shifts REF_INTERVAL right, which drops a fraction of a cycle. With
-PER_BANK set it counts a REFAB as a whole round of REFPB, because it refreshes
-every bank. It holds every MR4 read to the bound of `Refresh`_, counted from
-its request with T_MR4 at the rate of the request. A read that still waits at
-the self-refresh entry of a switch is taken as requested after the swap, like
-one that falls due then. A REF command counts as urgent when the table of
-`Refresh`_ makes that command urgent at the debt before it or one more, and
-the spacing of a command issued just before the request is left out as well.
+that samples PENABLE high, and, as the controller does, it freezes the debt
+from the cycle before SRE shows on the DFI to the cycle of SRX, so an interval
+that ends in the cycle before an SRE adds nothing. Its ticks then stay within
+a few cycles of the controller's. This matters because an interval that ends
+in self-refresh on one side of an SR edge and outside it on the other changes
+the count for good. It reports a debt above DEBT_LIMIT that lasts more than 16
+cycles (the phase of the controller's interval timer), and a credit beyond
+CREDIT plus one that lasts as long, except after a REFAB with PER_BANK set
+that the sequencer requested (the testbench reads the sequencer's commands
+from its bound checker) or that issued where DEBT_LIMIT plus CREDIT is below
+16. Its interval timer runs on in self-refresh, where intervals that end add
+nothing to the debt, and a faster MR4 code shifts REF_INTERVAL right, which
+drops a fraction of a cycle. With PER_BANK set it counts a REFAB as a whole
+round of REFPB, because it refreshes every bank. It holds every MR4 read to
+the bound of `Refresh`_, counted from its request with T_MR4 at the rate of
+the request. A read that still waits at the self-refresh entry of a switch is
+taken as requested after the swap, like one that falls due then. A REF command
+counts as urgent when the table of `Refresh`_ makes that command urgent at the
+debt before it or one more, and the spacing of a command issued just before
+the request is left out as well.
 
 The DFI watch cannot see arming, so it starts each blackout at the later of the
 cycle after the last RD or WR and the end of the last refresh or MRW known to

@@ -690,7 +690,7 @@ module chn_lpddr5_model
         pstate = CHN_PST_SR;
         t_sre = tick;
         wck_synced = 1'b0;
-        guard_sr_edge(tick, 1'b1);
+        guard_sre_edge(tick);
       end
 
       CHN_CMD_SRX: begin
@@ -699,7 +699,6 @@ module chn_lpddr5_model
         t_fsp_change = NEVER;
         pstate = CHN_PST_ACTIVE;
         t_srx = tick;
-        guard_sr_edge(tick, 1'b0);
       end
 
       CHN_CMD_DSE: begin
@@ -1078,21 +1077,14 @@ module chn_lpddr5_model
     end else guard_credit_over = 1'b0;
   endfunction
 
-  // The controller takes SRE and SRX a cycle before they show on the DFI, so an interval that
-  // ended in the cycle before an SRE is frozen and one that ended in the cycle before an SRX
-  // counts
-  function automatic void guard_sr_edge(longint tick, bit entry);
-    if (!guard_on || !guard_run || guard_tick_at != tick / 2 - 1) return;
-    if (entry && guard_tick_counted) begin
-      guard_owed--;
-      guard_tick_counted = 1'b0;
-      if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval before SRE taken back", CH, tick / 2);
-    end else if (!entry && !guard_tick_counted) begin
-      guard_owed++;
-      guard_tick_counted = 1'b1;
-      guard_raise_cycle = tick / 2;
-      if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval before SRX counted", CH, tick / 2);
-    end
+  // The controller freezes the debt from the cycle before SRE shows on the DFI, so an interval
+  // that ended in that cycle adds nothing. Its freeze lasts to the cycle of SRX on the DFI, as
+  // the model's own does.
+  function automatic void guard_sre_edge(longint tick);
+    if (!guard_on || !guard_run || guard_tick_at != tick / 2 - 1 || !guard_tick_counted) return;
+    guard_owed--;
+    guard_tick_counted = 1'b0;
+    if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval before SRE taken back", CH, tick / 2);
   endfunction
 
   // Whether a refresh command can be an urgent one, at either code in use around an MR4 read.
