@@ -2643,20 +2643,29 @@ timing and power-state rules, and every switch blackout against its budget as
 the device model also counts the refresh debt itself, from the programmed
 interval in controller cycles, scaled by the MR4 code it last returned, and
 from the refresh commands it receives, with the settings the test wrote on the
-APB. It reports a debt above DEBT_LIMIT that lasts more than 16 cycles (the
-phase of the controller's interval timer), and a credit beyond CREDIT plus one
-that lasts as long, except after a REFAB with PER_BANK set. The one more
-covers a new MR4 code, which the controller applies when the read data returns
-and the model some cycles later. Its interval timer runs on in self-refresh,
-where intervals that end add nothing to the debt, and a faster MR4 code shifts
-REF_INTERVAL right, which drops a fraction of a cycle. With PER_BANK set it
-counts a REFAB as a whole round of REFPB, because it refreshes every bank. It
-holds every MR4 read to the bound of `Refresh`_, counted from its request with
-T_MR4 at the rate of the request. A read that still waits at the self-refresh
-entry of a switch is taken as requested after the swap, like one that falls
-due then. A REF command counts as urgent when the table of `Refresh`_ makes
-that command urgent at the debt before it or one more, and the spacing of a
-command issued just before the request is left out as well.
+APB. It starts its first interval and applies each MR4 code when `Refresh`_
+says. It restarts the interval after a write of REF_CTRL or REF_INTERVAL when
+the register file takes the write, two to four cycles after the ``pclk`` edge
+that samples PENABLE high, and, as the controller does, it freezes the debt
+from the cycle before SRE shows on the DFI to the cycle of SRX, so an interval
+that ends in the cycle before an SRE adds nothing. Its ticks then stay within
+a few cycles of the controller's. This matters because an interval that ends
+in self-refresh on one side of an SR edge and outside it on the other changes
+the count for good. It reports a debt above DEBT_LIMIT that lasts more than 16
+cycles (the phase of the controller's interval timer), and a credit beyond
+CREDIT plus one that lasts as long, except after a REFAB with PER_BANK set
+that the sequencer requested (the testbench reads the sequencer's commands
+from its bound checker) or that issued where DEBT_LIMIT plus CREDIT is below
+16. Its interval timer runs on in self-refresh, where intervals that end add
+nothing to the debt, and a faster MR4 code shifts REF_INTERVAL right, which
+drops a fraction of a cycle. With PER_BANK set it counts a REFAB as a whole
+round of REFPB, because it refreshes every bank. It holds every MR4 read to
+the bound of `Refresh`_, counted from its request with T_MR4 at the rate of
+the request. A read that still waits at the self-refresh entry of a switch is
+taken as requested after the swap, like one that falls due then. A REF command
+counts as urgent when the table of `Refresh`_ makes that command urgent at the
+debt before it or one more, and the spacing of a command issued just before
+the request is left out as well.
 
 The blackout watch of the testbench measures every switch as
 `Frequency switch`_ defines it. It takes arming, the swap and the value that
@@ -2735,7 +2744,8 @@ bound for any relock.
        second hash, in which line address bit 0 alone selects the channel,
        so consecutive lines go to different channels. Every run first checks
        that eight consecutive lines reach the channel, bank group, bank and
-       column that the hash gives.
+       column that the hash gives, and then reads rows of one bank until its
+       activation count crosses the RFM threshold.
    * - ``top_refresh_guarantee_pb_s1``, ``top_refresh_guarantee_pb_s2``,
        ``top_refresh_guarantee_ab_s1``, ``top_refresh_guarantee_ab_s2``
      - large
@@ -2861,6 +2871,59 @@ bound for any relock.
        each rewrite and must count no debt above DEBT_LIMIT. MR4 reads with an
        MR4_INTERVAL of 1,000 cycles must come at most MR4_INTERVAL plus two
        T_MR4 plus one W apart.
+   * - ``top_refresh_pull_in``
+     - large
+     - Per-bank refresh at the tests' per-bank interval with DEBT_LIMIT and
+       CREDIT 8, MR4 reads every 400 cycles, power-down and self-refresh. In
+       six rounds the device's MR4 code is set (4, 2, 4, 3, 4 and 5), light
+       traffic runs, the idle channel pulls refresh in and parks, and traffic
+       comes back. The device model must flag no credit beyond CREDIT plus
+       one outside the exemption after a REFAB, no debt above DEBT_LIMIT and
+       no MR4 read later than T_MR4, the pull-in must reach CREDIT and each
+       channel must enter self-refresh.
+   * - ``top_mr4_pull_in_3200``, ``top_mr4_pull_in_6400``
+     - large
+     - Booted at 3200 or 6400 MT/s, with per-bank refresh and MR4 reads every
+       131 cycles. In eight rounds, steady traffic postpones refresh, and
+       then the idle channel pulls a long run of REFPB in, tpbR2pbR apart,
+       while MR4 reads fall due at moving offsets against that spacing. The
+       device model must hold every MR4 read to T_MR4 and count no debt
+       above DEBT_LIMIT.
+   * - ``top_refresh_readme_set``
+     - large
+     - The README's refresh settings (per-bank refresh every 97 cycles,
+       DEBT_LIMIT and CREDIT 8) with MR4 reads, power-down, self-refresh,
+       PHY-requested updates every 2,500 cycles, controller updates every
+       2,000 cycles and oscillator runs every 1,500 cycles all on, at MR4
+       codes 3, 4 and 3. Light traffic lets the channel park between
+       requests, and bursts on hot rows postpone refresh and stop at once, so
+       that the channel parks soon after. A last phase keeps hot rows at
+       code 4 and raises a PHY update 0 to 7 cycles after each tick that makes
+       the fallback REFAB urgent. The device model must count no debt above
+       DEBT_LIMIT, and each channel must enter self-refresh. The testbench
+       measures the PHY's longest drop of ``dfi_lp_ack`` and the most cycles
+       that update windows hold the bus within REF_INTERVAL, and the settings
+       must keep every programming rule of `Refresh`_ with those figures.
+   * - ``top_switch_debt_room``
+     - large
+     - Per-bank refresh every 97 cycles with MR4 reads on, so the
+       self-refresh room of a switch counts intervals of a quarter of
+       REF_INTERVAL (6 or 7 of them), and DEBT_LIMIT 2, below the room. Six
+       switches go through every rate under traffic, with device MR4 codes
+       3, 4 and 5. The self-refresh threshold is below zero, so the sequencer
+       must pull refresh in below zero before self-refresh entry. The device
+       model must count no debt above DEBT_LIMIT across every switch.
+   * - ``top_sr_walk_due``
+     - large
+     - All-bank refresh every 400 cycles, which keeps every programming rule,
+       with CREDIT 0 and DEBT_LIMIT 1, so that every tick makes refresh
+       urgent, and power-down after 8 and self-refresh after 40 idle cycles.
+       In 32 rounds one read per port wakes the channels, and they walk into
+       self-refresh again. Each read is timed from the device model's next
+       tick on channel 0, so that the tick falls 0 to 15 cycles after the
+       walk starts. An interval must end on at least one walk, the walk must
+       stop for the urgent refresh, and the device model must count no debt
+       above DEBT_LIMIT.
 
 Cover points
 ~~~~~~~~~~~~

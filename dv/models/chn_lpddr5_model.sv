@@ -154,6 +154,8 @@ module chn_lpddr5_model
   int guard_code;
   int guard_next_code;
   longint guard_code_at;
+  localparam int MR4_APPLY_CYCLES = 3;
+  longint mr4_data_tick[longint];
   longint guard_over_since;
   bit guard_credit_over;
   bit guard_credit_check;
@@ -168,6 +170,10 @@ module chn_lpddr5_model
   bit guard_trace;
   longint guard_under_since;
   bit guard_credit_exempt;
+  bit seq_source_known;
+  bit seq_refab_seen;
+  longint guard_tick_at;
+  bit guard_tick_counted;
 
   // Refresh commands with the debt before each, for the testbench's blackout watch
   typedef struct {
@@ -196,6 +202,7 @@ module chn_lpddr5_model
   longint guard_raise_cycle;
   int mr4_reads_checked;
   int mr4_late_reads;
+  int mr4_late_max;
   int mr4_used_max;
   bit sw_running;
   longint sw_swap_cycle;
@@ -646,6 +653,7 @@ module chn_lpddr5_model
         else value = mr_fsp[fsp_op][mav];
         if (mav == CHN_MR_REFRESH) begin
           guard_mr4_read(tick, value);
+          mr4_data_tick[tick+longint'(tp(cur_rate, CHN_TP_RL))*tpc()] = tick;
           mr4_value[7] = 1'b0;
         end
         if (mav == CHN_MR_OSC_LSB || mav == CHN_MR_OSC_MSB) osc_read(tick, mav);
@@ -682,6 +690,7 @@ module chn_lpddr5_model
         pstate = CHN_PST_SR;
         t_sre = tick;
         wck_synced = 1'b0;
+        guard_sre_edge(tick);
       end
 
       CHN_CMD_SRX: begin
@@ -713,7 +722,8 @@ module chn_lpddr5_model
         if (!zq_started) fail(tick, "ZQLATCH without ZQSTART");
         else need_from(tick, t_zqstart, CHN_TP_TZQCAL, what, "ZQSTART");
         t_zqlatch = tick;
-        if (!debt_on) guard_start = tick / 2 + (longint'(tp(cur_rate, CHN_TP_TZQLAT)) * tpc() + 1) / 2;
+        // The first interval of the controller starts with the ZQLATCH of initialization
+        if (!debt_on) guard_start = tick / 2;
         debt_on = 1'b1;
       end
 
@@ -833,7 +843,8 @@ module chn_lpddr5_model
   // Settings rewritten while the guard runs. A new interval or refresh mode restarts the debt at
   // zero with no credit for refresh pulled in before, and so does enabling refresh again.
   function automatic void update_ref_guard(bit enable, int interval, bit per_bank, int limit,
-                                           int credit, bit mr4_en, int mr4_interval);
+                                           int credit, bit mr4_en, int mr4_interval,
+                                           int elapsed = 0);
     bit restart;
     restart = guard_run && (!guard_on || interval != guard_interval || per_bank != guard_per_bank);
     mr4_settings(mr4_en, mr4_interval);
@@ -843,8 +854,9 @@ module chn_lpddr5_model
       guard_code = 3;
       guard_code_at = -1;
     end
+    // The register file took the write some cycles before the APB transfer ended
     if (restart) begin
-      guard_acc = 0;
+      guard_acc = (elapsed > 0 && elapsed < interval) ? longint'(elapsed) * GUARD_UNIT : 0;
       guard_owed = 0;
       guard_done = 0;
       guard_done16 = 0;
@@ -863,6 +875,16 @@ module chn_lpddr5_model
   // A new MR4 code must be read back within one MR4 interval plus the slack
   function automatic void set_readback_check(bit enable);
     readback_check = enable;
+  endfunction
+
+  // The testbench reports each REFAB that the sequencer requests, ahead of the command
+  function automatic void sequencer_refab();
+    seq_source_known = 1'b1;
+    seq_refab_seen = 1'b1;
+  endfunction
+
+  function automatic void set_sequencer_known(bit known);
+    seq_source_known = known;
   endfunction
 
   // Pull-in past CREDIT does no harm to the data, so it is an error only where a test asks
@@ -887,6 +909,12 @@ module chn_lpddr5_model
     return guard_owed - guard_done;
   endfunction
 
+  // Cycles until the interval timer ends its running interval at the code in use
+  function automatic int guard_next_tick();
+    if (!guard_run || guard_interval == 0) return -1;
+    return int'((guard_cost(guard_code) - guard_acc + GUARD_UNIT - 1) / GUARD_UNIT);
+  endfunction
+
   function automatic void guard_reset();
     guard_run = 1'b0;
     guard_start = -1;
@@ -897,6 +925,7 @@ module chn_lpddr5_model
     guard_code = 3;
     guard_next_code = 3;
     guard_code_at = -1;
+    mr4_data_tick.delete();
     guard_over_since = -1;
     guard_credit_over = 1'b0;
     guard_debt_max = 0;
@@ -905,6 +934,9 @@ module chn_lpddr5_model
     temp_late = 1'b0;
     guard_under_since = -1;
     guard_credit_exempt = 1'b0;
+    seq_refab_seen = 1'b0;
+    guard_tick_at = -1;
+    guard_tick_counted = 1'b0;
     osc_started = NEVER;
     ref_log.delete();
     mr4_state = MR4_IDLE;
@@ -937,8 +969,20 @@ module chn_lpddr5_model
     guard_last_mr4 = now;
     if (!guard_mr4_en) return;
     guard_next_code = int'(value[2:0]);
-    if (guard_cost(guard_next_code) < guard_cost(guard_code)) guard_code_at = now + guard_grace;
-    else guard_code_at = now;
+
+    // Fall back on the grace where no data returns, as after a reset
+    guard_code_at = now + guard_grace;
+  endfunction
+
+  // The controller takes a new MR4 code in the third cycle after the one in which the PHY returns
+  // the first beat of the read, so the model applies it then, in either direction
+  function automatic void read_returned(longint dev_tick, longint at_cycle);
+    if (!mr4_data_tick.exists(dev_tick)) return;
+    mr4_data_tick.delete(dev_tick);
+    if (guard_trace)
+      $display("lpddr5 ch%0d cycle %0d: MR4 data returned, code %0d applies at cycle %0d", CH, at_cycle,
+               guard_next_code, at_cycle + MR4_APPLY_CYCLES);
+    if (guard_mr4_en && guard_code_at >= 0) guard_code_at = at_cycle + MR4_APPLY_CYCLES;
   endfunction
 
   function automatic void temp_change(logic [7:0] value);
@@ -988,11 +1032,13 @@ module chn_lpddr5_model
     guard_acc += GUARD_UNIT;
     while (guard_acc >= guard_cost(guard_code)) begin
       guard_acc -= guard_cost(guard_code);
-      if (pstate != CHN_PST_SR && pstate != CHN_PST_SRPD && pstate != CHN_PST_DS) begin
+      guard_tick_at = now;
+      guard_tick_counted = pstate != CHN_PST_SR && pstate != CHN_PST_SRPD && pstate != CHN_PST_DS;
+      if (guard_tick_counted) begin
         guard_owed++;
         guard_raise_cycle = now;
         if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval, debt %0d", CH, now, guard_owed - guard_done);
-      end
+      end else if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval in self-refresh", CH, now);
     end
     debt = guard_owed - guard_done;
     if (debt > guard_debt_max) guard_debt_max = debt;
@@ -1031,6 +1077,16 @@ module chn_lpddr5_model
     end else guard_credit_over = 1'b0;
   endfunction
 
+  // The controller freezes the debt from the cycle before SRE shows on the DFI, so an interval
+  // that ended in that cycle adds nothing. Its freeze lasts to the cycle of SRX on the DFI, as
+  // the model's own does.
+  function automatic void guard_sre_edge(longint tick);
+    if (!guard_on || !guard_run || guard_tick_at != tick / 2 - 1 || !guard_tick_counted) return;
+    guard_owed--;
+    guard_tick_counted = 1'b0;
+    if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval before SRE taken back", CH, tick / 2);
+  endfunction
+
   // Whether a refresh command can be an urgent one, at either code in use around an MR4 read.
   // With per-bank refresh at the nominal rate or slower the urgent command is REFPB, and REFAB
   // only above DEBT_LIMIT, and at a faster rate it is REFAB. The controller's count may lead the
@@ -1065,7 +1121,11 @@ module chn_lpddr5_model
                guard_code, guard_interval, guard_per_bank ? " per bank" : "");
     if (ref_log.size() > 512) void'(ref_log.pop_front());
     mr4_refresh(tick, all_bank, e.maybe_urgent);
-    guard_credit_exempt = guard_per_bank && all_bank;
+    // Only the sequencer's REFAB, or one at a DEBT_LIMIT that leaves no other choice, may take the
+    // debt below minus CREDIT. Without word of the sequencer's commands every REFAB may.
+    guard_credit_exempt = guard_per_bank && all_bank &&
+        (!seq_source_known || seq_refab_seen || guard_limit + guard_credit < 16);
+    if (all_bank) seq_refab_seen = 1'b0;
     if (guard_per_bank && all_bank) guard_refab_per_bank++;
     if (guard_per_bank) guard_done16 += all_bank ? 256 : 16;
     else guard_done16 += all_bank ? 16 : 1;
@@ -1140,6 +1200,7 @@ module chn_lpddr5_model
   function automatic void mr4_report_late(longint tick);
     if (mr4_late_at < 0) return;
     mr4_late_reads++;
+    if (mr4_used - mr4_allow > mr4_late_max) mr4_late_max = mr4_used - mr4_allow;
     fail(tick, $sformatf(
          "MR4 read requested at cycle %0d, MR4_INTERVAL after the read at cycle %0d, not issued within %0d cycles (T_MR4 %0d, exit time %0d), late from cycle %0d",
          mr4_request,
@@ -1197,8 +1258,11 @@ module chn_lpddr5_model
     if (c == CHN_CMD_MRW && mav == CHN_MR_FSP && pstate == CHN_PST_SR && t_fsp_change == tick) begin
       sw_running = 1'b1;
       sw_swap_cycle = -1;
+      // A read still waiting at the switch's SRE is requested again after the swap, so only one
+      // that was late before that SRE is reported
       if (mr4_state == MR4_PENDING) begin
-        mr4_report_late(tick);
+        if (mr4_late_at >= 0 && mr4_late_at < t_sre / 2) mr4_report_late(tick);
+        mr4_late_at = -1;
         mr4_state = MR4_SWITCH;
       end
     end
@@ -1302,6 +1366,7 @@ module chn_lpddr5_model
     guard_on = 1'b0;
     guard_credit_check = 1'b0;
     guard_refab_per_bank = 0;
+    seq_refab_seen = 1'b0;
     guard_tolerance = 16;
     guard_grace = 40;
     guard_mr4_wait = 256;
@@ -1312,6 +1377,7 @@ module chn_lpddr5_model
     debt_low = 0;
     mr4_reads_checked = 0;
     mr4_late_reads = 0;
+    mr4_late_max = 0;
     mr4_used_max = 0;
     mr4_interval_max = 0;
     guard_overruns = 0;

@@ -43,7 +43,13 @@
   bit [31:0] snoop_ref_limits = 32'h0808;
   bit [31:0] snoop_mr4_interval = 32'd400000;
 
-  function automatic void dev_update_ref_guard();
+  // The register file takes a write two to four cycles after the pclk edge that samples PENABLE
+  // high. The edge is sampled here against a cycle count that may already hold the clk edge of
+  // the same instant, so the device model restarts its interval four counts after it.
+  localparam int SNOOP_TAKE_CYCLES = 4;
+  longint snoop_access_cycle = -1;
+
+  function automatic void dev_update_ref_guard(int elapsed = 0);
     bit enable = snoop_ref_ctrl[0];
     bit per_bank = snoop_ref_ctrl[1];
     bit mr4_en = snoop_ref_ctrl[2];
@@ -51,9 +57,10 @@
     int limit = int'(snoop_ref_limits[3:0]);
     int credit = int'(snoop_ref_limits[11:8]);
     int mr4_interval = int'(snoop_mr4_interval[23:0]);
-    g_ch[0].u_phy.u_device.update_ref_guard(enable, interval, per_bank, limit, credit, mr4_en, mr4_interval);
+    g_ch[0].u_phy.u_device.update_ref_guard(enable, interval, per_bank, limit, credit, mr4_en, mr4_interval,
+                                            elapsed);
     g_ch[NC-1].u_phy.u_device.update_ref_guard(enable, interval, per_bank, limit, credit, mr4_en,
-                                               mr4_interval);
+                                               mr4_interval, elapsed);
   endfunction
 
   always @(posedge pclk) begin
@@ -62,19 +69,42 @@
       snoop_ref_interval = 32'd1560;
       snoop_ref_limits = 32'h0808;
       snoop_mr4_interval = 32'd400000;
+      snoop_access_cycle = -1;
       dev_update_ref_guard();
-    end else if (psel && penable && pready && pwrite && !pslverr) begin
-      case (paddr)
-        CHN_REG_REF_CTRL: snoop_ref_ctrl = pwdata;
-        CHN_REG_REF_INTERVAL: snoop_ref_interval = pwdata;
-        CHN_REG_REF_LIMITS: snoop_ref_limits = pwdata;
-        CHN_REG_MR4_INTERVAL: snoop_mr4_interval = pwdata;
-        default: ;
-      endcase
-      if (paddr inside {CHN_REG_REF_CTRL, CHN_REG_REF_INTERVAL, CHN_REG_REF_LIMITS, CHN_REG_MR4_INTERVAL})
-        dev_update_ref_guard();
+    end else if (psel && penable) begin
+      if (snoop_access_cycle < 0) snoop_access_cycle = cycle;
+      if (pready && pwrite && !pslverr) begin
+        case (paddr)
+          CHN_REG_REF_CTRL: snoop_ref_ctrl = pwdata;
+          CHN_REG_REF_INTERVAL: snoop_ref_interval = pwdata;
+          CHN_REG_REF_LIMITS: snoop_ref_limits = pwdata;
+          CHN_REG_MR4_INTERVAL: snoop_mr4_interval = pwdata;
+          default: ;
+        endcase
+        if (paddr inside {CHN_REG_REF_CTRL, CHN_REG_REF_INTERVAL, CHN_REG_REF_LIMITS, CHN_REG_MR4_INTERVAL})
+          dev_update_ref_guard(int'(cycle - snoop_access_cycle) - SNOOP_TAKE_CYCLES);
+      end
+      if (pready) snoop_access_cycle = -1;
     end
   end
+
+  // REFAB commands of the sequencer, which alone may pull refresh in past CREDIT, from the
+  // sequencer checker's view of its command ports. A netlist has no such names, so there the
+  // device model lets every REFAB with PER_BANK set pass CREDIT.
+`ifndef CHN_GATE_LEVEL
+  initial begin
+    g_ch[0].u_phy.u_device.set_sequencer_known(1'b1);
+    g_ch[NC-1].u_phy.u_device.set_sequencer_known(1'b1);
+  end
+
+  always @(posedge clk)
+    for (int c = 0; c < NC; c++)
+      if (u_dut.u_switch.u_switch_chk.seq_cmd_valid[c] === 1'b1 &&
+          u_dut.u_switch.u_switch_chk.seq_cmd_cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB) begin
+        if (c == 0) g_ch[0].u_phy.u_device.sequencer_refab();
+        else g_ch[NC-1].u_phy.u_device.sequencer_refab();
+      end
+`endif
 
   // Request a switch and poll until it is done, without the ready watch of do_switch
   task automatic switch_and_wait(int target, string who);
