@@ -24,6 +24,11 @@ two_ports: read_slang -I rtl/include -I dv/cmdq -f files.f formal/chn_cmdq_fv.sv
 prove_one_port: read_slang -I rtl/include -I dv/cmdq -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv -G NUM_PORTS=1 -G FIXED_CFG=0
 cover: read_slang -I rtl/include -I dv/cmdq -f files.f formal/chn_cmdq_fv.sv --top chn_cmdq_fv
 prep -top chn_cmdq_fv
+# Read each register behind a clock gate as one of the free clock that loads only where the
+# gate's enable was high before the edge, which is what the latch gate does
+flatten
+formalff -declockgate
+opt_expr -mux_undef a:src=*chn_clock_gate.v*
 setundef -undriven -anyseq
 setundef -anyseq
 
@@ -42,7 +47,7 @@ rtl/chn_sched_global.v ../rtl/chn_sched_global.v
 rtl/chn_sched.v ../rtl/chn_sched.v
 rtl/chn_sched_pick.v ../rtl/chn_sched_pick.v
 rtl/chn_sched_stage1.v ../rtl/chn_sched_stage1.v
-formal/chn_clock_gate_stub.v chn_clock_gate_stub.v
+rtl/chn_clock_gate.v ../rtl/chn_clock_gate.v
 formal/chn_ram_1r1w_stub.v chn_ram_1r1w_stub.v
 formal/chn_cmdq_fv.sv chn_cmdq_fv.sv
 dv/cmdq/cmdq_dut.svh ../dv/cmdq/cmdq_dut.svh
@@ -60,5 +65,5 @@ rtl/chn_sched_global.v
 rtl/chn_sched.v
 rtl/chn_sched_pick.v
 rtl/chn_sched_stage1.v
-formal/chn_clock_gate_stub.v
+rtl/chn_clock_gate.v
 formal/chn_ram_1r1w_stub.v

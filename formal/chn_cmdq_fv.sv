@@ -33,6 +33,8 @@ module chn_cmdq_fv #(
     ref_block_act,
     pwr_hold,
     upd_hold,
+    sched_clk_en,
+    shadow_clk_en,
     tm_act_ok,
     tm_rd_ok,
     tm_wr_ok,
@@ -113,9 +115,10 @@ module chn_cmdq_fv #(
   input wire [CHN_ROB_SLOT_W-1:0] watch_rd_slot;
   input wire [LINE_W-1:0] watch_wr_line;
 
-  // Clock gates held open: gating is outside this proof
-  wire sched_clk_en = 1'b1;
-  wire shadow_clk_en = 1'b1;
+  // The power manager may open or close either clock gate in any cycle
+  input wire sched_clk_en;
+  input wire shadow_clk_en;
+
   wire [NB-1:0] ref_block_col = {NB{1'b0}};
 
   `include "cmdq_dut.svh"
@@ -588,8 +591,22 @@ module chn_cmdq_fv #(
     if (!rst_n) swapped_q <= 1'b0;
     else if (sw_swap) swapped_q <= 1'b1;
   end
+  // Note a cycle with the scheduler gate closed and one with the shadow copy's gate closed
+  reg sched_gated_q;
+  reg shadow_gated_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_gated_q  <= 1'b0;
+      shadow_gated_q <= 1'b0;
+    end else begin
+      if (!dut.u_ctrl.sched_en) sched_gated_q <= 1'b1;
+      if (!dut.u_ctrl.copy_en[~a]) shadow_gated_q <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
+      c_rd_after_gating : cover (sched_gated_q && shadow_gated_q && swapped_q && rd_watch_iss);
       c_rd_after_swap : cover (swapped_q && rd_watch_iss);
       c_wr_after_swap : cover (swapped_q && wr_watch_iss);
       c_shadow_held : cover (sw_armed && rd_held[~a] == 3'd1 && wr_held[~a] == 3'd1);
