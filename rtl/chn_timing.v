@@ -83,6 +83,7 @@ module chn_timing #(
   // Rate stepping; the CK phase follows the rate itself, as in the PHY interface
   reg rate_6400_q;
   reg rate_1600_q;
+  reg two_ck_q;
   wire rate_6400;
   wire rate_1600;
   reg odd_q;
@@ -230,12 +231,22 @@ module chn_timing #(
     end
   end
 
+  // Count one CK in the cycle after a swap from 6400, which already runs at the new rate, so
+  // that a counter still running at the swap does not expire one CK early
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      two_ck_q <= 1'b1;
+    end else begin
+      two_ck_q <= (cur_rate == CHN_RATE_6400) & ~sw_swap;
+    end
+  end
+
   // Controller-cycle to CK stepping
   assign rate_6400 = rate_6400_q;
   assign rate_1600 = rate_1600_q;
   assign cmd_cycle = ~rate_1600 | ~odd_q;
   assign odd_next = rate_1600 & ~odd_q;
-  assign step = rate_6400 ? 2'd2 : (cmd_cycle ? 2'd1 : 2'd0);
+  assign step = two_ck_q ? 2'd2 : (cmd_cycle ? 2'd1 : 2'd0);
   assign rate_mask = {rate_6400, cmd_cycle};
   assign base_mask_next = {rate_6400, ~odd_next};
 
