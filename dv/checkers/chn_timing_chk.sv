@@ -7,6 +7,10 @@ module chn_timing_chk #(
     rst_n,
     cur_rate,
     engine_rate,
+    sw_swap,
+    step,
+    banks_closed,
+    tm_wck_on,
     iss_cd,
     tm_act_ok,
     tm_rd_ok,
@@ -30,6 +34,10 @@ module chn_timing_chk #(
   input wire rst_n;
   input wire [CHN_RATE_W-1:0] cur_rate;
   input wire [CHN_RATE_W-1:0] engine_rate;
+  input wire sw_swap;
+  input wire [1:0] step;
+  input wire banks_closed;
+  input wire tm_wck_on;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [2*NB-1:0] tm_act_ok;
   input wire [2*NB-1:0] tm_rd_ok;
@@ -119,6 +127,39 @@ module chn_timing_chk #(
       !((cur_rate != engine_rate || rate_settle_q) && any_issue))
   else $error("timing: command issued while the engine settles on a new rate");
 
+  // Swap with no command in the cycle, every bank closed, WCK stopped and no data slot booked
+  a_swap_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !issue_check_en)
+      sw_swap |-> !any_issue && banks_closed && !tm_wck_on && bus_busy == 64'd0 && dfi_busy == 64'd0)
+  else $error("timing: swap with a command, an open bank, WCK running or data booked");
+
+  // A swap changes the rate, except one before the first command after reset
+  logic swap_q;
+  logic issued_q;
+  logic [CHN_RATE_W-1:0] rate_prev_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_q <= 1'b0;
+      issued_q <= 1'b0;
+      rate_prev_q <= CHN_RATE_6400;
+    end else begin
+      swap_q <= sw_swap;
+      issued_q <= issued_q | any_issue;
+      rate_prev_q <= cur_rate;
+    end
+  end
+
+  a_swap_rate :
+  assert property (@(posedge clk) disable iff (!rst_n || !issue_check_en)
+      swap_q && issued_q |-> cur_rate != rate_prev_q)
+  else $error("timing: swap without a rate change after the first command");
+
+  // The cycle after a swap counts no more CK than the new rate gives
+  a_swap_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swap_q |-> step <= ((cur_rate == CHN_RATE_6400) ? 2'd2 : 2'd1))
+  else $error("timing: cycle after a swap counted %0d CK", step);
+
   // No two bursts on one data slot
   a_slot_collision :
   assert property (@(posedge clk) disable iff (!rst_n || !issue_check_en) (bus_busy & bus_new) == 64'd0)
@@ -137,6 +178,10 @@ bind chn_timing chn_timing_chk #(
     .rst_n(rst_n),
     .cur_rate(cur_rate),
     .engine_rate(u_ready.rate_q),
+    .sw_swap(sw_swap),
+    .step(step),
+    .banks_closed(banks_closed),
+    .tm_wck_on(tm_wck_on),
     .iss_cd(iss_cd),
     .tm_act_ok(tm_act_ok),
     .tm_rd_ok(tm_rd_ok),
