@@ -30,7 +30,8 @@ module chn_timing_formal_chk #(
   // CK of phase 0 in this cycle
   longint ck;
   logic odd;
-  wire [1:0] step = (cur_rate == CHN_RATE_6400) ? 2'd2 : (odd ? 2'd0 : 2'd1);
+  wire [1:0] step = (cur_rate == CHN_RATE_6400) ? 2'd2 :
+      ((cur_rate == CHN_RATE_1600) && odd) ? 2'd0 : 2'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -42,21 +43,32 @@ module chn_timing_formal_chk #(
     end
   end
 
-  // A rate change or a timing-set swap starts a new history, as in the proof, which holds
-  // both fixed; rules that span a switch are left to the device model
-  logic [CHN_RATE_W-1:0] rate_prev;
+  // Number each timing set in force, and keep the sets of past numbers, so that a rule counts
+  // from its event with the parameters that were in force at the event
+  typedef logic [CHN_TP_W-1:0] tset_t[NV];
+  tset_t past_sets[$];
   logic [CHN_TP_W-1:0] tp_prev[NV];
-  logic restart;
-
-  always_ff @(posedge clk) begin
-    rate_prev <= cur_rate;
-    tp_prev <= tp;
-  end
+  int epoch;
+  logic set_changed;
+  int ep_now;
 
   always_comb begin
-    restart = (cur_rate != rate_prev);
-    for (int i = 0; i < NV; i++) if (tp[i] != tp_prev[i]) restart = 1'b1;
+    set_changed = 1'b0;
+    for (int i = 0; i < NV; i++) if (tp[i] != tp_prev[i]) set_changed = 1'b1;
+    ep_now = set_changed ? epoch + 1 : epoch;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch <= 0;
+      past_sets.delete();
+    end else if (set_changed) begin
+      past_sets.push_back(tp_prev);
+      epoch <= epoch + 1;
+    end
+  end
+
+  always_ff @(posedge clk) tp_prev <= tp;
 
   // Decode both phases
   logic [1:0] v;
@@ -94,12 +106,21 @@ module chn_timing_formal_chk #(
     return (c == CHN_CMD_ACT) || (c == CHN_CMD_PRE) || (c == CHN_CMD_REFPB) || (c == CHN_CMD_RFMPB);
   endfunction
 
-  // Last CK of every event
-  longint t_act[NB], t_rd[NB], t_wr[NB], t_pre[NB], t_refpb[NB], t_rfm[NB];
-  longint t_rd_bg[NBG], t_wr_bg[NBG];
+  // Last CK of every event and the number of the set in force at it, in [0] for the last event
+  // of each kind and in [1] for the last one when the set in force changed
+  longint t_act[2][NB], t_rd[2][NB], t_wr[2][NB], t_pre[2][NB], t_refpb[2][NB], t_rfm[2][NB];
+  longint t_rd_bg[2][NBG], t_wr_bg[2][NBG];
+  longint t_prea[2], t_refab[2], t_refpb_any[2], t_pde[2], t_pdx[2], t_sre[2], t_srx[2];
+  longint t_mrw[2], t_mrr[2], t_zqs[2], t_zql[2], t_cas[2], t_fc[2], t_any[2], t_dsx[2];
+  int e_act[2][NB], e_rd[2][NB], e_wr[2][NB], e_pre[2][NB], e_refpb[2][NB], e_rfm[2][NB];
+  int e_rd_bg[2][NBG], e_wr_bg[2][NBG];
+  int e_prea[2], e_refab[2], e_refpb_any[2], e_pde[2], e_pdx[2], e_sre[2], e_srx[2];
+  int e_mrw[2], e_mrr[2], e_zqs[2], e_zql[2], e_cas[2], e_fc[2], e_any[2], e_dsx[2];
+
+  // The last four ACTs and the last ACT, of any set
   longint t_faw[4];
-  longint t_prea, t_refab, t_refpb_any, t_pde, t_pdx, t_sre, t_srx, t_mrw, t_mrr;
-  longint t_zqs, t_zql, t_cas, t_fc, t_any, t_dsx, t_act_any;
+  longint t_act_any;
+  int e_faw[4];
   logic [NB-1:0] open, ap_closed;
   logic [2:0] pst;
   logic wck_live;
@@ -154,6 +175,17 @@ module chn_timing_formal_chk #(
     return longint'(tp[idx]);
   endfunction
 
+  // Parameter of the set numbered e
+  function automatic longint pe(input int e, input int idx);
+    if (e == ep_now) return longint'(tp[idx]);
+    if (e == epoch) return longint'(tp_prev[idx]);
+    return longint'(past_sets[e][idx]);
+  endfunction
+
+  function automatic longint pe_sum(input int e, input int first, input int second);
+    return pe(e, first) + pe(e, second);
+  endfunction
+
   always_comb begin
     longint now;
     longint first_dev;
@@ -167,119 +199,135 @@ module chn_timing_formal_chk #(
     n = 0;
     bad = '0;
     for (int q = 0; q < 2; q++) begin
-      if (v[q]) begin
-        now = ck + q;
-        if (!((q == 0 && step != 0) || (q == 1 && step == 2))) bad[R_PHASE] = 1'b1;
-        if (now - t_act_any < 2) bad[R_ACT2] = 1'b1;
-        if (now - t_dsx < 16 * p(CHN_TP_TXDSM)) bad[R_XDSM] = 1'b1;
-        if (cmd[q] inside {CHN_CMD_RD, CHN_CMD_WR, CHN_CMD_MRR}) begin
-          first_dev = now + ((cmd[q] == CHN_CMD_WR) ? p(CHN_TP_WL) : p(CHN_TP_RL));
-          first_dfi = now + ((cmd[q] == CHN_CMD_WR) ? p(CHN_TP_PHYWRDATA) : p(CHN_TP_PHYRDEN));
-          n = (cmd[q] == CHN_CMD_MRR || bl16[q]) ? 2 : 4;
-          for (int k = 0; k < n; k++) begin
-            off = (k < 2) ? k : k + 2;
-            foreach (dev_busy[i]) if (dev_busy[i] == first_dev + off) bad[R_SLOT] = 1'b1;
-            foreach (dfi_busy[i]) if (dfi_busy[i] == first_dfi + off) bad[R_SLOT] = 1'b1;
-          end
-        end
-        case (pst)
-          CHN_PST_ACTIVE:
-          if (cmd[q] inside {CHN_CMD_PDX, CHN_CMD_SRX, CHN_CMD_DSX, CHN_CMD_DSE}) bad[R_PST] = 1'b1;
-          CHN_PST_PD, CHN_PST_SRPD: if (cmd[q] != CHN_CMD_PDX) bad[R_PST] = 1'b1;
-          CHN_PST_SR:
-          if (!(cmd[q] inside {CHN_CMD_SRX, CHN_CMD_PDE, CHN_CMD_DSE, CHN_CMD_MRW, CHN_CMD_MRR}))
-            bad[R_PST] = 1'b1;
-          CHN_PST_DS: if (cmd[q] != CHN_CMD_DSX) bad[R_PST] = 1'b1;
-          default: bad[R_PST] = 1'b1;
-        endcase
-        if (cmd[q] == CHN_CMD_ACT && open[bank[q]]) bad[R_BANK] = 1'b1;
-        if ((cmd[q] == CHN_CMD_RD || cmd[q] == CHN_CMD_WR) && !open[bank[q]]) bad[R_BANK] = 1'b1;
-        if ((cmd[q] == CHN_CMD_REFPB || cmd[q] == CHN_CMD_RFMPB) && open[bank[q]])
-          bad[R_BANK] = 1'b1;
-        if ((cmd[q] == CHN_CMD_REFAB || cmd[q] == CHN_CMD_SRE) && open != '0) bad[R_BANK] = 1'b1;
-
-        if (now - t_refab < p(CHN_TP_TRFCAB)) bad[R_RFCAB] = 1'b1;
-        if (now - t_pdx < p(CHN_TP_TXP)) bad[R_XP] = 1'b1;
-        if (now - t_srx < p(CHN_TP_TXSR)) bad[R_XSR] = 1'b1;
-        if (now - t_mrr < p(CHN_TP_TMRR)) bad[R_MRR] = 1'b1;
-        if (now - t_zql < p(CHN_TP_TZQLAT)) bad[R_ZQLAT] = 1'b1;
-        if (cmd[q] == CHN_CMD_MRW) begin
-          if (now - t_mrw < p(CHN_TP_TMRW)) bad[R_MRW] = 1'b1;
-        end else if (now - t_mrw < p(CHN_TP_TMRD)) bad[R_MRD] = 1'b1;
-
-        if (cmd[q] inside {CHN_CMD_PDE, CHN_CMD_SRE, CHN_CMD_DSE} && now - t_any < p(CHN_TP_TCMDPD))
-          bad[R_CMDPD] = 1'b1;
-        if (cmd[q] == CHN_CMD_PDX && now - t_pde < p(CHN_TP_TCKE)) bad[R_CKE] = 1'b1;
-        if ((cmd[q] == CHN_CMD_SRX || (cmd[q] == CHN_CMD_PDE && pst == CHN_PST_SR)) &&
-            now - t_sre < p(
-                CHN_TP_TSR
-            ))
-          bad[R_SR] = 1'b1;
-        if (cmd[q] == CHN_CMD_SRX && now - t_fc < p(CHN_TP_TFC)) bad[R_FC] = 1'b1;
-        if (cmd[q] == CHN_CMD_ZQLATCH && now - t_zqs < p(CHN_TP_TZQCAL)) bad[R_ZQCAL] = 1'b1;
-
-        if (cmd[q] == CHN_CMD_ACT) begin
-          if (now - t_act[bank[q]] < p(CHN_TP_TRC)) bad[R_RC] = 1'b1;
-          if (now - t_pre[bank[q]] < p(CHN_TP_TRPPB)) bad[R_RP] = 1'b1;
-          if (now - t_prea < p(CHN_TP_TRPAB)) bad[R_RP] = 1'b1;
-          if (now - t_refpb[bank[q]] < p(CHN_TP_TRFCPB)) bad[R_RFCPB] = 1'b1;
-          if (now - t_faw[3] < p(CHN_TP_TFAW)) bad[R_FAW] = 1'b1;
-          if (ap_closed[bank[q]]) begin
-            if (now - t_rd[bank[q]] < p(CHN_TP_TRTP) + p(CHN_TP_TRPPB)) bad[R_RTP] = 1'b1;
-            if (now - t_wr[bank[q]] < p(CHN_TP_TWRPRE) + p(CHN_TP_TRPPB)) bad[R_WRPRE] = 1'b1;
-            if (now - t_act[bank[q]] < p(CHN_TP_TRAS) + p(CHN_TP_TRPPB)) bad[R_RAS] = 1'b1;
-          end
-          for (int b = 0; b < NB; b++) begin
-            if (b != bank[q]) begin
-              if (now - t_act[b] < p(CHN_TP_TRRD)) bad[R_RRD] = 1'b1;
-              if (now - t_refpb[b] < p(CHN_TP_TPBR2ACT)) bad[R_PBR2ACT] = 1'b1;
+      for (int h = 0; h < 2; h++) begin
+        if (v[q]) begin
+          now = ck + q;
+          if (!((q == 0 && step != 0) || (q == 1 && step == 2))) bad[R_PHASE] = 1'b1;
+          if (now - t_act_any < 2) bad[R_ACT2] = 1'b1;
+          if (now - t_dsx[h] < 16 * pe(e_dsx[h], CHN_TP_TXDSM)) bad[R_XDSM] = 1'b1;
+          if (cmd[q] inside {CHN_CMD_RD, CHN_CMD_WR, CHN_CMD_MRR}) begin
+            first_dev = now + ((cmd[q] == CHN_CMD_WR) ? p(CHN_TP_WL) : p(CHN_TP_RL));
+            first_dfi = now + ((cmd[q] == CHN_CMD_WR) ? p(CHN_TP_PHYWRDATA) : p(CHN_TP_PHYRDEN));
+            n = (cmd[q] == CHN_CMD_MRR || bl16[q]) ? 2 : 4;
+            for (int k = 0; k < n; k++) begin
+              off = (k < 2) ? k : k + 2;
+              foreach (dev_busy[i]) if (dev_busy[i] == first_dev + off) bad[R_SLOT] = 1'b1;
+              foreach (dfi_busy[i]) if (dfi_busy[i] == first_dfi + off) bad[R_SLOT] = 1'b1;
             end
           end
-        end
-        if (cmd[q] == CHN_CMD_PRE) begin
-          if (now - t_act[bank[q]] < p(CHN_TP_TRAS)) bad[R_RAS] = 1'b1;
-          if (now - t_rd[bank[q]] < p(CHN_TP_TRTP)) bad[R_RTP] = 1'b1;
-          if (now - t_wr[bank[q]] < p(CHN_TP_TWRPRE)) bad[R_WRPRE] = 1'b1;
-        end
-        if (cmd[q] == CHN_CMD_PREA) begin
-          for (int b = 0; b < NB; b++) begin
-            if (open[b]) begin
-              if (now - t_act[b] < p(CHN_TP_TRAS)) bad[R_RAS] = 1'b1;
-              if (now - t_rd[b] < p(CHN_TP_TRTP)) bad[R_RTP] = 1'b1;
-              if (now - t_wr[b] < p(CHN_TP_TWRPRE)) bad[R_WRPRE] = 1'b1;
+          case (pst)
+            CHN_PST_ACTIVE:
+            if (cmd[q] inside {CHN_CMD_PDX, CHN_CMD_SRX, CHN_CMD_DSX, CHN_CMD_DSE})
+              bad[R_PST] = 1'b1;
+            CHN_PST_PD, CHN_PST_SRPD: if (cmd[q] != CHN_CMD_PDX) bad[R_PST] = 1'b1;
+            CHN_PST_SR:
+            if (!(cmd[q] inside {CHN_CMD_SRX, CHN_CMD_PDE, CHN_CMD_DSE, CHN_CMD_MRW, CHN_CMD_MRR}))
+              bad[R_PST] = 1'b1;
+            CHN_PST_DS: if (cmd[q] != CHN_CMD_DSX) bad[R_PST] = 1'b1;
+            default: bad[R_PST] = 1'b1;
+          endcase
+          if (cmd[q] == CHN_CMD_ACT && open[bank[q]]) bad[R_BANK] = 1'b1;
+          if ((cmd[q] == CHN_CMD_RD || cmd[q] == CHN_CMD_WR) && !open[bank[q]]) bad[R_BANK] = 1'b1;
+          if ((cmd[q] == CHN_CMD_REFPB || cmd[q] == CHN_CMD_RFMPB) && open[bank[q]])
+            bad[R_BANK] = 1'b1;
+          if ((cmd[q] == CHN_CMD_REFAB || cmd[q] == CHN_CMD_SRE) && open != '0) bad[R_BANK] = 1'b1;
+
+          if (now - t_refab[h] < pe(e_refab[h], CHN_TP_TRFCAB)) bad[R_RFCAB] = 1'b1;
+          if (now - t_pdx[h] < pe(e_pdx[h], CHN_TP_TXP)) bad[R_XP] = 1'b1;
+          if (now - t_srx[h] < pe(e_srx[h], CHN_TP_TXSR)) bad[R_XSR] = 1'b1;
+          if (now - t_mrr[h] < pe(e_mrr[h], CHN_TP_TMRR)) bad[R_MRR] = 1'b1;
+          if (now - t_zql[h] < pe(e_zql[h], CHN_TP_TZQLAT)) bad[R_ZQLAT] = 1'b1;
+          if (cmd[q] == CHN_CMD_MRW) begin
+            if (now - t_mrw[h] < pe(e_mrw[h], CHN_TP_TMRW)) bad[R_MRW] = 1'b1;
+          end else if (now - t_mrw[h] < pe(e_mrw[h], CHN_TP_TMRD)) bad[R_MRD] = 1'b1;
+
+          if (cmd[q] inside {CHN_CMD_PDE, CHN_CMD_SRE, CHN_CMD_DSE} && now - t_any[h] < pe(
+                  e_any[h], CHN_TP_TCMDPD
+              ))
+            bad[R_CMDPD] = 1'b1;
+          if (cmd[q] == CHN_CMD_PDX && now - t_pde[h] < pe(e_pde[h], CHN_TP_TCKE))
+            bad[R_CKE] = 1'b1;
+          if ((cmd[q] == CHN_CMD_SRX || (cmd[q] == CHN_CMD_PDE && pst == CHN_PST_SR)) &&
+            now - t_sre[h] < pe(
+                  e_sre[h], CHN_TP_TSR
+              ))
+            bad[R_SR] = 1'b1;
+          if (cmd[q] == CHN_CMD_SRX && now - t_fc[h] < pe(e_fc[h], CHN_TP_TFC)) bad[R_FC] = 1'b1;
+          if (cmd[q] == CHN_CMD_ZQLATCH && now - t_zqs[h] < pe(e_zqs[h], CHN_TP_TZQCAL))
+            bad[R_ZQCAL] = 1'b1;
+
+          if (cmd[q] == CHN_CMD_ACT) begin
+            if (now - t_act[h][bank[q]] < pe(e_act[h][bank[q]], CHN_TP_TRC)) bad[R_RC] = 1'b1;
+            if (now - t_pre[h][bank[q]] < pe(e_pre[h][bank[q]], CHN_TP_TRPPB)) bad[R_RP] = 1'b1;
+            if (now - t_prea[h] < pe(e_prea[h], CHN_TP_TRPAB)) bad[R_RP] = 1'b1;
+            if (now - t_refpb[h][bank[q]] < pe(e_refpb[h][bank[q]], CHN_TP_TRFCPB))
+              bad[R_RFCPB] = 1'b1;
+            if (now - t_faw[3] < pe(e_faw[3], CHN_TP_TFAW)) bad[R_FAW] = 1'b1;
+            if (ap_closed[bank[q]]) begin
+              // Only column commands since the bank's last ACT decide its precharge point
+              if (t_rd[h][bank[q]] > t_act[0][bank[q]] &&
+                  now - t_rd[h][bank[q]] < pe_sum(e_rd[h][bank[q]], CHN_TP_TRTP, CHN_TP_TRPPB))
+                bad[R_RTP] = 1'b1;
+              if (t_wr[h][bank[q]] > t_act[0][bank[q]] &&
+                  now - t_wr[h][bank[q]] < pe_sum(e_wr[h][bank[q]], CHN_TP_TWRPRE, CHN_TP_TRPPB))
+                bad[R_WRPRE] = 1'b1;
+              if (now - t_act[0][bank[q]] < pe_sum(e_act[0][bank[q]], CHN_TP_TRAS, CHN_TP_TRPPB))
+                bad[R_RAS] = 1'b1;
+            end
+            for (int b = 0; b < NB; b++) begin
+              if (b != bank[q]) begin
+                if (now - t_act[h][b] < pe(e_act[h][b], CHN_TP_TRRD)) bad[R_RRD] = 1'b1;
+                if (now - t_refpb[h][b] < pe(e_refpb[h][b], CHN_TP_TPBR2ACT)) bad[R_PBR2ACT] = 1'b1;
+              end
             end
           end
-        end
-        if (cmd[q] == CHN_CMD_REFPB) begin
-          if (now - t_refpb[bank[q]] < p(CHN_TP_TRFCPB)) bad[R_RFCPB] = 1'b1;
-          if (now - t_refpb_any < p(CHN_TP_TPBR2PBR)) bad[R_PBR2PBR] = 1'b1;
-        end
-        if (is_bank_cmd(cmd[q]) && now - t_rfm[bank[q]] < p(CHN_TP_TRFMPB)) bad[R_RFMPB] = 1'b1;
+          if (cmd[q] == CHN_CMD_PRE) begin
+            if (now - t_act[h][bank[q]] < pe(e_act[h][bank[q]], CHN_TP_TRAS)) bad[R_RAS] = 1'b1;
+            if (now - t_rd[h][bank[q]] < pe(e_rd[h][bank[q]], CHN_TP_TRTP)) bad[R_RTP] = 1'b1;
+            if (now - t_wr[h][bank[q]] < pe(e_wr[h][bank[q]], CHN_TP_TWRPRE)) bad[R_WRPRE] = 1'b1;
+          end
+          if (cmd[q] == CHN_CMD_PREA) begin
+            for (int b = 0; b < NB; b++) begin
+              if (open[b]) begin
+                if (now - t_act[h][b] < pe(e_act[h][b], CHN_TP_TRAS)) bad[R_RAS] = 1'b1;
+                if (now - t_rd[h][b] < pe(e_rd[h][b], CHN_TP_TRTP)) bad[R_RTP] = 1'b1;
+                if (now - t_wr[h][b] < pe(e_wr[h][b], CHN_TP_TWRPRE)) bad[R_WRPRE] = 1'b1;
+              end
+            end
+          end
+          if (cmd[q] == CHN_CMD_REFPB) begin
+            if (now - t_refpb[h][bank[q]] < pe(e_refpb[h][bank[q]], CHN_TP_TRFCPB))
+              bad[R_RFCPB] = 1'b1;
+            if (now - t_refpb_any[h] < pe(e_refpb_any[h], CHN_TP_TPBR2PBR)) bad[R_PBR2PBR] = 1'b1;
+          end
+          if (is_bank_cmd(cmd[q]) && now - t_rfm[h][bank[q]] < pe(e_rfm[h][bank[q]], CHN_TP_TRFMPB))
+            bad[R_RFMPB] = 1'b1;
 
-        if (cmd[q] == CHN_CMD_RD || cmd[q] == CHN_CMD_WR) begin
-          if (now - t_act[bank[q]] < p(CHN_TP_TRCD)) bad[R_RCD] = 1'b1;
-          if (now - t_cas < p(CHN_TP_TWCKENL)) bad[R_WCKENL] = 1'b1;
-          if (!(wck_live && tm_wck_on)) bad[R_WCK] = 1'b1;
-          for (int g = 0; g < NBG; g++) begin
-            if (cmd[q] == CHN_CMD_RD) begin
-              if (now - t_rd_bg[g] < p((g == bg_of(bank[q])) ? CHN_TP_TCCDL : CHN_TP_TCCDS))
-                bad[R_CCD] = 1'b1;
-              if (now - t_wr_bg[g] < p((g == bg_of(bank[q])) ? CHN_TP_TWTRL : CHN_TP_TWTRS))
-                bad[R_WTR] = 1'b1;
-            end else begin
-              if (now - t_wr_bg[g] < p((g == bg_of(bank[q])) ? CHN_TP_TCCDL : CHN_TP_TCCDS))
-                bad[R_CCD] = 1'b1;
-              if (now - t_rd_bg[g] < p(CHN_TP_TRTW)) bad[R_RTW] = 1'b1;
+          if (cmd[q] == CHN_CMD_RD || cmd[q] == CHN_CMD_WR) begin
+            if (now - t_act[h][bank[q]] < pe(e_act[h][bank[q]], CHN_TP_TRCD)) bad[R_RCD] = 1'b1;
+            if (now - t_cas[h] < pe(e_cas[h], CHN_TP_TWCKENL)) bad[R_WCKENL] = 1'b1;
+            if (!(wck_live && tm_wck_on)) bad[R_WCK] = 1'b1;
+            for (int g = 0; g < NBG; g++) begin
+              if (cmd[q] == CHN_CMD_RD) begin
+                if (now - t_rd_bg[h][g] < pe(
+                        e_rd_bg[h][g], (g == bg_of(bank[q])) ? CHN_TP_TCCDL : CHN_TP_TCCDS
+                    ))
+                  bad[R_CCD] = 1'b1;
+                if (now - t_wr_bg[h][g] < pe(
+                        e_wr_bg[h][g], (g == bg_of(bank[q])) ? CHN_TP_TWTRL : CHN_TP_TWTRS
+                    ))
+                  bad[R_WTR] = 1'b1;
+              end else begin
+                if (now - t_wr_bg[h][g] < pe(
+                        e_wr_bg[h][g], (g == bg_of(bank[q])) ? CHN_TP_TCCDL : CHN_TP_TCCDS
+                    ))
+                  bad[R_CCD] = 1'b1;
+                if (now - t_rd_bg[h][g] < pe(e_rd_bg[h][g], CHN_TP_TRTW)) bad[R_RTW] = 1'b1;
+              end
             end
           end
         end
       end
-    end
-
-    // Judge no rule against a history from before a restart
-    if (restart) begin
-      bad = bad & ((R_NUM'(1) << R_PHASE) | (R_NUM'(1) << R_PST) | (R_NUM'(1) << R_BANK) |
-                   (R_NUM'(1) << R_WCK));
     end
 
     // Phase-1 checks do not see the phase-0 command, which the pair rule keeps unrelated
@@ -295,51 +343,80 @@ module chn_timing_formal_chk #(
   // Record the events and the device state, phase 0 first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int b = 0; b < NB; b++) begin
-        t_act[b] <= NEVER;
-        t_rd[b] <= NEVER;
-        t_wr[b] <= NEVER;
-        t_pre[b] <= NEVER;
-        t_refpb[b] <= NEVER;
-        t_rfm[b] <= NEVER;
+      for (int h = 0; h < 2; h++) begin
+        for (int b = 0; b < NB; b++) begin
+          {t_act[h][b], t_rd[h][b], t_wr[h][b], t_pre[h][b], t_refpb[h][b], t_rfm[h][b]} <= {6{NEVER}};
+          {e_act[h][b], e_rd[h][b], e_wr[h][b], e_pre[h][b], e_refpb[h][b], e_rfm[h][b]} <= '0;
+        end
+        for (int g = 0; g < NBG; g++) begin
+          {t_rd_bg[h][g], t_wr_bg[h][g]} <= {2{NEVER}};
+          {e_rd_bg[h][g], e_wr_bg[h][g]} <= '0;
+        end
+        {t_prea[h], t_refab[h], t_refpb_any[h], t_pde[h], t_pdx[h], t_sre[h], t_srx[h]} <= {7{NEVER}};
+        {t_mrw[h], t_mrr[h], t_zqs[h], t_zql[h], t_cas[h], t_fc[h], t_any[h], t_dsx[h]} <= {8{NEVER}};
+        {e_prea[h], e_refab[h], e_refpb_any[h], e_pde[h], e_pdx[h], e_sre[h], e_srx[h]} <= '0;
+        {e_mrw[h], e_mrr[h], e_zqs[h], e_zql[h], e_cas[h], e_fc[h], e_any[h], e_dsx[h]} <= '0;
       end
-      for (int g = 0; g < NBG; g++) begin
-        t_rd_bg[g] <= NEVER;
-        t_wr_bg[g] <= NEVER;
+      for (int i = 0; i < 4; i++) begin
+        t_faw[i] <= NEVER;
+        e_faw[i] <= 0;
       end
-      for (int i = 0; i < 4; i++) t_faw[i] <= NEVER;
-      {t_prea, t_refab, t_refpb_any, t_pde, t_pdx, t_sre, t_srx} <= {7{NEVER}};
-      {t_mrw, t_mrr, t_zqs, t_zql, t_cas, t_fc, t_any} <= {7{NEVER}};
-      t_dsx <= NEVER;
       t_act_any <= NEVER;
-      wck_live <= 1'b0;
+      wck_live  <= 1'b0;
       dev_busy.delete();
       dfi_busy.delete();
       open <= '0;
       ap_closed <= '0;
       pst <= CHN_PST_ACTIVE;
     end else begin
-      // Forget the history at a restart
-      if (restart) begin
-        for (int b = 0; b < NB; b++) begin
-          t_act[b] <= NEVER;
-          t_rd[b] <= NEVER;
-          t_wr[b] <= NEVER;
-          t_pre[b] <= NEVER;
-          t_refpb[b] <= NEVER;
-          t_rfm[b] <= NEVER;
-        end
-        for (int g = 0; g < NBG; g++) begin
-          t_rd_bg[g] <= NEVER;
-          t_wr_bg[g] <= NEVER;
-        end
-        for (int i = 0; i < 4; i++) t_faw[i] <= NEVER;
-        {t_prea, t_refab, t_refpb_any, t_pde, t_pdx, t_sre, t_srx} <= {7{NEVER}};
-        {t_mrw, t_mrr, t_zqs, t_zql, t_cas, t_fc, t_any} <= {7{NEVER}};
-        t_dsx <= NEVER;
-        t_act_any <= NEVER;
-        dev_busy.delete();
-        dfi_busy.delete();
+      // Keep the last events of the set that goes out of force
+      if (set_changed) begin
+        t_act[1] <= t_act[0];
+        e_act[1] <= e_act[0];
+        t_rd[1] <= t_rd[0];
+        e_rd[1] <= e_rd[0];
+        t_wr[1] <= t_wr[0];
+        e_wr[1] <= e_wr[0];
+        t_pre[1] <= t_pre[0];
+        e_pre[1] <= e_pre[0];
+        t_refpb[1] <= t_refpb[0];
+        e_refpb[1] <= e_refpb[0];
+        t_rfm[1] <= t_rfm[0];
+        e_rfm[1] <= e_rfm[0];
+        t_rd_bg[1] <= t_rd_bg[0];
+        e_rd_bg[1] <= e_rd_bg[0];
+        t_wr_bg[1] <= t_wr_bg[0];
+        e_wr_bg[1] <= e_wr_bg[0];
+        t_prea[1] <= t_prea[0];
+        e_prea[1] <= e_prea[0];
+        t_refab[1] <= t_refab[0];
+        e_refab[1] <= e_refab[0];
+        t_refpb_any[1] <= t_refpb_any[0];
+        e_refpb_any[1] <= e_refpb_any[0];
+        t_pde[1] <= t_pde[0];
+        e_pde[1] <= e_pde[0];
+        t_pdx[1] <= t_pdx[0];
+        e_pdx[1] <= e_pdx[0];
+        t_sre[1] <= t_sre[0];
+        e_sre[1] <= e_sre[0];
+        t_srx[1] <= t_srx[0];
+        e_srx[1] <= e_srx[0];
+        t_mrw[1] <= t_mrw[0];
+        e_mrw[1] <= e_mrw[0];
+        t_mrr[1] <= t_mrr[0];
+        e_mrr[1] <= e_mrr[0];
+        t_zqs[1] <= t_zqs[0];
+        e_zqs[1] <= e_zqs[0];
+        t_zql[1] <= t_zql[0];
+        e_zql[1] <= e_zql[0];
+        t_cas[1] <= t_cas[0];
+        e_cas[1] <= e_cas[0];
+        t_fc[1] <= t_fc[0];
+        e_fc[1] <= e_fc[0];
+        t_any[1] <= t_any[0];
+        e_any[1] <= e_any[0];
+        t_dsx[1] <= t_dsx[0];
+        e_dsx[1] <= e_dsx[0];
       end
 
       // Keep WCK live from a CASWS while the engine holds it on and no power-down starts
@@ -372,25 +449,35 @@ module chn_timing_formal_chk #(
         if (v[q]) begin
           longint now;
           now = ck + q;
-          t_any <= now;
+          t_any[0] <= now;
+          e_any[0] <= ep_now;
           case (cmd[q])
             CHN_CMD_ACT: begin
-              t_act[bank[q]] <= now;
+              t_act[0][bank[q]] <= now;
+              e_act[0][bank[q]] <= ep_now;
               t_act_any <= now;
               t_faw[0] <= now;
+              e_faw[0] <= ep_now;
               t_faw[1] <= t_faw[0];
+              e_faw[1] <= e_faw[0];
               t_faw[2] <= t_faw[1];
+              e_faw[2] <= e_faw[1];
               t_faw[3] <= t_faw[2];
+              e_faw[3] <= e_faw[2];
               open[bank[q]] <= 1'b1;
               ap_closed[bank[q]] <= 1'b0;
             end
             CHN_CMD_RD, CHN_CMD_WR: begin
               if (cmd[q] == CHN_CMD_RD) begin
-                t_rd[bank[q]] <= now;
-                t_rd_bg[bg_of(bank[q])] <= now;
+                t_rd[0][bank[q]] <= now;
+                e_rd[0][bank[q]] <= ep_now;
+                t_rd_bg[0][bg_of(bank[q])] <= now;
+                e_rd_bg[0][bg_of(bank[q])] <= ep_now;
               end else begin
-                t_wr[bank[q]] <= now;
-                t_wr_bg[bg_of(bank[q])] <= now;
+                t_wr[0][bank[q]] <= now;
+                e_wr[0][bank[q]] <= ep_now;
+                t_wr_bg[0][bg_of(bank[q])] <= now;
+                e_wr_bg[0][bg_of(bank[q])] <= ep_now;
               end
               if (ap[q]) begin
                 open[bank[q]] <= 1'b0;
@@ -398,49 +485,80 @@ module chn_timing_formal_chk #(
               end
             end
             CHN_CMD_PRE: begin
-              t_pre[bank[q]] <= now;
+              t_pre[0][bank[q]] <= now;
+              e_pre[0][bank[q]] <= ep_now;
               open[bank[q]] <= 1'b0;
               ap_closed[bank[q]] <= 1'b0;
             end
             CHN_CMD_PREA: begin
-              t_prea <= now;
+              t_prea[0] <= now;
+              e_prea[0] <= ep_now;
               open <= '0;
               ap_closed <= '0;
             end
-            CHN_CMD_REFAB: t_refab <= now;
+            CHN_CMD_REFAB: begin
+              t_refab[0] <= now;
+              e_refab[0] <= ep_now;
+            end
             CHN_CMD_REFPB: begin
-              t_refpb[bank[q]] <= now;
-              t_refpb_any <= now;
+              t_refpb[0][bank[q]] <= now;
+              e_refpb[0][bank[q]] <= ep_now;
+              t_refpb_any[0] <= now;
+              e_refpb_any[0] <= ep_now;
             end
-            CHN_CMD_RFMPB: t_rfm[bank[q]] <= now;
+            CHN_CMD_RFMPB: begin
+              t_rfm[0][bank[q]] <= now;
+              e_rfm[0][bank[q]] <= ep_now;
+            end
             CHN_CMD_MRW, CHN_CMD_OSCSTART: begin
-              t_mrw <= now;
-              if (cmd[q] == CHN_CMD_MRW && ma[q] == CHN_MR_FSP && pst == CHN_PST_SR) t_fc <= now;
+              t_mrw[0] <= now;
+              e_mrw[0] <= ep_now;
+              if (cmd[q] == CHN_CMD_MRW && ma[q] == CHN_MR_FSP && pst == CHN_PST_SR) begin
+                t_fc[0] <= now;
+                e_fc[0] <= ep_now;
+              end
             end
-            CHN_CMD_MRR: t_mrr <= now;
-            CHN_CMD_ZQSTART: t_zqs <= now;
-            CHN_CMD_ZQLATCH: t_zql <= now;
-            CHN_CMD_CASWS: t_cas <= now;
+            CHN_CMD_MRR: begin
+              t_mrr[0] <= now;
+              e_mrr[0] <= ep_now;
+            end
+            CHN_CMD_ZQSTART: begin
+              t_zqs[0] <= now;
+              e_zqs[0] <= ep_now;
+            end
+            CHN_CMD_ZQLATCH: begin
+              t_zql[0] <= now;
+              e_zql[0] <= ep_now;
+            end
+            CHN_CMD_CASWS: begin
+              t_cas[0] <= now;
+              e_cas[0] <= ep_now;
+            end
             CHN_CMD_PDE: begin
-              t_pde <= now;
-              pst   <= (pst == CHN_PST_SR) ? CHN_PST_SRPD : CHN_PST_PD;
+              t_pde[0] <= now;
+              e_pde[0] <= ep_now;
+              pst <= (pst == CHN_PST_SR) ? CHN_PST_SRPD : CHN_PST_PD;
             end
             CHN_CMD_PDX: begin
-              t_pdx <= now;
-              pst   <= (pst == CHN_PST_SRPD) ? CHN_PST_SR : CHN_PST_ACTIVE;
+              t_pdx[0] <= now;
+              e_pdx[0] <= ep_now;
+              pst <= (pst == CHN_PST_SRPD) ? CHN_PST_SR : CHN_PST_ACTIVE;
             end
             CHN_CMD_SRE: begin
-              t_sre <= now;
-              pst   <= CHN_PST_SR;
+              t_sre[0] <= now;
+              e_sre[0] <= ep_now;
+              pst <= CHN_PST_SR;
             end
             CHN_CMD_SRX: begin
-              t_srx <= now;
-              pst   <= CHN_PST_ACTIVE;
+              t_srx[0] <= now;
+              e_srx[0] <= ep_now;
+              pst <= CHN_PST_ACTIVE;
             end
             CHN_CMD_DSE: pst <= CHN_PST_DS;
             CHN_CMD_DSX: begin
-              t_dsx <= now;
-              pst   <= CHN_PST_SR;
+              t_dsx[0] <= now;
+              e_dsx[0] <= ep_now;
+              pst <= CHN_PST_SR;
             end
             default: ;
           endcase
