@@ -7,7 +7,8 @@ module chn_timing_fv #(
     parameter integer PAR_MAX = 15,
     parameter integer LAT_MAX = 15,
     parameter integer XDSM_MAX = 3,
-    parameter integer WCK_IDLE_MAX = 7
+    parameter integer WCK_IDLE_MAX = 7,
+    parameter integer SWAP = 0
 ) (
     clk,
     rst_n,
@@ -100,7 +101,7 @@ module chn_timing_fv #(
   always @(*) if (init_q) assume (!rst_n);
   always @(*) if (!init_q) assume (rst_n);
 
-  // Rate and power settings fixed after reset
+  // Power settings fixed after reset, and the rate changes only in the cycle after a swap
   reg [CHN_RATE_W-1:0] rate_q;
   reg [CHN_CW_WCK_IDLE_W-1:0] wck_idle_q;
   wire [CHN_CW_WCK_IDLE_W-1:0] wck_idle = cfg_pwr[CHN_CW_WCK_IDLE+:CHN_CW_WCK_IDLE_W];
@@ -108,32 +109,63 @@ module chn_timing_fv #(
     rate_q <= cur_rate;
     wck_idle_q <= wck_idle;
   end
+
+  // Active set and the swap of the previous cycle
+  reg set_q;
+  reg swap_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_q  <= 1'b0;
+      swap_q <= 1'b0;
+    end else begin
+      set_q  <= set_q ^ sw_swap;
+      swap_q <= sw_swap;
+    end
+  end
+
   always @(*) begin
     assume (cur_rate == CHN_RATE_6400 || cur_rate == CHN_RATE_3200 || cur_rate == CHN_RATE_1600);
     if (RATE >= 0) assume (cur_rate == RATE);
     assume (wck_idle <= WCK_IDLE_MAX);
     if (!init_q) begin
-      assume (cur_rate == rate_q);
+      assume ((cur_rate == rate_q) != (SWAP != 0 && swap_q));
       assume (wck_idle == wck_idle_q);
     end
   end
 
-  // The timing sets are cut to arbitrary constants in the script, so nothing is loaded and no
-  // swap happens. Every parameter lies in 0 to PAR_MAX CK, the latencies in 0 to LAT_MAX and
-  // tXDSM in 0 to XDSM_MAX units of 16 CK.
+  // The timing sets are cut to arbitrary constants in the script, so nothing is loaded. Every
+  // parameter lies in 0 to PAR_MAX CK, the latencies in 0 to LAT_MAX and tXDSM in 0 to
+  // XDSM_MAX units of 16 CK. Without SWAP no swap happens and set 1 is never read.
   integer k;
   always @(*) begin
-    assume (!tset_wr_en && !sw_swap);
+    assume (!tset_wr_en);
+    if (SWAP == 0) assume (!sw_swap);
     for (k = 0; k < CHN_TP_NUM; k = k + 1) begin
-      if (k == CHN_TP_RL || k == CHN_TP_WL || k == CHN_TP_PHYRDEN || k == CHN_TP_PHYWRDATA)
+      if (k == CHN_TP_RL || k == CHN_TP_WL || k == CHN_TP_PHYRDEN || k == CHN_TP_PHYWRDATA) begin
         assume (dut.tset0[k] <= LAT_MAX);
-      else if (k == CHN_TP_TXDSM) assume (dut.tset0[k] <= XDSM_MAX);
-      else assume (dut.tset0[k] <= PAR_MAX);
+        if (SWAP != 0) assume (dut.tset1[k] <= LAT_MAX);
+      end else if (k == CHN_TP_TXDSM) begin
+        assume (dut.tset0[k] <= XDSM_MAX);
+        if (SWAP != 0) assume (dut.tset1[k] <= XDSM_MAX);
+      end else begin
+        assume (dut.tset0[k] <= PAR_MAX);
+        if (SWAP != 0) assume (dut.tset1[k] <= PAR_MAX);
+      end
     end
   end
 
+  // Parameter of set s, the set that was active at the event a rule counts from
+  function automatic [EW-1:0] pset(input s, input integer idx);
+    pset = (SWAP != 0 && s) ? dut.tset1[idx][EW-1:0] : dut.tset0[idx][EW-1:0];
+  endfunction
+
+  function automatic [XW-1:0] xdsm_of(input s);
+    xdsm_of = {((SWAP != 0 && s) ? dut.tset1[CHN_TP_TXDSM][XW-5:0] :
+        dut.tset0[CHN_TP_TXDSM][XW-5:0]), 4'b0000};
+  endfunction
+
   function automatic [EW-1:0] par(input integer idx);
-    par = dut.tset0[idx][EW-1:0];
+    par = pset(set_q, idx);
   endfunction
 
   wire [EW-1:0] t_rcd = par(CHN_TP_TRCD);
@@ -167,7 +199,7 @@ module chn_timing_fv #(
   wire [EW-1:0] t_rfmpb = par(CHN_TP_TRFMPB);
   wire [EW-1:0] t_zqcal = par(CHN_TP_TZQCAL);
   wire [EW-1:0] t_fc = par(CHN_TP_TFC);
-  wire [XW-1:0] t_xdsm = {dut.tset0[CHN_TP_TXDSM][XW-5:0], 4'b0000};
+  wire [XW-1:0] t_xdsm = xdsm_of(set_q);
   wire [EW-1:0] l_rl = par(CHN_TP_RL);
   wire [EW-1:0] l_wl = par(CHN_TP_WL);
   wire [EW-1:0] l_rden = par(CHN_TP_PHYRDEN);
@@ -186,7 +218,8 @@ module chn_timing_fv #(
     if (!rst_n) odd_q <= 1'b0;
     else odd_q <= (cur_rate == CHN_RATE_1600) & ~odd_q;
   end
-  wire [1:0] step = (cur_rate == CHN_RATE_6400) ? 2'd2 : (odd_q ? 2'd0 : 2'd1);
+  wire [1:0] step = (cur_rate == CHN_RATE_6400) ? 2'd2 :
+      ((cur_rate == CHN_RATE_1600) && odd_q) ? 2'd0 : 2'd1;
 
   // Decode the offered commands
   wire [1:0] v;
@@ -279,32 +312,42 @@ module chn_timing_fv #(
   wire [1:0] mrw_at = at(CHN_CMD_MRW) | at(CHN_CMD_OSCSTART);
   wire [1:0] pdent_at = at(CHN_CMD_PDE) | at(CHN_CMD_SRE) | at(CHN_CMD_DSE);
 
-  // Elapsed CK since each event, from the event to phase 0 of this cycle, saturating
-  reg [EW-1:0] s_act[0:NB-1];
-  reg [EW-1:0] s_rd[0:NB-1];
-  reg [EW-1:0] s_wr[0:NB-1];
-  reg [EW-1:0] s_pre[0:NB-1];
-  reg [EW-1:0] s_refpb[0:NB-1];
-  reg [EW-1:0] s_rfm[0:NB-1];
-  reg [EW-1:0] s_rd_bg[0:NBG-1];
-  reg [EW-1:0] s_wr_bg[0:NBG-1];
+  // Elapsed CK since the last event of each kind under each timing set, from the event to
+  // phase 0 of this cycle, saturating. Within one set the last event decides every rule, so
+  // keeping the last one of each set checks every earlier command across swaps.
+  localparam integer NS = (SWAP != 0) ? 2 : 1;
+  reg [EW-1:0] s_act[0:NS*NB-1];
+  reg [EW-1:0] s_rd[0:NS*NB-1];
+  reg [EW-1:0] s_wr[0:NS*NB-1];
+  reg [EW-1:0] s_pre[0:NS*NB-1];
+  reg [EW-1:0] s_refpb[0:NS*NB-1];
+  reg [EW-1:0] s_rfm[0:NS*NB-1];
+  reg [EW-1:0] s_rd_bg[0:NS*NBG-1];
+  reg [EW-1:0] s_wr_bg[0:NS*NBG-1];
+  reg [EW-1:0] s_prea[0:NS-1];
+  reg [EW-1:0] s_refab[0:NS-1];
+  reg [EW-1:0] s_refpb_any[0:NS-1];
+  reg [EW-1:0] s_pde[0:NS-1];
+  reg [EW-1:0] s_pdx[0:NS-1];
+  reg [EW-1:0] s_sre[0:NS-1];
+  reg [EW-1:0] s_srx[0:NS-1];
+  reg [EW-1:0] s_mrw[0:NS-1];
+  reg [EW-1:0] s_mrr[0:NS-1];
+  reg [EW-1:0] s_zqs[0:NS-1];
+  reg [EW-1:0] s_zql[0:NS-1];
+  reg [EW-1:0] s_cas[0:NS-1];
+  reg [EW-1:0] s_fc[0:NS-1];
+  reg [EW-1:0] s_any[0:NS-1];
+  reg [XW-1:0] s_dsx[0:NS-1];
+
+  // The last four ACTs of any set, youngest first, the last ACT and the set of each
   reg [EW-1:0] s_faw[0:3];
+  reg [3:0] k_faw;
   reg [EW-1:0] s_act_any;
-  reg [EW-1:0] s_prea;
-  reg [EW-1:0] s_refab;
-  reg [EW-1:0] s_refpb_any;
-  reg [EW-1:0] s_pde;
-  reg [EW-1:0] s_pdx;
-  reg [EW-1:0] s_sre;
-  reg [EW-1:0] s_srx;
-  reg [EW-1:0] s_mrw;
-  reg [EW-1:0] s_mrr;
-  reg [EW-1:0] s_zqs;
-  reg [EW-1:0] s_zql;
-  reg [EW-1:0] s_cas;
-  reg [EW-1:0] s_fc;
-  reg [EW-1:0] s_any;
-  reg [XW-1:0] s_dsx;
+  reg k_act_any;
+  reg [NB-1:0] k_act;
+  reg swap_fast_q;
+
   reg [NB-1:0] open_q;
   reg [NB-1:0] ap_closed_q;
   reg [2:0] pst_q;
@@ -364,6 +407,7 @@ module chn_timing_fv #(
     for (gq = 0; gq < 2; gq = gq + 1) begin : g_chk
       localparam integer P = gq;
       integer c;
+      integer si;
       always @(posedge clk) begin
         if (rst_n && v[P]) begin
           // Phase and rate, and the second CK of an ACT
@@ -393,88 +437,115 @@ module chn_timing_fv #(
           if (cmd[P] == CHN_CMD_REFAB || cmd[P] == CHN_CMD_SRE)
             a_all_closed : assert (open_q == {NB{1'b0}});
 
-          // Channel-wide minimums after REFAB, PDX, SRX, DSX, MRR, ZQ latch and MRW
-          a_trfcab : assert (el(s_refab, refab_at[0], P) >= t_rfcab);
-          a_txp : assert (el(s_pdx, pdx_at[0], P) >= t_xp);
-          a_txsr : assert (el(s_srx, srx_at[0], P) >= t_xsr);
-          a_tmrr : assert (el(s_mrr, mrr_at[0], P) >= t_mrr);
-          a_tzqlat : assert (el(s_zql, zql_at[0], P) >= t_zqlat);
-          a_txdsm : assert (((P == 1) ? (dsx_at[0] ? 1 : s_dsx + 1) : s_dsx) >= t_xdsm);
-          if (cmd[P] == CHN_CMD_MRW) a_tmrw : assert (el(s_mrw, mrw_at[0], P) >= t_mrw);
-          else a_tmrd : assert (el(s_mrw, mrw_at[0], P) >= t_mrd);
+          // Every rule against the last event of each set
+          for (si = 0; si < NS; si = si + 1) begin
+            // Channel-wide minimums after REFAB, PDX, SRX, DSX, MRR, ZQ latch and MRW
+            assert (el(s_refab[si], refab_at[0] && si == set_q, P) >= pset(si, CHN_TP_TRFCAB));
+            assert (el(s_pdx[si], pdx_at[0] && si == set_q, P) >= pset(si, CHN_TP_TXP));
+            assert (el(s_srx[si], srx_at[0] && si == set_q, P) >= pset(si, CHN_TP_TXSR));
+            assert (el(s_mrr[si], mrr_at[0] && si == set_q, P) >= pset(si, CHN_TP_TMRR));
+            assert (el(s_zql[si], zql_at[0] && si == set_q, P) >= pset(si, CHN_TP_TZQLAT));
+            assert (((P == 1) ? ((dsx_at[0] && si == set_q) ? 1 : s_dsx[si] + 1) : s_dsx[si]) >=
+                    xdsm_of(si));
+            if (cmd[P] == CHN_CMD_MRW)
+              assert (el(s_mrw[si], mrw_at[0] && si == set_q, P) >= pset(si, CHN_TP_TMRW));
+            else assert (el(s_mrw[si], mrw_at[0] && si == set_q, P) >= pset(si, CHN_TP_TMRD));
 
-          // Power-state entry and exit
-          if (cmd[P] == CHN_CMD_PDE || cmd[P] == CHN_CMD_SRE || cmd[P] == CHN_CMD_DSE)
-            a_tcmdpd : assert (el(s_any, v[0], P) >= t_cmdpd);
-          if (cmd[P] == CHN_CMD_PDX) a_tcke : assert (el(s_pde, pde_at[0], P) >= t_cke);
-          if (cmd[P] == CHN_CMD_SRX || (cmd[P] == CHN_CMD_PDE && pst_q == CHN_PST_SR))
-            a_tsr : assert (el(s_sre, sre_at[0], P) >= t_sr);
-          if (cmd[P] == CHN_CMD_SRX) a_tfc : assert (el(s_fc, fc_at[0], P) >= t_fc);
-          if (cmd[P] == CHN_CMD_ZQLATCH) a_tzqcal : assert (el(s_zqs, zqs_at[0], P) >= t_zqcal);
+            // Power-state entry and exit
+            if (cmd[P] == CHN_CMD_PDE || cmd[P] == CHN_CMD_SRE || cmd[P] == CHN_CMD_DSE)
+              assert (el(s_any[si], v[0] && si == set_q, P) >= pset(si, CHN_TP_TCMDPD));
+            if (cmd[P] == CHN_CMD_PDX)
+              assert (el(s_pde[si], pde_at[0] && si == set_q, P) >= pset(si, CHN_TP_TCKE));
+            if (cmd[P] == CHN_CMD_SRX || (cmd[P] == CHN_CMD_PDE && pst_q == CHN_PST_SR))
+              assert (el(s_sre[si], sre_at[0] && si == set_q, P) >= pset(si, CHN_TP_TSR));
+            if (cmd[P] == CHN_CMD_SRX)
+              assert (el(s_fc[si], fc_at[0] && si == set_q, P) >= pset(si, CHN_TP_TFC));
+            if (cmd[P] == CHN_CMD_ZQLATCH)
+              assert (el(s_zqs[si], zqs_at[0] && si == set_q, P) >= pset(si, CHN_TP_TZQCAL));
 
-          // Row commands
+            // Row commands
+            if (cmd[P] == CHN_CMD_ACT) begin
+              assert (el(s_act[si*NB+bank[P]], 1'b0, P) >= pset(si, CHN_TP_TRC));
+              assert (el(s_pre[si*NB+bank[P]], 1'b0, P) >= pset(si, CHN_TP_TRPPB));
+              assert (el(s_prea[si], prea_at[0] && si == set_q, P) >= pset(si, CHN_TP_TRPAB));
+              assert (el(s_refpb[si*NB+bank[P]], 1'b0, P) >= pset(si, CHN_TP_TRFCPB));
+              // Only column commands since the bank's last ACT decide its precharge point. Without
+              // a swap an earlier one holds too, which strengthens the induction.
+              if (ap_closed_q[bank[P]]) begin
+                if (SWAP == 0 || s_rd[si*NB+bank[P]] < s_act[k_act[bank[P]]*NB+bank[P]])
+                  assert (past(el(s_rd[si*NB+bank[P]], 1'b0, P), pset(si, CHN_TP_TRTP)) >=
+                          $signed({2'b00, pset(si, CHN_TP_TRPPB)}));
+                if (SWAP == 0 || s_wr[si*NB+bank[P]] < s_act[k_act[bank[P]]*NB+bank[P]])
+                  assert (past(el(s_wr[si*NB+bank[P]], 1'b0, P), pset(si, CHN_TP_TWRPRE)) >=
+                          $signed({2'b00, pset(si, CHN_TP_TRPPB)}));
+              end
+              for (c = 0; c < NB; c = c + 1) begin
+                if (c != bank[P]) begin
+                  assert (el(s_act[si*NB+c], 1'b0, P) >= pset(si, CHN_TP_TRRD));
+                  assert (el(s_refpb[si*NB+c], P == 1 && refpb_at[0] && bank[0] == c && si == set_q, P) >=
+                          pset(si, CHN_TP_TPBR2ACT));
+                end
+              end
+            end
+            if (cmd[P] == CHN_CMD_PRE) begin
+              assert (el(s_act[si*NB+bank[P]], 1'b0, P) >= pset(si, CHN_TP_TRAS));
+              assert (el(s_rd[si*NB+bank[P]], 1'b0, P) >= pset(si, CHN_TP_TRTP));
+              assert (el(s_wr[si*NB+bank[P]], 1'b0, P) >= pset(si, CHN_TP_TWRPRE));
+            end
+            if (cmd[P] == CHN_CMD_PREA) begin
+              for (c = 0; c < NB; c = c + 1) begin
+                if (open_q[c]) begin
+                  assert (el(s_act[si*NB+c], 1'b0, P) >= pset(si, CHN_TP_TRAS));
+                  assert (el(s_rd[si*NB+c], 1'b0, P) >= pset(si, CHN_TP_TRTP));
+                  assert (el(s_wr[si*NB+c], 1'b0, P) >= pset(si, CHN_TP_TWRPRE));
+                end
+              end
+            end
+            if (cmd[P] == CHN_CMD_REFPB) begin
+              assert (el(s_refpb[si*NB+bank[P]], 1'b0, P) >= pset(si, CHN_TP_TRFCPB));
+              assert (el(s_refpb_any[si], refpb_at[0] && si == set_q, P) >= pset(si, CHN_TP_TPBR2PBR));
+            end
+            if (is_bank_cmd(cmd[P]))
+              assert (el(s_rfm[si*NB+bank[P]], 1'b0, P) >= pset(si, CHN_TP_TRFMPB));
+
+            // Column commands by bank group
+            if (cmd[P] == CHN_CMD_RD || cmd[P] == CHN_CMD_WR) begin
+              assert (el(s_act[si*NB+bank[P]], 1'b0, P) >= pset(si, CHN_TP_TRCD));
+              assert (el(s_cas[si], 1'b0, P) >= pset(si, CHN_TP_TWCKENL));
+              for (c = 0; c < NBG; c = c + 1) begin
+                if (cmd[P] == CHN_CMD_RD) begin
+                  if (c == group[P]) begin
+                    assert (el(s_rd_bg[si*NBG+c], 1'b0, P) >= pset(si, CHN_TP_TCCDL));
+                    assert (el(s_wr_bg[si*NBG+c], 1'b0, P) >= pset(si, CHN_TP_TWTRL));
+                  end else begin
+                    assert (el(s_rd_bg[si*NBG+c], 1'b0, P) >= pset(si, CHN_TP_TCCDS));
+                    assert (el(s_wr_bg[si*NBG+c], 1'b0, P) >= pset(si, CHN_TP_TWTRS));
+                  end
+                end else begin
+                  if (c == group[P]) begin
+                    assert (el(s_wr_bg[si*NBG+c], 1'b0, P) >= pset(si, CHN_TP_TCCDL));
+                  end else begin
+                    assert (el(s_wr_bg[si*NBG+c], 1'b0, P) >= pset(si, CHN_TP_TCCDS));
+                  end
+                  assert (el(s_rd_bg[si*NBG+c], 1'b0, P) >= pset(si, CHN_TP_TRTW));
+                end
+              end
+            end
+          end
+
+          // Four-activate window from the fourth ACT before, and the tRAS of the last one
           if (cmd[P] == CHN_CMD_ACT) begin
-            a_trc : assert (el(s_act[bank[P]], 1'b0, P) >= t_rc);
-            a_trppb : assert (el(s_pre[bank[P]], 1'b0, P) >= t_rppb);
-            a_trpab : assert (el(s_prea, prea_at[0], P) >= t_rpab);
-            a_trfcpb : assert (el(s_refpb[bank[P]], 1'b0, P) >= t_rfcpb);
-            a_tfaw : assert (el(s_faw[3], 1'b0, P) >= t_faw);
-            if (ap_closed_q[bank[P]]) begin
-              a_trtp_ap : assert (past(el(s_rd[bank[P]], 1'b0, P), t_rtp) >= $signed({2'b00, t_rppb}));
-              a_twr_ap : assert (past(el(s_wr[bank[P]], 1'b0, P), t_wrpre) >= $signed({2'b00, t_rppb}));
-              a_tras_ap : assert (past(el(s_act[bank[P]], 1'b0, P), t_ras) >= $signed({2'b00, t_rppb}));
-            end
-            for (c = 0; c < NB; c = c + 1) begin
-              if (c != bank[P]) begin
-                assert (el(s_act[c], 1'b0, P) >= t_rrd);
-                assert (el(s_refpb[c], P == 1 && refpb_at[0] && bank[0] == c, P) >= t_pbr2act);
-              end
-            end
+            a_tfaw : assert (el(s_faw[3], 1'b0, P) >= pset(k_faw[3], CHN_TP_TFAW));
+            if (ap_closed_q[bank[P]])
+              a_tras_ap :
+              assert (past(el(s_act[k_act[bank[P]]*NB+bank[P]], 1'b0, P),
+                           pset(k_act[bank[P]], CHN_TP_TRAS)) >=
+                      $signed({2'b00, pset(k_act[bank[P]], CHN_TP_TRPPB)}));
           end
-          if (cmd[P] == CHN_CMD_PRE) begin
-            a_tras : assert (el(s_act[bank[P]], 1'b0, P) >= t_ras);
-            a_trtp : assert (el(s_rd[bank[P]], 1'b0, P) >= t_rtp);
-            a_twrpre : assert (el(s_wr[bank[P]], 1'b0, P) >= t_wrpre);
-          end
-          if (cmd[P] == CHN_CMD_PREA) begin
-            for (c = 0; c < NB; c = c + 1) begin
-              if (open_q[c]) begin
-                assert (el(s_act[c], 1'b0, P) >= t_ras);
-                assert (el(s_rd[c], 1'b0, P) >= t_rtp);
-                assert (el(s_wr[c], 1'b0, P) >= t_wrpre);
-              end
-            end
-          end
-          if (cmd[P] == CHN_CMD_REFPB) begin
-            a_trfcpb_ref : assert (el(s_refpb[bank[P]], 1'b0, P) >= t_rfcpb);
-            a_tpbr2pbr : assert (el(s_refpb_any, refpb_at[0], P) >= t_pbr2pbr);
-          end
-          if (is_bank_cmd(cmd[P])) a_trfmpb : assert (el(s_rfm[bank[P]], 1'b0, P) >= t_rfmpb);
 
-          // Column commands by bank group
-          if (cmd[P] == CHN_CMD_RD || cmd[P] == CHN_CMD_WR) begin
-            a_trcd : assert (el(s_act[bank[P]], 1'b0, P) >= t_rcd);
-            a_twckenl : assert (el(s_cas, 1'b0, P) >= t_wckenl);
+          // WCK running from its CASWS
+          if (cmd[P] == CHN_CMD_RD || cmd[P] == CHN_CMD_WR)
             a_wck_on : assert (wck_live_q && tm_wck_on);
-            for (c = 0; c < NBG; c = c + 1) begin
-              if (cmd[P] == CHN_CMD_RD) begin
-                if (c == group[P]) begin
-                  assert (el(s_rd_bg[c], 1'b0, P) >= t_ccdl);
-                  assert (el(s_wr_bg[c], 1'b0, P) >= t_wtrl);
-                end else begin
-                  assert (el(s_rd_bg[c], 1'b0, P) >= t_ccds);
-                  assert (el(s_wr_bg[c], 1'b0, P) >= t_wtrs);
-                end
-              end else begin
-                if (c == group[P]) begin
-                  assert (el(s_wr_bg[c], 1'b0, P) >= t_ccdl);
-                end else begin
-                  assert (el(s_wr_bg[c], 1'b0, P) >= t_ccds);
-                end
-                assert (el(s_rd_bg[c], 1'b0, P) >= t_rtw);
-              end
-            end
-          end
 
           // Data-bus slots at the device and at the DFI
           if (rd_at[P] || wr_at[P] || mrr_at[P]) begin
@@ -532,12 +603,16 @@ module chn_timing_fv #(
     else nxt = adv(s, st);
   endfunction
 
-  reg [XW:0] dsx_sum;
-  always @(*) dsx_sum = {1'b0, s_dsx} + {{(XW - 1) {1'b0}}, step};
+  // Counter of set si after this cycle's events, which belong to the active set
+  function automatic [EW-1:0] nxs(input [EW-1:0] s, input [1:0] a, input integer si);
+    nxs = nxt(s, (si == set_q) ? a : 2'b00, step);
+  endfunction
 
+  integer sb;
+  reg [XW:0] dsx_sum;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (b = 0; b < NB; b = b + 1) begin
+      for (b = 0; b < NS * NB; b = b + 1) begin
         s_act[b] <= SAT;
         s_rd[b] <= SAT;
         s_wr[b] <= SAT;
@@ -545,27 +620,33 @@ module chn_timing_fv #(
         s_refpb[b] <= SAT;
         s_rfm[b] <= SAT;
       end
-      for (b = 0; b < NBG; b = b + 1) begin
+      for (b = 0; b < NS * NBG; b = b + 1) begin
         s_rd_bg[b] <= SAT;
         s_wr_bg[b] <= SAT;
       end
+      for (b = 0; b < NS; b = b + 1) begin
+        s_prea[b] <= SAT;
+        s_refab[b] <= SAT;
+        s_refpb_any[b] <= SAT;
+        s_pde[b] <= SAT;
+        s_pdx[b] <= SAT;
+        s_sre[b] <= SAT;
+        s_srx[b] <= SAT;
+        s_mrw[b] <= SAT;
+        s_mrr[b] <= SAT;
+        s_zqs[b] <= SAT;
+        s_zql[b] <= SAT;
+        s_cas[b] <= SAT;
+        s_fc[b] <= SAT;
+        s_any[b] <= SAT;
+        s_dsx[b] <= XSAT;
+      end
       for (b = 0; b < 4; b = b + 1) s_faw[b] <= SAT;
+      k_faw <= 4'b0000;
       s_act_any <= SAT;
-      s_prea <= SAT;
-      s_refab <= SAT;
-      s_refpb_any <= SAT;
-      s_pde <= SAT;
-      s_pdx <= SAT;
-      s_sre <= SAT;
-      s_srx <= SAT;
-      s_mrw <= SAT;
-      s_mrr <= SAT;
-      s_zqs <= SAT;
-      s_zql <= SAT;
-      s_cas <= SAT;
-      s_fc <= SAT;
-      s_any <= SAT;
-      s_dsx <= XSAT;
+      k_act_any <= 1'b0;
+      k_act <= {NB{1'b0}};
+      swap_fast_q <= 1'b0;
       open_q <= {NB{1'b0}};
       ap_closed_q <= {NB{1'b0}};
       pst_q <= CHN_PST_ACTIVE;
@@ -573,17 +654,37 @@ module chn_timing_fv #(
       occ_dev_q <= {HM{1'b0}};
       occ_dfi_q <= {HM{1'b0}};
     end else begin
-      for (b = 0; b < NB; b = b + 1) begin
-        s_act[b] <= nxt(s_act[b], at_bank(CHN_CMD_ACT, b), step);
-        s_rd[b] <= nxt(s_rd[b], at_bank(CHN_CMD_RD, b), step);
-        s_wr[b] <= nxt(s_wr[b], at_bank(CHN_CMD_WR, b), step);
-        s_pre[b] <= nxt(s_pre[b], at_bank(CHN_CMD_PRE, b), step);
-        s_refpb[b] <= nxt(s_refpb[b], at_bank(CHN_CMD_REFPB, b), step);
-        s_rfm[b] <= nxt(s_rfm[b], at_bank(CHN_CMD_RFMPB, b), step);
-      end
-      for (b = 0; b < NBG; b = b + 1) begin
-        s_rd_bg[b] <= nxt(s_rd_bg[b], rd_at & {group[1] == b, group[0] == b}, step);
-        s_wr_bg[b] <= nxt(s_wr_bg[b], wr_at & {group[1] == b, group[0] == b}, step);
+      for (sb = 0; sb < NS; sb = sb + 1) begin
+        for (b = 0; b < NB; b = b + 1) begin
+          s_act[sb*NB+b] <= nxs(s_act[sb*NB+b], at_bank(CHN_CMD_ACT, b), sb);
+          s_rd[sb*NB+b] <= nxs(s_rd[sb*NB+b], at_bank(CHN_CMD_RD, b), sb);
+          s_wr[sb*NB+b] <= nxs(s_wr[sb*NB+b], at_bank(CHN_CMD_WR, b), sb);
+          s_pre[sb*NB+b] <= nxs(s_pre[sb*NB+b], at_bank(CHN_CMD_PRE, b), sb);
+          s_refpb[sb*NB+b] <= nxs(s_refpb[sb*NB+b], at_bank(CHN_CMD_REFPB, b), sb);
+          s_rfm[sb*NB+b] <= nxs(s_rfm[sb*NB+b], at_bank(CHN_CMD_RFMPB, b), sb);
+        end
+        for (b = 0; b < NBG; b = b + 1) begin
+          s_rd_bg[sb*NBG+b] <= nxs(s_rd_bg[sb*NBG+b], rd_at & {group[1] == b, group[0] == b}, sb);
+          s_wr_bg[sb*NBG+b] <= nxs(s_wr_bg[sb*NBG+b], wr_at & {group[1] == b, group[0] == b}, sb);
+        end
+        s_prea[sb] <= nxs(s_prea[sb], prea_at, sb);
+        s_refab[sb] <= nxs(s_refab[sb], refab_at, sb);
+        s_refpb_any[sb] <= nxs(s_refpb_any[sb], refpb_at, sb);
+        s_pde[sb] <= nxs(s_pde[sb], pde_at, sb);
+        s_pdx[sb] <= nxs(s_pdx[sb], pdx_at, sb);
+        s_sre[sb] <= nxs(s_sre[sb], sre_at, sb);
+        s_srx[sb] <= nxs(s_srx[sb], srx_at, sb);
+        s_mrw[sb] <= nxs(s_mrw[sb], mrw_at, sb);
+        s_mrr[sb] <= nxs(s_mrr[sb], mrr_at, sb);
+        s_zqs[sb] <= nxs(s_zqs[sb], zqs_at, sb);
+        s_zql[sb] <= nxs(s_zql[sb], zql_at, sb);
+        s_cas[sb] <= nxs(s_cas[sb], cas_at, sb);
+        s_fc[sb] <= nxs(s_fc[sb], fc_at, sb);
+        s_any[sb] <= nxs(s_any[sb], v, sb);
+        dsx_sum = {1'b0, s_dsx[sb]} + {{(XW - 1) {1'b0}}, step};
+        if (dsx_at[1] && sb == set_q) s_dsx[sb] <= 1;
+        else if (dsx_at[0] && sb == set_q) s_dsx[sb] <= {{(XW - 2) {1'b0}}, step};
+        else s_dsx[sb] <= dsx_sum[XW] ? XSAT : dsx_sum[XW-1:0];
       end
       // Keep the ages of the last four ACTs, youngest first
       if (|act_at) begin
@@ -591,27 +692,14 @@ module chn_timing_fv #(
         s_faw[1] <= adv(s_faw[0], step);
         s_faw[2] <= adv(s_faw[1], step);
         s_faw[3] <= adv(s_faw[2], step);
+        k_faw <= {k_faw[2:0], set_q};
       end else begin
         for (b = 0; b < 4; b = b + 1) s_faw[b] <= adv(s_faw[b], step);
       end
       s_act_any <= nxt(s_act_any, act_at, step);
-      s_prea <= nxt(s_prea, prea_at, step);
-      s_refab <= nxt(s_refab, refab_at, step);
-      s_refpb_any <= nxt(s_refpb_any, refpb_at, step);
-      s_pde <= nxt(s_pde, pde_at, step);
-      s_pdx <= nxt(s_pdx, pdx_at, step);
-      s_sre <= nxt(s_sre, sre_at, step);
-      s_srx <= nxt(s_srx, srx_at, step);
-      s_mrw <= nxt(s_mrw, mrw_at, step);
-      s_mrr <= nxt(s_mrr, mrr_at, step);
-      s_zqs <= nxt(s_zqs, zqs_at, step);
-      s_zql <= nxt(s_zql, zql_at, step);
-      s_cas <= nxt(s_cas, cas_at, step);
-      s_fc <= nxt(s_fc, fc_at, step);
-      s_any <= nxt(s_any, v, step);
-      if (dsx_at[1]) s_dsx <= 1;
-      else if (dsx_at[0]) s_dsx <= {{(XW - 2) {1'b0}}, step};
-      else s_dsx <= dsx_sum[XW] ? XSAT : dsx_sum[XW-1:0];
+      if (|act_at) k_act_any <= set_q;
+      if (sw_swap) swap_fast_q <= (cur_rate == CHN_RATE_6400);
+      for (b = 0; b < NB; b = b + 1) if (|at_bank(CHN_CMD_ACT, b)) k_act[b] <= set_q;
       open_q <= open_d;
       ap_closed_q <= ap_closed_d;
       pst_q <= pst_d;
@@ -622,15 +710,30 @@ module chn_timing_fv #(
     end
   end
 
+  // The sequencer swaps with no command in the cycle, every bank closed, WCK stopped and no data
+  // transfer booked, since the device has been through self-refresh and a ZQ latch before it
+  always @(*) begin
+    if (rst_n && sw_swap) begin
+      assume (v == 2'b00);
+      assume (banks_closed);
+      assume (!tm_wck_on);
+      assume (occ_dev_q == {HM{1'b0}} && occ_dfi_q == {HM{1'b0}});
+    end
+  end
+
   // Induction invariants: the engine's remaining time of every counter covers each rule that
-  // loads it, counted from the checker's own elapsed time, and the engine's state matches
-  // the checker's reference state
+  // loads it, counted from the harness's own elapsed time of each set, and the engine's state
+  // matches the harness's reference state
   function automatic covers(input [WL_W-1:0] remain, input [XW-1:0] e, input [XW-1:0] t);
     covers = ({1'b0, remain} + {{(WL_W - XW + 1) {1'b0}}, e}) >= {{(WL_W - XW + 1) {1'b0}}, t};
   endfunction
 
   function automatic [XW-1:0] x(input [EW-1:0] e);
     x = {{(XW - EW) {1'b0}}, e};
+  endfunction
+
+  function automatic [XW-1:0] xp(input s, input integer idx);
+    xp = x(pset(s, idx));
   endfunction
 
   wire [1:0] faw_ptr = dut.u_glob.faw_ptr;
@@ -643,47 +746,57 @@ module chn_timing_fv #(
   end
 
   integer j;
+  integer n;
   always @(posedge clk) begin
     if (rst_n && !init_q) begin
-      i_odd : assert (dut.odd_q == odd_q && (!odd_q || cur_rate == CHN_RATE_1600));
+      i_odd : assert (dut.odd_q == odd_q && (!odd_q || rate_q == CHN_RATE_1600));
       i_act_age : assert (s_act_any != 0);
-      i_rate : assert (dut.u_ready.rate_q == cur_rate || !run_q);
+      i_rate : assert (dut.u_ready.rate_q == rate_q || !run_q);
+      i_rate_reset :
+      assert (run_q || (dut.rate_6400_q && dut.two_ck_q && !dut.rate_1600_q &&
+                        dut.u_ready.rate_q == CHN_RATE_6400));
       i_rate_decode :
-      assert (!run_q || (dut.rate_6400_q == (cur_rate == CHN_RATE_6400) &&
-                         dut.rate_1600_q == (cur_rate == CHN_RATE_1600)));
-      i_set : assert (!dut.active_set);
+      assert (!run_q || (dut.rate_6400_q == (rate_q == CHN_RATE_6400) &&
+                         dut.two_ck_q == (rate_q == CHN_RATE_6400 && !swap_q) &&
+                         dut.rate_1600_q == (rate_q == CHN_RATE_1600)));
+      i_set :
+      assert (dut.active_set == set_q &&
+              (SWAP != 0 || (!set_q && !swap_q && k_act == 0 && k_faw == 0 && !k_act_any)));
       i_pst : assert (dut.pst_q == pst_q);
       i_spill : assert (dut.spill_q == (s_act_any == 1));
       i_lost : assert (!dut.bus_lost_q);
+      i_closed : assert (banks_closed == ~|(dut.u_banks.bank_closing | open_q));
       i_ap_closed : assert ((ap_closed_q & open_q) == 0);
       i_wck : assert (tm_wck_on == dut.wck_on_q && (!tm_wck_on || wck_live_q));
       i_dev_map : assert ((occ_dev_q & ~dut.u_bus.busy_q[HM-1:0]) == 0);
       i_dfi_map : assert ((occ_dfi_q & ~dut.u_dfi_bus.busy_q[HM-1:0]) == 0);
-
-      i_any_rfcab : assert (covers(dut.u_glob.u_any.remain_q, x(s_refab), x(t_rfcab)));
-      i_any_mrr : assert (covers(dut.u_glob.u_any.remain_q, x(s_mrr), x(t_mrr)));
-      i_any_zqlat : assert (covers(dut.u_glob.u_any.remain_q, x(s_zql), x(t_zqlat)));
-      i_any_xp : assert (covers(dut.u_glob.u_any.remain_q, x(s_pdx), x(t_xp)));
-      i_any_xsr : assert (covers(dut.u_glob.u_any.remain_q, x(s_srx), x(t_xsr)));
-      i_any_xdsm : assert (covers(dut.u_glob.u_any.remain_q, s_dsx, t_xdsm));
-      i_mrd : assert (covers(dut.u_glob.u_mrd.remain_q, x(s_mrw), x(t_mrd)));
-      i_mrw : assert (covers(dut.u_glob.u_mrw.remain_q, x(s_mrw), x(t_mrw)));
-      i_zq : assert (covers(dut.u_glob.u_zq.remain_q, x(s_zqs), x(t_zqcal)));
-      i_cke : assert (covers(dut.u_glob.u_cke.remain_q, x(s_pde), x(t_cke)));
-      i_sr : assert (covers(dut.u_glob.u_sr.remain_q, x(s_sre), x(t_sr)));
-      i_fc : assert (covers(dut.u_glob.u_fc.remain_q, x(s_fc), x(t_fc)));
-      i_cmdpd : assert (covers(dut.u_glob.u_cmdpd.remain_q, x(s_any), x(t_cmdpd)));
-      i_rrd : assert (covers(dut.u_glob.u_rrd.remain_q, x(s_act_any), x(t_rrd)));
-      i_pbr : assert (covers(dut.u_glob.u_pbr.remain_q, x(s_refpb_any), x(t_pbr2pbr)));
-      i_wckenl : assert (covers(dut.u_glob.u_wck.remain_q, x(s_cas), x(t_wckenl)));
       for (j = 0; j < 4; j = j + 1) begin
-        assert (covers(faw_remain[(faw_ptr-1-j)&3], x(s_faw[j]), x(t_faw)));
+        assert (covers(faw_remain[(faw_ptr-1-j)&3], x(s_faw[j]), xp(k_faw[j], CHN_TP_TFAW)));
         if (j < 3) assert (s_faw[j] <= s_faw[j+1]);
       end
-      i_faw_young : assert (s_faw[0] == s_act_any);
-      for (j = 0; j < NB; j = j + 1) begin
-        assert (s_act_any <= s_act[j]);
-        assert (s_refpb_any <= s_refpb[j]);
+      i_faw_young : assert (s_faw[0] == s_act_any && k_faw[0] == k_act_any);
+
+      for (n = 0; n < NS; n = n + 1) begin
+        assert (covers(dut.u_glob.u_any.remain_q, x(s_refab[n]), xp(n, CHN_TP_TRFCAB)));
+        assert (covers(dut.u_glob.u_any.remain_q, x(s_mrr[n]), xp(n, CHN_TP_TMRR)));
+        assert (covers(dut.u_glob.u_any.remain_q, x(s_zql[n]), xp(n, CHN_TP_TZQLAT)));
+        assert (covers(dut.u_glob.u_any.remain_q, x(s_pdx[n]), xp(n, CHN_TP_TXP)));
+        assert (covers(dut.u_glob.u_any.remain_q, x(s_srx[n]), xp(n, CHN_TP_TXSR)));
+        assert (covers(dut.u_glob.u_any.remain_q, s_dsx[n], xdsm_of(n)));
+        assert (covers(dut.u_glob.u_mrd.remain_q, x(s_mrw[n]), xp(n, CHN_TP_TMRD)));
+        assert (covers(dut.u_glob.u_mrw.remain_q, x(s_mrw[n]), xp(n, CHN_TP_TMRW)));
+        assert (covers(dut.u_glob.u_zq.remain_q, x(s_zqs[n]), xp(n, CHN_TP_TZQCAL)));
+        assert (covers(dut.u_glob.u_cke.remain_q, x(s_pde[n]), xp(n, CHN_TP_TCKE)));
+        assert (covers(dut.u_glob.u_sr.remain_q, x(s_sre[n]), xp(n, CHN_TP_TSR)));
+        assert (covers(dut.u_glob.u_fc.remain_q, x(s_fc[n]), xp(n, CHN_TP_TFC)));
+        assert (covers(dut.u_glob.u_cmdpd.remain_q, x(s_any[n]), xp(n, CHN_TP_TCMDPD)));
+        assert (covers(dut.u_glob.u_pbr.remain_q, x(s_refpb_any[n]), xp(n, CHN_TP_TPBR2PBR)));
+        assert (covers(dut.u_glob.u_wck.remain_q, x(s_cas[n]), xp(n, CHN_TP_TWCKENL)));
+        for (j = 0; j < NB; j = j + 1) begin
+          assert (covers(dut.u_glob.u_rrd.remain_q, x(s_act[n*NB+j]), xp(n, CHN_TP_TRRD)));
+          assert (s_act_any <= s_act[n*NB+j]);
+          assert (s_refpb_any[n] <= s_refpb[n*NB+j]);
+        end
       end
     end
   end
@@ -692,72 +805,139 @@ module chn_timing_fv #(
     genvar gb;
     for (gb = 0; gb < NB; gb = gb + 1) begin : g_inv_bank
       integer o;
+      integer m;
+      wire [EW-1:0] last_act = s_act[k_act[gb]*NB+gb];
       always @(posedge clk) begin
         if (rst_n && !init_q) begin
           i_open : assert (dut.u_banks.g_bank[gb].u_bank.bank_open == open_q[gb]);
-          i_open_rfm : assert (!open_q[gb] || s_rfm[gb] >= t_rfmpb);
           i_closing : assert (!dut.u_banks.g_bank[gb].u_bank.bank_closing || !open_q[gb]);
-          i_act_rc : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_act.remain_q, x(s_act[gb]), x(t_rc)));
-          for (o = 0; o < NB; o = o + 1) begin
-            if (o != gb) assert (covers(dut.u_banks.g_bank[gb].u_bank.u_act.remain_q, x(s_refpb[o]), x(t_pbr2act)));
+          // A bank is open only in the set it was opened in, and its last ACT is the youngest
+          i_act_set :
+          assert (k_act[gb] == set_q || !(open_q[gb] || dut.u_banks.g_bank[gb].u_bank.bank_closing));
+          for (m = 0; m < NS; m = m + 1) begin
+            assert (last_act <= s_act[m*NB+gb]);
+            // Column commands since the last ACT belong to its set
+            assert (m == k_act[gb] || (s_rd[m*NB+gb] >= last_act && s_wr[m*NB+gb] >= last_act));
+            assert (!open_q[gb] || s_rfm[m*NB+gb] >= pset(m, CHN_TP_TRFMPB));
+            assert (covers(dut.u_banks.g_bank[gb].u_bank.u_act.remain_q, x(s_act[m*NB+gb]), xp(m, CHN_TP_TRC)));
+            for (o = 0; o < NB; o = o + 1) begin
+              if (o != gb)
+                assert (covers(dut.u_banks.g_bank[gb].u_bank.u_act.remain_q, x(s_refpb[m*NB+o]), xp(m, CHN_TP_TPBR2ACT)));
+            end
+            assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_pre[m*NB+gb]), xp(m, CHN_TP_TRPPB)));
+            assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_prea[m]), xp(m, CHN_TP_TRPAB)));
+            if (ap_closed_q[gb] && !dut.u_banks.g_bank[gb].u_bank.bank_closing) begin
+              if (SWAP == 0 || s_rd[m*NB+gb] < last_act)
+                assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_rd[m*NB+gb]),
+                               xp(m, CHN_TP_TRTP) + xp(m, CHN_TP_TRPPB)));
+              if (SWAP == 0 || s_wr[m*NB+gb] < last_act)
+                assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_wr[m*NB+gb]),
+                               xp(m, CHN_TP_TWRPRE) + xp(m, CHN_TP_TRPPB)));
+            end
+            assert (covers(dut.u_banks.g_bank[gb].u_bank.u_busy.remain_q, x(s_rfm[m*NB+gb]), xp(m, CHN_TP_TRFMPB)));
+            assert (covers(dut.u_banks.g_bank[gb].u_bank.u_busy.remain_q, x(s_refpb[m*NB+gb]), xp(m, CHN_TP_TRFCPB)));
+            assert (covers(dut.u_banks.g_bank[gb].u_bank.u_rcd.remain_q, x(s_act[m*NB+gb]), xp(m, CHN_TP_TRCD)));
+            assert (covers(dut.u_banks.g_bank[gb].u_bank.u_pre.remain_q, x(s_act[m*NB+gb]), xp(m, CHN_TP_TRAS)));
+            assert (covers(dut.u_banks.g_bank[gb].u_bank.u_pre.remain_q, x(s_rd[m*NB+gb]), xp(m, CHN_TP_TRTP)));
+            assert (covers(dut.u_banks.g_bank[gb].u_bank.u_pre.remain_q, x(s_wr[m*NB+gb]), xp(m, CHN_TP_TWRPRE)));
           end
-          i_prech_pb : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_pre[gb]), x(t_rppb)));
-          i_prech_ab : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_prea), x(t_rpab)));
-          if (ap_closed_q[gb] && !dut.u_banks.g_bank[gb].u_bank.bank_closing) begin
-            i_prech_rtp : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_rd[gb]), x(t_rtp) + x(t_rppb)));
-            i_prech_wr : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_wr[gb]), x(t_wrpre) + x(t_rppb)));
-            i_prech_ras : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(s_act[gb]), x(t_ras) + x(t_rppb)));
-          end
-          i_busy_rfm : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_busy.remain_q, x(s_rfm[gb]), x(t_rfmpb)));
-          i_busy_rfc : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_busy.remain_q, x(s_refpb[gb]), x(t_rfcpb)));
-          i_rcd : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_rcd.remain_q, x(s_act[gb]), x(t_rcd)));
-          i_pre_ras : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_pre.remain_q, x(s_act[gb]), x(t_ras)));
-          i_pre_rtp : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_pre.remain_q, x(s_rd[gb]), x(t_rtp)));
-          i_pre_wr : assert (covers(dut.u_banks.g_bank[gb].u_bank.u_pre.remain_q, x(s_wr[gb]), x(t_wrpre)));
+          if (ap_closed_q[gb] && !dut.u_banks.g_bank[gb].u_bank.bank_closing)
+            i_prech_ras :
+            assert (covers(dut.u_banks.g_bank[gb].u_bank.u_prech.remain_q, x(last_act),
+                           xp(k_act[gb], CHN_TP_TRAS) + xp(k_act[gb], CHN_TP_TRPPB)));
         end
       end
     end
     for (gb = 0; gb < NBG; gb = gb + 1) begin : g_inv_bg
       integer o;
+      integer m;
       always @(posedge clk) begin
         if (rst_n && !init_q) begin
-          for (o = 0; o < NBG; o = o + 1) begin
-            if (o == gb) begin
-              assert (covers(dut.u_banks.g_bg[gb].u_rdbg.remain_q, x(s_rd_bg[o]), x(t_ccdl)));
-              assert (covers(dut.u_banks.g_bg[gb].u_rdbg.remain_q, x(s_wr_bg[o]), x(t_wtrl)));
-              assert (covers(dut.u_banks.g_bg[gb].u_wrbg.remain_q, x(s_wr_bg[o]), x(t_ccdl)));
-            end else begin
-              assert (covers(dut.u_banks.g_bg[gb].u_rdbg.remain_q, x(s_rd_bg[o]), x(t_ccds)));
-              assert (covers(dut.u_banks.g_bg[gb].u_rdbg.remain_q, x(s_wr_bg[o]), x(t_wtrs)));
-              assert (covers(dut.u_banks.g_bg[gb].u_wrbg.remain_q, x(s_wr_bg[o]), x(t_ccds)));
+          for (m = 0; m < NS; m = m + 1) begin
+            for (o = 0; o < NBG; o = o + 1) begin
+              if (o == gb) begin
+                assert (covers(dut.u_banks.g_bg[gb].u_rdbg.remain_q, x(s_rd_bg[m*NBG+o]), xp(m, CHN_TP_TCCDL)));
+                assert (covers(dut.u_banks.g_bg[gb].u_rdbg.remain_q, x(s_wr_bg[m*NBG+o]), xp(m, CHN_TP_TWTRL)));
+                assert (covers(dut.u_banks.g_bg[gb].u_wrbg.remain_q, x(s_wr_bg[m*NBG+o]), xp(m, CHN_TP_TCCDL)));
+              end else begin
+                assert (covers(dut.u_banks.g_bg[gb].u_rdbg.remain_q, x(s_rd_bg[m*NBG+o]), xp(m, CHN_TP_TCCDS)));
+                assert (covers(dut.u_banks.g_bg[gb].u_rdbg.remain_q, x(s_wr_bg[m*NBG+o]), xp(m, CHN_TP_TWTRS)));
+                assert (covers(dut.u_banks.g_bg[gb].u_wrbg.remain_q, x(s_wr_bg[m*NBG+o]), xp(m, CHN_TP_TCCDS)));
+              end
+              assert (covers(dut.u_banks.g_bg[gb].u_wrbg.remain_q, x(s_rd_bg[m*NBG+o]), xp(m, CHN_TP_TRTW)));
             end
-            assert (covers(dut.u_banks.g_bg[gb].u_wrbg.remain_q, x(s_rd_bg[o]), x(t_rtw)));
           end
         end
       end
     end
   endgenerate
 
-  // Reach commands at exactly their minimum distance, at each rate
-  always @(posedge clk) begin
-    if (rst_n) begin
-      c_rd_at_trcd : cover (v[0] && cmd[0] == CHN_CMD_RD && t_rcd > 2 && s_act[bank[0]] == t_rcd);
-      c_act_at_trp :
-      cover (v[0] && cmd[0] == CHN_CMD_ACT && t_rppb > 2 &&
-             s_pre[bank[0]] == t_rppb && s_act[bank[0]] != SAT);
-      c_srx_at_tsr : cover (v[0] && cmd[0] == CHN_CMD_SRX && t_sr > 2 && s_sre == t_sr);
-      c_rd_1600 : cover (v[0] && cmd[0] == CHN_CMD_RD && cur_rate == CHN_RATE_1600 && t_rcd > 1);
-      c_act_phase1 : cover (v[1] && cmd[1] == CHN_CMD_ACT && cur_rate == CHN_RATE_6400);
-      c_rd_after_wr_slot :
-      cover (v[0] && cmd[0] == CHN_CMD_RD && occ_dev_q != 0 && l_rl > l_wl + 2);
-      c_cmd_after_dsx : cover (v[0] && pst_q == CHN_PST_SR && s_dsx == t_xdsm && t_xdsm != 0);
-      c_rd_other_group_at_tccds :
-      cover (v[0] && cmd[0] == CHN_CMD_RD && NBG > 1 && t_ccds > 1 && t_ccds < t_ccdl &&
-             s_rd_bg[group[0]^1] == t_ccds);
-      c_rd_other_group_at_twtrs :
-      cover (v[0] && cmd[0] == CHN_CMD_RD && NBG > 1 && t_wtrs > 1 && t_wtrs < t_wtrl &&
-             s_wr_bg[group[0]^1] == t_wtrs);
+  // Reach commands at exactly their minimum distance, at each rate; the swap cover run reaches
+  // only the covers of one bank group and of a swap
+  generate
+    if (SWAP == 0) begin : g_cover_rates
+      always @(posedge clk) begin
+        if (rst_n) begin
+          c_rd_at_trcd :
+          cover (v[0] && cmd[0] == CHN_CMD_RD && t_rcd > 2 && s_act[set_q*NB+bank[0]] == t_rcd);
+          c_act_at_trp :
+          cover (v[0] && cmd[0] == CHN_CMD_ACT && t_rppb > 2 &&
+             s_pre[set_q*NB+bank[0]] == t_rppb && s_act[set_q*NB+bank[0]] != SAT);
+          c_srx_at_tsr : cover (v[0] && cmd[0] == CHN_CMD_SRX && t_sr > 2 && s_sre[set_q] == t_sr);
+          c_rd_1600 :
+          cover (v[0] && cmd[0] == CHN_CMD_RD && cur_rate == CHN_RATE_1600 && t_rcd > 1);
+          c_act_phase1 : cover (v[1] && cmd[1] == CHN_CMD_ACT && cur_rate == CHN_RATE_6400);
+          c_rd_after_wr_slot :
+          cover (v[0] && cmd[0] == CHN_CMD_RD && occ_dev_q != 0 && l_rl > l_wl + 2);
+          c_cmd_after_dsx :
+          cover (v[0] && pst_q == CHN_PST_SR && s_dsx[set_q] == t_xdsm && t_xdsm != 0);
+        end
+      end
     end
-  end
+
+    if (NBG > 1) begin : g_cover_groups
+      always @(posedge clk) begin
+        if (rst_n) begin
+          c_rd_other_group_at_tccds :
+          cover (v[0] && cmd[0] == CHN_CMD_RD && t_ccds > 1 && t_ccds < t_ccdl &&
+                 s_rd_bg[set_q*NBG+(group[0]^1)] == t_ccds);
+          c_rd_other_group_at_twtrs :
+          cover (v[0] && cmd[0] == CHN_CMD_RD && t_wtrs > 1 && t_wtrs < t_wtrl &&
+                 s_wr_bg[set_q*NBG+(group[0]^1)] == t_wtrs);
+        end
+      end
+    end else begin : g_cover_group
+      always @(posedge clk) begin
+        if (rst_n) begin
+          c_rd_same_group_at_tccdl :
+          cover (v[0] && cmd[0] == CHN_CMD_RD && t_ccdl > t_ccds + 1 &&
+                 s_rd[set_q*NB+(bank[0]^1)] == t_ccdl && s_rd_bg[set_q*NBG] == t_ccdl);
+          c_rd_same_group_at_twtrl :
+          cover (v[0] && cmd[0] == CHN_CMD_RD && t_wtrl > t_wtrs + 1 &&
+                 s_wr[set_q*NB+(bank[0]^1)] == t_wtrl && s_wr_bg[set_q*NBG] == t_wtrl);
+          c_act_same_group_at_trrd :
+          cover (v[0] && cmd[0] == CHN_CMD_ACT && t_rrd > 2 && s_act[set_q*NB+(bank[0]^1)] == t_rrd);
+        end
+      end
+    end
+
+    // An ACT at exactly tRC of the old set after a swap from 6400, so the old counter decides it
+    if (SWAP != 0) begin : g_cover_swap
+      always @(posedge clk) begin
+        if (rst_n) begin
+          c_act_at_trc_after_swap :
+          cover (swap_fast_q && v[0] && cmd[0] == CHN_CMD_ACT && s_act[(!set_q)*NB+bank[0]] == pset(
+              !set_q, CHN_TP_TRC
+          ) && pset(
+              !set_q, CHN_TP_TRC
+          ) > 6 && pset(
+              !set_q, CHN_TP_TRC
+          ) > pset(
+              set_q, CHN_TP_TRC
+          ) && cur_rate != CHN_RATE_6400);
+        end
+      end
+    end
+  endgenerate
 
 endmodule
