@@ -2848,55 +2848,100 @@ precharge becomes legal. The harness issues any command on either phase, as
 long as the engine declares it ready and the pair follows the same-cycle rules
 under `Phases and rates`_.
 
+Across a swap, a rule counts from the earlier command with the parameters of
+the timing set that was active when that command issued. The CK between the
+two commands are counted at the old rate up to and including the cycle of the
+swap, and at the new rate from the cycle after it. The timing engine decodes
+the rate one cycle late, so it counts the cycle after a swap from 6400 MT/s
+as one CK, never as two. A counter still running at the swap would otherwise
+expire one CK early.
+
 The proofs are unbounded, by k-induction. The induction is strengthened with
 invariants that relate every counter of the engine to the harness's own
 elapsed-time counters: a counter's remaining time plus the time since each
-event that loads it is at least that event's parameter. Further invariants
-equate the engine's bank, power and WCK state with the harness's reference
-state and require the engine's data-bus maps to hold every slot the harness
-has seen booked.
+event that loads it is at least that event's parameter. The harness keeps the
+last event of each kind under each of the two timing sets, because within one
+set the last event decides every rule. Further invariants equate the engine's
+bank, power, rate and WCK state with the harness's reference state and
+require the engine's data-bus maps to hold every slot the harness has seen
+booked.
 
 .. list-table::
    :header-rows: 1
 
    * - Proof
-     - Banks
+     - Bank addresses
      - Rate
+     - Swaps
      - Method
    * - ``timing_6400``
-     - 2
+     - 0 and 4
      - 6400 MT/s
+     - none
      - k-induction, 3 steps
    * - ``timing_3200``
-     - 2
+     - 0 and 4
      - 3200 MT/s
+     - none
      - k-induction, 3 steps
    * - ``timing_1600``
-     - 2
+     - 0 and 4
      - 1600 MT/s
+     - none
      - k-induction, 4 steps
+   * - ``timing_same_group``
+     - 0 and 1
+     - 6400 MT/s
+     - none
+     - k-induction, 3 steps
+   * - ``timing_swap``
+     - 0 and 4
+     - any, changed at each swap
+     - any number
+     - k-induction, 3 steps
+   * - ``timing_swap_group``
+     - 0 and 1
+     - any, changed at each swap
+     - any number
+     - k-induction, 3 steps
 
-The two banks sit at bank addresses 0 and 4, which lie in different bank
-groups. Each proof therefore checks tCCD_L and tWTR_L between column commands
-to one bank group, and tCCD_S and tWTR_S between column commands to different
-bank groups. The timing engine takes the bank-address step between its banks
-as a parameter (``BANK_STEP``), which is 1 in both shipped builds and 4 in
-these proofs. The engine, the harness and the bound checker each take the bank
-group of a command from its bank address. Two banks of one bank group do not
-occur in these proofs, and the bound checker checks that case in the simulator
-at 16 banks. The cover run reaches a RD at exactly tCCD_S after a RD, and at
-exactly tWTR_S after a WR, of the other bank group. Every proof holds these
-settings:
+Bank addresses 0 and 4 lie in different bank groups, so those proofs check
+tCCD_L and tWTR_L between column commands to one bank and tCCD_S and tWTR_S
+between the two banks. Bank addresses 0 and 1 lie in one bank group, so
+``timing_same_group`` and ``timing_swap_group`` check tCCD_L and tWTR_L
+between the two banks, and tRRD between ACTs to two banks of one bank group.
+The timing engine takes the bank-address step between its banks as a
+parameter (``BANK_STEP``), which is 1 in both shipped builds. The engine, the harness and the bound checker each
+take the bank group of a command from its bank address. The cover runs reach
+a RD at exactly tCCD_S after a RD, and at exactly tWTR_S after a WR, of the
+other bank group, the same at tCCD_L and tWTR_L between the two banks of one
+bank group, an ACT at exactly tRRD after an ACT to the other bank of its bank
+group, and an ACT after a swap from 6400 MT/s at exactly tRC of the old set,
+which is longer than that of the new one.
+
+Every proof holds these settings:
 
 - Each timing parameter lies in 0 to 15 CK, RL, WL, PHYRDEN and PHYWRDATA in
   0 to 15 CK, tXDSM in 0 to 3 units of 16 CK and PWR_WCK_IDLE in 0 to 7
-  cycles. Both timing sets are arbitrary constants within these ranges.
-- The rate is fixed after reset and the timing sets are neither written nor
-  swapped. Rules that span a switch are checked by the device model in the
-  simulator, and the bound checker starts a new history at each rate change
-  or set swap.
+  cycles. Both timing sets are arbitrary constants within these ranges, and
+  neither is written.
+- Without swaps the rate is fixed after reset.
+- In ``timing_swap`` and ``timing_swap_group`` the harness swaps in any
+  cycle that meets the sequencer's conditions, and the rate changes in
+  exactly the cycle after each swap, to either other rate. The conditions
+  follow from `Frequency switch`_: no command issues in the cycle of the swap,
+  every bank is closed (``banks_closed``), WCK is stopped and no data slot is
+  booked at the device or at the DFI. The bound timing checker asserts each
+  of them in every test, and also that a swap changes the rate unless no
+  command has issued since reset, as at the swap of initialization.
 - The timing engine runs on the free clock, so clock gating has no part in
   this proof.
+
+The swaps alternate between the two constant sets, so the swap proofs do not
+cover a set that is loaded into a slot again while a counter of the slot's
+earlier contents still runs. A whole switch lies between two swaps, and in
+the simulator the bound checker takes each parameter from the set that was
+in force at its event.
 
 Queue swap
 ~~~~~~~~~~
@@ -2926,10 +2971,15 @@ strengthened with invariants that are proved along with the properties:
 
 Every scheduler and port setting is an arbitrary value, fixed after reset.
 The harness offers a reorder slot again only once its read has issued, and
-the watched write's line likewise. The clock gates are held open, so gating
-has no part in this proof. The cover run, at fixed small settings, reaches an
+the watched write's line likewise. The clock gates work as built. The proof
+reads the latch gate of the RTL, and each register behind a gate is read as a
+register of the free clock that loads at an edge only if the gate's enable
+was high before it, which is what the latch gate does at the rising edge. The
+power manager's two enables (``sched_clk_en`` and ``shadow_clk_en``) take any
+value in every cycle. The cover run, at fixed small settings, reaches an
 issue of each watched request from the new active copy after a swap, 6 cycles
-from reset.
+from reset, also after cycles in which the scheduler's gate and the shadow
+copy's gate were closed.
 
 The bound checker states the same properties for every reorder slot and every
 line at once. Several writes to one line may be outstanding in the simulator,
@@ -3050,4 +3100,7 @@ of ``dv/checkers/``.
      - ``regulator_formal_chk`` and every top-level test
 
 The timing unit test does not bind the timing checker, because it issues
-illegal commands on purpose.
+illegal commands on purpose. Across a swap the timing checker keeps its
+history. It checks each rule against the last command of each kind under the
+timing set in force and under the set before it, with the parameters of the
+set in force at that command, so a command two sets back is not checked.
