@@ -393,6 +393,8 @@ module chn_timing #(
       .hit_mrw(hit_mrw),
       .hit_any(hit_any),
       .hit_fc(hit_fc),
+      .swap(sw_swap),
+      .swap_cmdpd({1'b0, active_set ? tset0[CHN_TP_TCMDPD] : tset1[CHN_TP_TCMDPD]}),
       .any_rdy(any_rdy),
       .mrd_rdy(mrd_rdy),
       .mrw_rdy(mrw_rdy),

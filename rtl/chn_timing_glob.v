@@ -26,6 +26,8 @@ module chn_timing_glob #(
     hit_mrw,
     hit_any,
     hit_fc,
+    swap,
+    swap_cmdpd,
     any_rdy,
     mrd_rdy,
     mrw_rdy,
@@ -65,6 +67,8 @@ module chn_timing_glob #(
   input wire [1:0] hit_mrw;
   input wire [1:0] hit_any;
   input wire [1:0] hit_fc;
+  input wire swap;
+  input wire [W-1:0] swap_cmdpd;
   output wire [1:0] any_rdy;
   output wire [1:0] mrd_rdy;
   output wire [1:0] mrw_rdy;
@@ -254,19 +258,24 @@ module chn_timing_glob #(
       .rdy_next(fc_rdy)
   );
 
+  // The SRX and ZQLATCH of a switch are timed with the old set at the old rate, although the
+  // device already runs at the new one, so the swap restarts tCMDPD with the new set
+  wire [1:0] swap_cmdpd_le0 = {1'b0, swap_cmdpd == {W{1'b0}}};
+  wire [1:0] swap_cmdpd_le1 = {1'b0, swap_cmdpd <= {{(W - 1) {1'b0}}, 1'b1}};
+
   chn_timing_cnt #(
-      .NSRC(1),
+      .NSRC(2),
       .W(W)
   ) u_cmdpd (
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
-      .src_val0(val0[CHN_TP_TCMDPD*W+:W]),
-      .src_val1(val1[CHN_TP_TCMDPD*W+:W]),
-      .src_le0(le0[2*CHN_TP_TCMDPD+:2]),
-      .src_le1(le1[2*CHN_TP_TCMDPD+:2]),
-      .src_hit0(hit_any[0] & ~hit_any[1]),
-      .src_hit1(hit_any[1]),
+      .src_val0({swap_cmdpd, val0[CHN_TP_TCMDPD*W+:W]}),
+      .src_val1({swap_cmdpd, val1[CHN_TP_TCMDPD*W+:W]}),
+      .src_le0({swap_cmdpd_le0, le0[2*CHN_TP_TCMDPD+:2]}),
+      .src_le1({swap_cmdpd_le1, le1[2*CHN_TP_TCMDPD+:2]}),
+      .src_hit0({swap, hit_any[0] & ~hit_any[1]}),
+      .src_hit1({1'b0, hit_any[1]}),
       .rdy_next(cmdpd_rdy)
   );
 
