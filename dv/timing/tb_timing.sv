@@ -766,7 +766,9 @@ module tb_timing;
     rst_n <= 1'b1;
     @(posedge clk);
     load_set();
-    repeat (2) @(posedge clk);
+
+    // Let the tCMDPD that the swap starts pass, at most two cycles a CK
+    repeat (2 + 2 * tp[CHN_TP_TCMDPD]) @(posedge clk);
 
     // The first compared cycle is even at 1600
     model_reset();
