@@ -417,6 +417,10 @@ module chn_timing_formal_chk #(
         e_any[1] <= e_any[0];
         t_dsx[1] <= t_dsx[0];
         e_dsx[1] <= e_dsx[0];
+
+        // The new set's tCMDPD counts from the first cycle it is in force
+        t_any[0] <= ck;
+        e_any[0] <= ep_now;
       end
 
       // Keep WCK live from a CASWS while the engine holds it on and no power-down starts
