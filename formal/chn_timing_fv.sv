@@ -680,7 +680,10 @@ module chn_timing_fv #(
         s_zql[sb] <= nxs(s_zql[sb], zql_at, sb);
         s_cas[sb] <= nxs(s_cas[sb], cas_at, sb);
         s_fc[sb] <= nxs(s_fc[sb], fc_at, sb);
-        s_any[sb] <= nxs(s_any[sb], v, sb);
+        // The swap starts tCMDPD of the new set, which the device runs at since the frequency
+        // change, because the SRX and ZQLATCH before it are timed with the old set
+        if (sw_swap && sb != set_q) s_any[sb] <= {EW{1'b0}};
+        else s_any[sb] <= nxs(s_any[sb], v, sb);
         dsx_sum = {1'b0, s_dsx[sb]} + {{(XW - 1) {1'b0}}, step};
         if (dsx_at[1] && sb == set_q) s_dsx[sb] <= 1;
         else if (dsx_at[0] && sb == set_q) s_dsx[sb] <= {{(XW - 2) {1'b0}}, step};
