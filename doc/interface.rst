@@ -2854,7 +2854,11 @@ two commands are counted at the old rate up to and including the cycle of the
 swap, and at the new rate from the cycle after it. The timing engine decodes
 the rate one cycle late, so it counts the cycle after a swap from 6400 MT/s
 as one CK, never as two. A counter still running at the swap would otherwise
-expire one CK early.
+expire one CK early. The SRX and ZQLATCH of a switch are timed with the old
+set at the old rate, although the device already runs at the new rate, so
+the swap itself starts tCMDPD of the new set. A PDE, SRE or DSE therefore
+comes at least tCMDPD of the new set after the swap. The proofs take the
+swap as a command for this rule.
 
 The proofs are unbounded, by k-induction. The induction is strengthened with
 invariants that relate every counter of the engine to the harness's own
