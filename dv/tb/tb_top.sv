@@ -331,6 +331,7 @@ module tb_top #(
 
   // DFI monitor: data-bus slots, commands of interest and handshakes per channel
   bit util_on = 0;
+  bit rw_feed_on = 0;
   longint util_cycles = 0;
   longint util_busy[NC];
   longint t_last_data[NC];
@@ -1357,26 +1358,38 @@ module tb_top #(
     $display("[%0t] %s: bring-up at 6400 with per-bank refresh", $time, name);
     bring_up();
 
-    // Both queues stay full under this traffic, so the batch lengths set the mix: read batches
-    // of at least 32 and write batches of at most 16 give two reads per write
-    if (kind == 2) begin
-      $display("[%0t] %s: read batches of 32 to 64, write batches of 8 to 16", $time, name);
-      u_apb.wr(CHN_REG_SCHED_BATCH, 32'(32 | (64 << 8) | (8 << 16) | (16 << 24)));
-    end
     set_traffic_knobs(0, 100, 64);
-    lines_per_port = ((warmup + window) * NC) / (2 * NP) + 400;
-    for (int i = 0; i < lines_per_port; i++) begin
+    if (kind == 2) begin
+      // Offer the 2:1 mix at the ports, in stream order, so the mix served follows the masters
+      // and not the batch lengths
+      int batch = 48 | (96 << 8) | (16 << 16) | (48 << 24);
+      void'($value$plusargs("RW_BATCH=%h", batch));
+      $display("[%0t] %s: read batches of %0d to %0d, write batches of %0d to %0d", $time, name, batch & 255,
+               (batch >> 8) & 255, (batch >> 16) & 255, (batch >> 24) & 255);
+      u_apb.wr(CHN_REG_SCHED_BATCH, 32'(batch));
+      $display("[%0t] %s: each port offers a random stream of two reads per write, in stream order", $time,
+               name);
+      rw_feed_on = 1;
       for (int p = 0; p < NP; p++) begin
-        chn_axi_txn t;
-        if (kind == 0) begin
-          // One sequential stream, line i*NP + p on port p
-          t = make_txn(0, p, 8'(i % 4), 36'h0400_0000 + 36'(i * NP + p) * 36'd64, 8'd1, 3'd5, BURST_INCR);
-        end else begin
-          bit [35:0] a = 36'h0400_0000 + (36'($urandom_range(0, 32'h00FF_FFFF)) << 6);
-          bit wr = (kind == 2) && ($urandom_range(0, 2) == 0);
-          t = make_txn(wr, p, 8'(i % 4), a[35:0] & 36'h0_7FFF_FFC0, 8'd1, 3'd5, BURST_INCR);
+        automatic int port = p;
+        fork
+          feed_rw_stream(port);
+        join_none
+      end
+    end else begin
+      lines_per_port = ((warmup + window) * NC) / (2 * NP) + 400;
+      for (int i = 0; i < lines_per_port; i++) begin
+        for (int p = 0; p < NP; p++) begin
+          chn_axi_txn t;
+          if (kind == 0) begin
+            // One sequential stream, line i*NP + p on port p
+            t = make_txn(0, p, 8'(i % 4), 36'h0400_0000 + 36'(i * NP + p) * 36'd64, 8'd1, 3'd5, BURST_INCR);
+          end else begin
+            bit [35:0] a = 36'h0400_0000 + (36'($urandom_range(0, 32'h00FF_FFFF)) << 6);
+            t = make_txn(0, p, 8'(i % 4), a[35:0] & 36'h0_7FFF_FFC0, 8'd1, 3'd5, BURST_INCR);
+          end
+          post(t);
         end
-        post(t);
       end
     end
     wait_cycles(warmup);
@@ -1415,6 +1428,7 @@ module tb_top #(
     $display("  ports: on average %0.1f read and %0.1f write bursts open per port", real'(rd_open) / (NP * window),
              real'(wr_open) / (NP * window));
     util_on = 0;
+    rw_feed_on = 0;
     for (int c = 0; c < NC; c++) begin
       real pct = 100.0 * real'(util_busy[c]) / (2.0 * real'(util_cycles));
       real mix = (wr_cmds[c] == 0) ? 0.0 : real'(rd_cmds[c]) / real'(wr_cmds[c]);
@@ -1433,9 +1447,26 @@ module tb_top #(
         pass = 0;
       end
     end
-    if (!pass) report_error($sformatf("%s: measured utilization below target", name));
+    if (!pass) report_error($sformatf("%s: measured utilization or mix off target", name));
+    wait_cycles(2);
     for (int p = 0; p < NP; p++) ports[p].cancel_queued();
     wait_idle(100000, "drain after the window");
+  endtask
+
+  // Offer one port's random stream with one write in every three requests, at a random place in
+  // each group. The next request is queued only once the one before it has been accepted.
+  task automatic feed_rw_stream(int port);
+    int n = 0;
+    int write_slot = 0;
+    while (rw_feed_on) begin
+      chn_axi_txn t;
+      bit [35:0] a = 36'h0400_0000 + (36'($urandom_range(0, 32'h00FF_FFFF)) << 6);
+      if (n % 3 == 0) write_slot = $urandom_range(0, 2);
+      t = make_txn(n % 3 == write_slot, port, 8'(n % 4), a & 36'h0_7FFF_FFC0, 8'd1, 3'd5, BURST_INCR);
+      post(t);
+      n++;
+      while (t.t_addr < 0 && rw_feed_on) @(posedge clk);
+    end
   endtask
 
   // Frequency switch under traffic
