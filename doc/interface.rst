@@ -2187,10 +2187,14 @@ both channels from the start of the preparation to the swap.
    passed since the MRW, then tXSR of the new profile.
 8. ZQLATCH and tZQLAT. The device keeps calibrating in the background after
    the ZQSTART of initialization, so a switch latches without a new start.
-9. Swap, in the cycle before the first one that tZQLAT allows, so that the
-   queues may issue from that cycle. The shadow copy becomes the active copy,
-   the new timing set becomes active and STATUS.RATE changes. INT_STATUS.SWITCH_DONE is set,
-   CNT_SWITCHES counts up and CNT_BLACKOUT_MAX is updated.
+9. Swap, in the third cycle before the first one that tZQLAT allows. The
+   shadow copy becomes the active copy, the new timing set becomes active and
+   STATUS.RATE changes. INT_STATUS.SWITCH_DONE is set, CNT_SWITCHES counts up
+   and CNT_BLACKOUT_MAX is updated. The timing engine issues nothing in the
+   two cycles after the swap, while its readiness moves to the new rate, and
+   stage 1 of the scheduler refills from the new active copy in the same two
+   cycles. The first command after the swap therefore comes three cycles after
+   it at the earliest, and never before tZQLAT has passed.
 
 The debt never exceeds DEBT_LIMIT across a switch, at every setting. The
 sequencer reads the exact signed debt of each channel from the refresh
@@ -2214,27 +2218,40 @@ shadow copy are ordered by the swap, because the shadow copy issues only after
 the active copy has emptied.
 
 The blackout runs from the later of the end of the last data transfer at the
-old rate and the end of any refresh that was mandatory at arming, to the swap,
-from which the queues issue at the new rate. Both channels switch together, so
-the last data transfer is the last one on the device data bus of either
-channel, and a refresh ends tRFCab (tRFCpb with PER_BANK set) of the old
-timing set after its command. When the active copies are empty at arming it
-starts at arming. CNT_BLACKOUT_MAX counts the cycles from the end of that
-transfer or refresh up to and including the swap, which is the number of
-cycles until the first one in which the queues may issue.
+old rate and the end of any refresh that was mandatory at arming, to the swap.
+Both channels switch together, so the last data transfer is the last one on
+the device data bus of either channel, and a refresh ends tRFCab (tRFCpb with
+PER_BANK set) of the old timing set after its command. When the active copies
+are empty at arming it starts at arming. CNT_BLACKOUT_MAX counts the cycles
+from the end of that transfer or refresh up to and including the swap.
 
 A testbench that sees only the DFI can measure the blackout from the last
 ``dfi_rddata_en`` or ``dfi_wrdata_en`` on either channel to the first queue
 command after the ZQLATCH. That figure is longer than the counter by the
 difference RL minus PHYRDEN (WL minus PHYWRDATA for a write) of the old rate,
 in cycles, plus the cycles from the first cycle after the swap to the first
-queue command. It is held to the same budget. The relock time of the budget
-is that of the channel whose PHY relocks last, because the handshake ends
-only when every channel has relocked. The blackout must stay within 64 cycles plus tXSR of the new
-profile (in cycles) plus the PHY's relock time (from the rise of
-``dfi_init_start`` to the rise of ``dfi_init_complete``). Because the mode
-registers are written and the refresh debt is paid during the preparation,
-neither falls inside the blackout.
+queue command, which are at least three. It is held to the same budget. The
+relock time of the budget is that of the channel whose PHY relocks last,
+because the handshake ends only when every channel has relocked. The blackout
+must stay within 64 cycles plus tXSR of the new profile (in cycles) plus the
+PHY's relock time (from the rise of ``dfi_init_start`` to the rise of
+``dfi_init_complete``). Because the mode registers are written and the
+refresh debt is paid during the preparation, neither falls inside the
+blackout.
+
+SRX waits for the handshake and for tFC, so a PHY that relocks faster than
+tFC cannot shorten the blackout below what tFC allows. For a relock time R,
+the counter is at most H + max(R, tFC) + tXSR + tZQLAT, with tFC, tXSR and
+tZQLAT of the new profile in cycles and H the number of cycles from the start
+of the blackout to the rise of ``dfi_init_start``. H is the wait for SRE
+under the old timing set (step 4), one cycle to the FSP-OP MRW (two at
+1600 MT/s) and two cycles to the handshake, which also waits for read data
+still in the PHY. A PHY-update window that holds the SRX or the ZQLATCH back
+adds its length. With the README's timing sets and refresh settings, H is at
+most 40 cycles (a write last at 1600 MT/s) and tZQLAT is 12 cycles, so every
+switch stays within 64 + tXSR + max(R, tFC) cycles on the DFI as well. Where
+R is at least tFC this is the budget above. A PHY that relocks faster than
+tFC exceeds the budget by up to tFC minus R.
 
 Rate governor
 ~~~~~~~~~~~~~

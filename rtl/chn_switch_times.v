@@ -74,11 +74,11 @@ module chn_switch_times #(
     input [CHN_TP_W-1:0] ck;
     input [CHN_RATE_W-1:0] rate_code;
     input phase_margin;
-    input [1:0] slack;
+    input [2:0] slack;
     reg [CYC_W-1:0] full;
     begin
       full = ck_to_cycles(ck, rate_code) + {{(CYC_W - 1) {1'b0}}, phase_margin};
-      wait_load = (full > {{(CYC_W - 2) {1'b0}}, slack}) ? full - {{(CYC_W - 2) {1'b0}}, slack} :
+      wait_load = (full > {{(CYC_W - 3) {1'b0}}, slack}) ? full - {{(CYC_W - 3) {1'b0}}, slack} :
           {CYC_W{1'b0}};
     end
   endfunction
@@ -128,15 +128,19 @@ module chn_switch_times #(
   end
 
   // A command issued at 6400 may sit on phase 1, so a wait that starts there keeps one cycle
-  // more. The FSP-OP write goes out at the old rate, SRX and ZQLATCH at the target rate.
+  // more. Only the FSP-OP write can, because SRX and ZQLATCH still take the phase mask of the
+  // old rate, which is phase 0 alone when the target is 6400.
   wire fast_margin = (rate == CHN_RATE_6400);
-  wire target_margin = (target == CHN_RATE_6400);
 
   // Waits of the sequence
   assign zqcal_wait = ck_to_cycles(tp_zqcal_q, rate);
-  assign fc_wait = wait_load(tp_fc_q, target, fast_margin, 2'd1);
-  assign xsr_wait = wait_load(tp_xsr_q, target, target_margin, 2'd2);
-  assign zqlat_wait = wait_load(tp_zqlat_q, target, target_margin, 2'd3);
+  assign fc_wait = wait_load(tp_fc_q, target, fast_margin, 3'd1);
+  assign xsr_wait = wait_load(tp_xsr_q, target, 1'b0, 3'd2);
+
+  // End tZQLAT two cycles early. The timing engine blocks every command in the two cycles after
+  // the rate changes, and stage 1 refills from the new active copy in the same two cycles, so
+  // the first command after the swap still comes no earlier than tZQLAT allows.
+  assign zqlat_wait = wait_load(tp_zqlat_q, target, 1'b0, 3'd5);
 
   // Self-refresh exit to the first refresh after the swap at the target rate. The slack covers
   // the command slots of the exit steps and the refresh manager's restart after the swap.

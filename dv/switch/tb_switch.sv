@@ -348,6 +348,12 @@ module tb_switch;
   integer rfc_left[NC];
   integer exp_blackout = 0;
   integer swap_cyc = 0;
+  integer exp_lead = 0;
+  integer held_after_hs = 0;
+
+  // The channel's timing engine blocks every command in the two cycles after a rate change, so
+  // the first pick after a swap comes three cycles after it
+  localparam integer SWAP_TO_PICK = 3;
   integer armed_fsp[NC];
   integer ref_end[NC];
   integer queued_at_arm[NC];
@@ -610,7 +616,10 @@ module tb_switch;
               if (fsp_op[c] == armed_fsp[c]) begin
                 fail($sformatf("ch%0d frequency change before FSP-OP was switched", c));
               end
-              if (c == 0) hs_start_cyc = cyc;
+              if (c == 0) begin
+                hs_start_cyc  = cyc;
+                held_after_hs = 0;
+              end
               relocked[c]  = 0;
               phy_state[c] = 2;
               phy_cnt[c]   = 2 + ($urandom % 4) + phy_delay;
@@ -650,6 +659,11 @@ module tb_switch;
       end
 
       if (hs_timeout) hs_timeout_seen = 1;
+
+      // Count the cycles that SRX and ZQLATCH wait past their first, for ready or a 1600 slot
+      if (init_done && arm_cyc >= 0 && hs_start_cyc > arm_cyc && u_dut.fc_done &&
+          (u_dut.state_q == ST_SRX || u_dut.state_q == ST_ZQLATCH))
+        held_after_hs = held_after_hs + 1;
       if (init_done && init_start_prev[0] && !dfi_init_start[0]) hs_drop_cyc = cyc;
       init_start_prev <= dfi_init_start;
 
@@ -714,16 +728,17 @@ module tb_switch;
           fail("swap to 1600 leaves the first command cycle off the SRX cycle parity");
         end
         exp_blackout = cyc - last_busy;
+        exp_lead = hs_start_cyc - last_busy + held_after_hs - 2;
         $display(
             "[%0d] switch steps from the last transfer (cycle %0d): arm %0d, SRE +%0d, FSP-OP MRW +%0d, handshake +%0d to +%0d (relocked +%0d), SRX +%0d, ZQLATCH +%0d, swap +%0d, first command +%0d, blackout %0d",
             cyc, last_busy, arm_cyc - last_busy, t_sre - last_busy, t_fspop[1] - last_busy,
             hs_start_cyc - last_busy, hs_drop_cyc - last_busy, hs_end_cyc - last_busy,
-            t_srx[1] - last_busy, t_zqlatch[1] - last_busy, cyc - last_busy, cyc + 1 - last_busy,
-            exp_blackout);
+            t_srx[1] - last_busy, t_zqlatch[1] - last_busy, cyc - last_busy,
+            cyc + SWAP_TO_PICK - last_busy, exp_blackout);
 
-        // The queues issue from the cycle after the swap, which must lie tZQLAT past the ZQLATCH
+        // The first pick after the swap must lie tZQLAT past the ZQLATCH
         for (int c = 0; c < NC; c++) begin
-          if (cyc + 1 - t_zqlatch[c] < cycles(
+          if (cyc + SWAP_TO_PICK - t_zqlatch[c] < cycles(
                   prof_tp[u_dut.target_q][CHN_TP_TZQLAT], u_dut.target_q
               )) begin
             fail($sformatf("ch%0d first command after the swap before tZQLAT", c));
@@ -766,6 +781,8 @@ module tb_switch;
   // Check the state after a switch to a rate
   task automatic check_switch(input string name, input integer target, input integer relock_cycles);
     integer budget;
+    integer bound;
+    integer fc_cycles;
     if (cur_rate != target) fail($sformatf("%s: rate %0d, expected %0d", name, cur_rate, target));
     if (!tset_matches(target))
       fail($sformatf("%s: active timing set is not profile %0d", name, target));
@@ -791,9 +808,18 @@ module tb_switch;
     if (exp_blackout > budget) begin
       fail($sformatf("%s: blackout %0d over its budget %0d", name, exp_blackout, budget));
     end
+
+    // Check the bound that the sequencer guarantees for any relock
+    fc_cycles = cycles(prof_tp[target][CHN_TP_TFC], target);
+    bound = exp_lead + ((relock_cycles > fc_cycles) ? relock_cycles : fc_cycles) +
+        cycles(prof_tp[target][CHN_TP_TXSR], target) + cycles(prof_tp[target][CHN_TP_TZQLAT], target);
+    if (exp_blackout > bound) begin
+      fail($sformatf("%s: blackout %0d over the bound %0d (handshake at +%0d)", name, exp_blackout,
+                     bound, exp_lead));
+    end
     switches = switches + 1;
-    $display("[%0d] %s: done, rate %0d, blackout %0d of %0d cycles (relock %0d)", cyc, name,
-             cur_rate, exp_blackout, budget, relock_cycles);
+    $display("[%0d] %s: done, rate %0d, blackout %0d of %0d cycles (relock %0d, bound %0d)", cyc,
+             name, cur_rate, exp_blackout, budget, relock_cycles, bound);
   endtask
 
   task automatic run_switch(input string name, input integer target, input integer use_gov);
