@@ -2223,14 +2223,16 @@ Both channels switch together, so the last data transfer is the last one on
 the device data bus of either channel, and a refresh ends tRFCab (tRFCpb with
 PER_BANK set) of the old timing set after its command. When the active copies
 are empty at arming it starts at arming. CNT_BLACKOUT_MAX counts the cycles
-from the end of that transfer or refresh up to and including the swap.
+from the end of that transfer or refresh up to and including the swap. At
+1600 MT/s a transfer ends with the second cycle of its last CK.
 
 A testbench that sees only the DFI can measure the blackout from the last
 ``dfi_rddata_en`` or ``dfi_wrdata_en`` on either channel to the first queue
 command after the ZQLATCH. That figure is longer than the counter by the
 difference RL minus PHYRDEN (WL minus PHYWRDATA for a write) of the old rate,
-in cycles, plus the cycles from the first cycle after the swap to the first
-queue command, which are at least three. It is held to the same budget. The
+in cycles and one more at 1600 MT/s, plus the cycles from the first cycle
+after the swap to the first queue command, which are at least three. It is
+held to the same budget. The
 relock time of the budget is that of the channel whose PHY relocks last,
 because the handshake ends only when every channel has relocked. The blackout
 must stay within 64 cycles plus tXSR of the new profile (in cycles) plus the
@@ -2247,11 +2249,13 @@ of the blackout to the rise of ``dfi_init_start``. H is the wait for SRE
 under the old timing set (step 4), one cycle to the FSP-OP MRW (two at
 1600 MT/s) and two cycles to the handshake, which also waits for read data
 still in the PHY. A PHY-update window that holds the SRX or the ZQLATCH back
-adds its length. With the README's timing sets and refresh settings, H is at
-most 40 cycles (a write last at 1600 MT/s) and tZQLAT is 12 cycles, so every
-switch stays within 64 + tXSR + max(R, tFC) cycles on the DFI as well. Where
-R is at least tFC this is the budget above. A PHY that relocks faster than
-tFC exceeds the budget by up to tFC minus R.
+adds its length, and a per-bank refresh that is still running at the last
+data holds SRE for the rest of its tRFCpb. With the README's timing sets and
+no refresh running at the last data, H is at most 40 cycles (a write last at
+1600 MT/s) and tZQLAT is 12 cycles, so the blackout stays within
+64 + tXSR + max(R, tFC) cycles on the DFI as well. Where R is at least tFC
+this is the budget above. A PHY that relocks faster than tFC exceeds the
+budget by up to tFC minus R.
 
 Rate governor
 ~~~~~~~~~~~~~

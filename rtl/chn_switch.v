@@ -190,6 +190,9 @@ module chn_switch #(
   // Post-relock commands go only on cycles that carry a command at 1600
   wire slot_ok = (target_q != CHN_RATE_1600) | ~parity_q;
 
+  // Data slots of the old rate span two cycles at 1600
+  wire old_slot_pairs = (rate_q == CHN_RATE_1600);
+
   // Command of the current step for the steps that every channel takes alike
   reg [NC*CHN_CMD_W-1:0] step_cmd;
   reg [NC-1:0] step_need;
@@ -671,6 +674,7 @@ module chn_switch #(
       .ch_ref_level(ch_ref_level),
       .ch_pstate(ch_pstate),
       .ch_data_busy(ch_data_busy),
+      .slot_pairs(old_slot_pairs),
       .ch_refab_issued(ch_refab_issued),
       .ch_refpb_issued(ch_refpb_issued),
       .all_active(all_active),

@@ -28,6 +28,7 @@ module chn_switch_chan #(
     ch_ref_level,
     ch_pstate,
     ch_data_busy,
+    slot_pairs,
     ch_refab_issued,
     ch_refpb_issued,
     all_active,
@@ -71,6 +72,7 @@ module chn_switch_chan #(
   input wire [NC*CHN_REF_LEVEL_W-1:0] ch_ref_level;
   input wire [NC*CHN_PST_W-1:0] ch_pstate;
   input wire [NC-1:0] ch_data_busy;
+  input wire slot_pairs;
   input wire [NC-1:0] ch_refab_issued;
   input wire [NC-1:0] ch_refpb_issued;
   output wire all_active;
@@ -93,6 +95,7 @@ module chn_switch_chan #(
   reg [15:0] bo_count_q;
   reg [NC-1:0] bo_mand_q;
   reg [NC*CYC_W-1:0] bo_rfc_q;
+  reg [NC-1:0] bo_busy_q;
 
   // Per-channel views. The preparation owes a refresh while the debt lies above its floor.
   // The drain pulls refresh in between the last requests while the debt lies less than two
@@ -327,6 +330,18 @@ module chn_switch_chan #(
     end
   end
 
+  // At 1600 a CK spans two cycles and the channel marks a data slot in the first one only, so
+  // the transfer is taken to last one cycle longer
+  wire [NC-1:0] bo_busy = ch_data_busy | (bo_busy_q & {NC{slot_pairs}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bo_busy_q <= {NC{1'b0}};
+    end else begin
+      bo_busy_q <= ch_data_busy;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bo_run_q   <= 1'b0;
@@ -350,7 +365,7 @@ module chn_switch_chan #(
         bo_run_q <= 1'b0;
       end else if (bo_run_q) begin
         bo_mand_q <= bo_mand_q & ~ch_ref_clear;
-        if ((|ch_data_busy) || (|bo_mand_q) || (|bo_rfc_run)) begin
+        if ((|bo_busy) || (|bo_mand_q) || (|bo_rfc_run)) begin
           bo_count_q <= 16'd0;
         end else if (bo_count_q != 16'hFFFF) begin
           bo_count_q <= bo_count_q + 1'b1;

@@ -349,6 +349,7 @@ module tb_switch;
   integer exp_blackout = 0;
   integer swap_cyc = 0;
   integer exp_lead = 0;
+  reg [NC-1:0] busy_prev = '0;
   integer held_after_hs = 0;
 
   // The channel's timing engine blocks every command in the two cycles after a rate change, so
@@ -721,6 +722,10 @@ module tb_switch;
             rfc_left[c] = cycles(tset[tset_active][CHN_TP_TRFCAB], cur_rate);
         end
         if ((|mand_pend) || (|busy_seen) || rfc_busy) last_busy = cyc;
+
+        // A data slot at 1600 ends with the second cycle of its CK
+        if (cur_rate == CHN_RATE_1600 && (|busy_prev)) last_busy = cyc;
+        busy_prev = busy_seen;
         mand_pend = mand_pend & ~clear_seen;
       end
       if (sw_swap && init_done) begin
