@@ -134,6 +134,11 @@ module chn_switch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) sw_swap |=> !sw_swap)
   else $error("switch: swap longer than one cycle");
 
+  a_swap_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sw_swap && init_done) |=> (sw_done && sw_blackout != 16'd0))
+  else $error("switch: swap without a done pulse and a blackout count");
+
   a_switch_swap_armed :
   assert property (@(posedge clk) disable iff (!rst_n) (sw_swap && init_done) |-> sw_armed)
   else $error("switch: swap of a switch while not armed");
