@@ -2232,14 +2232,13 @@ command after the ZQLATCH. That figure is longer than the counter by the
 difference RL minus PHYRDEN (WL minus PHYWRDATA for a write) of the old rate,
 in cycles and one more at 1600 MT/s, plus the cycles from the first cycle
 after the swap to the first queue command, which are at least three. It is
-held to the same budget. The
-relock time of the budget is that of the channel whose PHY relocks last,
-because the handshake ends only when every channel has relocked. The blackout
-must stay within 64 cycles plus tXSR of the new profile (in cycles) plus the
-PHY's relock time (from the rise of ``dfi_init_start`` to the rise of
-``dfi_init_complete``). Because the mode registers are written and the
-refresh debt is paid during the preparation, neither falls inside the
-blackout.
+held to the same budget. The relock time of the budget is that of the channel
+whose PHY relocks last, because the handshake ends only when every channel has
+relocked. The blackout must stay within 64 cycles plus tXSR of the new
+profile (in cycles) plus the PHY's relock time (from the rise of
+``dfi_init_start`` to the rise of ``dfi_init_complete``). Because the mode
+registers are written and the refresh debt is paid during the preparation,
+neither falls inside the blackout.
 
 SRX waits for the handshake and for tFC, so a PHY that relocks faster than
 tFC cannot shorten the blackout below what tFC allows. For a relock time R,
