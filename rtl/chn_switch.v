@@ -652,6 +652,7 @@ module chn_switch #(
       .clk(clk),
       .rst_n(rst_n),
       .state(state_q),
+      .prep_mode(~init_mode_q),
       .step_gate(step_gate),
       .uniform_cmd(step_cmd),
       .uniform_need(step_need),

@@ -6,6 +6,7 @@ module chn_switch_chan #(
     clk,
     rst_n,
     state,
+    prep_mode,
     step_gate,
     uniform_cmd,
     uniform_need,
@@ -50,6 +51,7 @@ module chn_switch_chan #(
   input wire clk;
   input wire rst_n;
   input wire [ST_W-1:0] state;
+  input wire prep_mode;
   input wire step_gate;
   input wire [NC*CHN_CMD_W-1:0] uniform_cmd;
   input wire [NC-1:0] uniform_need;
@@ -172,9 +174,15 @@ module chn_switch_chan #(
     end
   end
 
+  // Hold the mode-register writes of a switch's preparation on a channel whose refresh is
+  // mandatory. The sequencer's request takes the maintenance slot first, so a pending MRW would
+  // otherwise keep the refresh back and let the debt pass DEBT_LIMIT.
+  wire mr_step = (state == ST_MR16) || (state == ST_MR_WRITE);
+  wire [NC-1:0] ref_yield = {NC{mr_step & prep_mode}} & ~ch_ref_clear;
+
   // Present the step on every channel that still owes it
   wire multi_issue = (state == ST_PAY) || (state == ST_DRAIN);
-  wire [NC-1:0] cmd_valid = step_need & ~cmd_done_q & ~settle_q & {NC{step_gate}};
+  wire [NC-1:0] cmd_valid = step_need & ~cmd_done_q & ~settle_q & {NC{step_gate}} & ~ref_yield;
   wire [NC-1:0] cmd_fire = cmd_valid & seq_cmd_ready;
 
   // Self-refresh entries of the drain, tracked here so that the FSP-OP write need not wait for
