@@ -6,6 +6,7 @@ module chn_switch_chan #(
     clk,
     rst_n,
     state,
+    prep_mode,
     step_gate,
     uniform_cmd,
     uniform_need,
@@ -28,6 +29,7 @@ module chn_switch_chan #(
     ch_ref_level,
     ch_pstate,
     ch_data_busy,
+    slot_pairs,
     ch_refab_issued,
     ch_refpb_issued,
     all_active,
@@ -49,6 +51,7 @@ module chn_switch_chan #(
   input wire clk;
   input wire rst_n;
   input wire [ST_W-1:0] state;
+  input wire prep_mode;
   input wire step_gate;
   input wire [NC*CHN_CMD_W-1:0] uniform_cmd;
   input wire [NC-1:0] uniform_need;
@@ -71,6 +74,7 @@ module chn_switch_chan #(
   input wire [NC*CHN_REF_LEVEL_W-1:0] ch_ref_level;
   input wire [NC*CHN_PST_W-1:0] ch_pstate;
   input wire [NC-1:0] ch_data_busy;
+  input wire slot_pairs;
   input wire [NC-1:0] ch_refab_issued;
   input wire [NC-1:0] ch_refpb_issued;
   output wire all_active;
@@ -93,6 +97,7 @@ module chn_switch_chan #(
   reg [15:0] bo_count_q;
   reg [NC-1:0] bo_mand_q;
   reg [NC*CYC_W-1:0] bo_rfc_q;
+  reg [NC-1:0] bo_busy_q;
 
   // Per-channel views. The preparation owes a refresh while the debt lies above its floor.
   // The drain pulls refresh in between the last requests while the debt lies less than two
@@ -169,9 +174,15 @@ module chn_switch_chan #(
     end
   end
 
+  // Hold the mode-register writes of a switch's preparation on a channel whose refresh is
+  // mandatory. The sequencer's request takes the maintenance slot first, so a pending MRW would
+  // otherwise keep the refresh back and let the debt pass DEBT_LIMIT.
+  wire mr_step = (state == ST_MR16) || (state == ST_MR_WRITE);
+  wire [NC-1:0] ref_yield = {NC{mr_step & prep_mode}} & ~ch_ref_clear;
+
   // Present the step on every channel that still owes it
   wire multi_issue = (state == ST_PAY) || (state == ST_DRAIN);
-  wire [NC-1:0] cmd_valid = step_need & ~cmd_done_q & ~settle_q & {NC{step_gate}};
+  wire [NC-1:0] cmd_valid = step_need & ~cmd_done_q & ~settle_q & {NC{step_gate}} & ~ref_yield;
   wire [NC-1:0] cmd_fire = cmd_valid & seq_cmd_ready;
 
   // Self-refresh entries of the drain, tracked here so that the FSP-OP write need not wait for
@@ -327,6 +338,18 @@ module chn_switch_chan #(
     end
   end
 
+  // At 1600 a CK spans two cycles and the channel marks a data slot in the first one only, so
+  // the transfer is taken to last one cycle longer
+  wire [NC-1:0] bo_busy = ch_data_busy | (bo_busy_q & {NC{slot_pairs}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bo_busy_q <= {NC{1'b0}};
+    end else begin
+      bo_busy_q <= ch_data_busy;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bo_run_q   <= 1'b0;
@@ -350,7 +373,7 @@ module chn_switch_chan #(
         bo_run_q <= 1'b0;
       end else if (bo_run_q) begin
         bo_mand_q <= bo_mand_q & ~ch_ref_clear;
-        if ((|ch_data_busy) || (|bo_mand_q) || (|bo_rfc_run)) begin
+        if ((|bo_busy) || (|bo_mand_q) || (|bo_rfc_run)) begin
           bo_count_q <= 16'd0;
         end else if (bo_count_q != 16'hFFFF) begin
           bo_count_q <= bo_count_q + 1'b1;
