@@ -118,7 +118,7 @@ while read -r unit top clocks params; do
     echo "coarse_cells: true"
     echo "clock: ['$clock_list']"
     echo "hints: ['$dir/synth/stages']"
-    echo "budget_wall_s: ${EQ_BUDGET_S:-1800}"
+    echo "budget_wall_s: ${EQ_BUDGET_S:-3600}"
     echo "threads: $cores"
     echo "report_json: 'eq_report.json'"
     echo "log_file: 'eq.log'"
