@@ -164,10 +164,26 @@ def run_queue(slots, jobs, function):
         yield item[1]
 
 
+def main(argv):
+    """Shell runners: 'take STEP SECONDS' returns once a pool slot is held, ranked by the step's
+    seconds in the table or else the given ones, and the caller writes one byte back to the pool
+    when its step ends. 'run STEP SECONDS COMMAND...' holds a slot while the command runs and
+    exits with its code. Without a pool, run starts the command at once."""
+    if len(argv) < 4 or argv[1] not in ("take", "run") or (argv[1] == "take" and len(argv) != 4):
+        sys.exit("usage: job_slots.py take STEP SECONDS | run STEP SECONDS COMMAND...")
+    seconds = read_durations().get(argv[2], float(argv[3]))
+    if argv[1] == "take":
+        if not os.environ.get("JOB_POOL"):
+            sys.exit("job_slots.py take: JOB_POOL is not set")
+        Slots(1).take(seconds)
+        return 0
+    slots = Slots(1)
+    token = slots.take(seconds)
+    try:
+        return subprocess.call(argv[4:])
+    finally:
+        slots.give(token)
+
+
 if __name__ == "__main__":
-    # Take one pool slot for a shell runner: 'job_slots.py take STEP SECONDS' returns once the
-    # slot is held, ranked by the step's seconds in the table or else the given ones, and the
-    # caller writes one byte back to the pool when its step ends
-    if len(sys.argv) != 4 or sys.argv[1] != "take" or not os.environ.get("JOB_POOL"):
-        sys.exit("usage: JOB_POOL=PIPE job_slots.py take STEP SECONDS")
-    Slots(1).take(read_durations().get(sys.argv[2], float(sys.argv[3])))
+    sys.exit(main(sys.argv))
