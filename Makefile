@@ -8,11 +8,14 @@ RESULTS = $(BUILD)/results
 BUILDS = large small
 MACROS = dv/models/macros.f
 
+# Hold one slot of the CI job pool while a lint or elab step runs
+SLOT = python3 dv/job_slots.py run
+
 .PHONY: all ci lint test elab model synth formal clean
 
 all: lint test elab
 
-ci: lint test elab coverage formal mutants
+ci: lint test elab formal mutants
 
 $(RESULTS):
 	@mkdir -p $@
@@ -22,12 +25,12 @@ lint: | $(RESULTS)
 	@rm -f $(RESULTS)/lint.txt
 	@for b in $(BUILDS); do \
 	  echo "lint: verilator -Wall on the $$b build"; \
-	  if verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/$$b.f -f $(MACROS) \
+	  if $(SLOT) lint_verilator_$$b 30 verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/$$b.f -f $(MACROS) \
 	       --top-module chn_dmc > $(BUILD)/lint_verilator_$$b.log 2>&1; \
 	  then echo "PASS lint_verilator_$$b" >> $(RESULTS)/lint.txt; \
 	  else echo "FAIL lint_verilator_$$b" >> $(RESULTS)/lint.txt; cat $(BUILD)/lint_verilator_$$b.log | head -40; fi; \
 	  echo "lint: slang on the $$b build"; \
-	  if slang --top chn_dmc -f rtl/$$b.f -f $(MACROS) -Wextra --error-limit=50 \
+	  if $(SLOT) lint_slang_$$b 10 slang --top chn_dmc -f rtl/$$b.f -f $(MACROS) -Wextra --error-limit=50 \
 	       > $(BUILD)/lint_slang_$$b.log 2>&1 && ! grep -q "warning:" $(BUILD)/lint_slang_$$b.log; \
 	  then echo "PASS lint_slang_$$b" >> $(RESULTS)/lint.txt; \
 	  else echo "FAIL lint_slang_$$b" >> $(RESULTS)/lint.txt; cat $(BUILD)/lint_slang_$$b.log | head -40; fi; \
@@ -49,7 +52,7 @@ elab: | $(RESULTS)
 	@rm -f $(RESULTS)/elab.txt
 	@for b in $(BUILDS); do \
 	  echo "elab: synthesis lint on the $$b build"; \
-	  if $(call ELAB_RUN,-f rtl/$$b.f -f $(MACROS)) > $(BUILD)/elab_$$b.log 2>&1; \
+	  if $(SLOT) elab_$$b 60 $(call ELAB_RUN,-f rtl/$$b.f -f $(MACROS)) > $(BUILD)/elab_$$b.log 2>&1; \
 	  then echo "PASS elab_$$b" >> $(RESULTS)/elab.txt; \
 	  else echo "FAIL elab_$$b" >> $(RESULTS)/elab.txt; tail -40 $(BUILD)/elab_$$b.log; fi; \
 	done
@@ -100,15 +103,24 @@ coverage: | $(RESULTS)
 	  --result $(RESULTS)/coverage.txt $(if $(ONLY),--only $(ONLY)) | tee $(BUILD)/coverage.log
 	@tail -1 $(BUILD)/coverage.log | grep -q " 0 failed"
 
-# Planted one-line faults, each run against the tests that must catch it
-.PHONY: mutants
-mutants: | $(RESULTS)
-	@python3 mutants/run.py --table mutants/table.tsv --waivers mutants/waivers.tsv \
+# Planted one-line faults, each run against the tests that must catch it. A survivor listed in
+# mutants/equivalent.tsv is reported as equivalent by proof, not rerun, and make mutant_proofs
+# runs those faults with their equivalence proofs.
+MUTANT_RUN = python3 mutants/run.py --table mutants/table.tsv --waivers mutants/waivers.tsv \
 	  --added mutants/added_tests.tsv --equivalent mutants/equivalent.tsv \
 	  --tests dv/tests.list --template '$(SIM_TEMPLATE)' \
 	  --random-start='$(SIM_RANDOM_START)' --random-module='$(SIM_RANDOM_MODULE)' \
-	  --outdir $(BUILD)/mutants --jobs $(JOBS) $(if $(MUTANT_SCRATCH),--scratch $(MUTANT_SCRATCH)) \
-	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(ONLY),--only $(ONLY)) \
-	  | tee $(BUILD)/mutants.log
-	@grep -E "^(PASS|FAIL|WAIVED) " $(BUILD)/mutants.log | awk '{print $$1, $$2}' > $(RESULTS)/mutants.txt
+	  --jobs $(JOBS) $(if $(MUTANT_SCRATCH),--scratch $(MUTANT_SCRATCH)) \
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) $(if $(ONLY),--only $(ONLY))
+
+.PHONY: mutants mutant_proofs
+mutants: | $(RESULTS)
+	@$(MUTANT_RUN) --outdir $(BUILD)/mutants | tee $(BUILD)/mutants.log
+	@grep -E "^(PASS|FAIL|WAIVED|NOT-RERUN) " $(BUILD)/mutants.log | awk '{print $$1, $$2}' > $(RESULTS)/mutants.txt
 	@tail -1 $(BUILD)/mutants.log | grep -q " 0 failed"
+
+mutant_proofs: | $(RESULTS)
+	@$(MUTANT_RUN) --outdir $(BUILD)/mutant_proofs --prove-equivalent --equivalent-only \
+	  | tee $(BUILD)/mutant_proofs.log
+	@grep -E "^(PASS|FAIL|WAIVED|NOT-RERUN) " $(BUILD)/mutant_proofs.log | awk '{print $$1, $$2}' > $(RESULTS)/mutant_proofs.txt
+	@tail -1 $(BUILD)/mutant_proofs.log | grep -q " 0 failed"

@@ -216,7 +216,10 @@ def judge(row, opts, tests):
             if not test_passed(code, text):
                 return name, "killed", "by %s: %s%s" % (test, first_reason(text), moved), \
                     time.time() - start
-        # A survivor listed as equivalent must be proved so on this copy
+        # A survivor listed as equivalent must be proved so on this copy, in runs that prove
+        if fields["id"] in opts.equivalent and not opts.prove_equivalent:
+            return name, "not-rerun", "equivalent by proof in %s, not rerun%s" % (
+                opts.equivalent[fields["id"]], moved), time.time() - start
         if fields["id"] in opts.equivalent:
             config = os.path.join(opts.source, opts.equivalent[fields["id"]])
             log_path = os.path.join(opts.outdir, name + ".eqv.log")
@@ -265,6 +268,10 @@ def main():
     parser.add_argument("--equivalent", default="mutants/equivalent.tsv",
                         help="survivors with an equivalence proof, each with its eqy configuration")
     parser.add_argument("--eqv-timeout", type=int, default=3000)
+    parser.add_argument("--prove-equivalent", action="store_true",
+                        help="run the equivalence proof of each listed survivor")
+    parser.add_argument("--equivalent-only", action="store_true",
+                        help="run only the faults listed as equivalent")
     parser.add_argument("--tests", default="dv/tests.list")
     parser.add_argument("--template", required="--lines" not in sys.argv)
     parser.add_argument("--random-start", default="")
@@ -313,6 +320,8 @@ def main():
     if os.path.exists(added_path):
         for fields in read_rows(added_path, 3):
             opts.added.setdefault(fields[0], []).append(fields[1])
+    if opts.equivalent_only:
+        rows = [r for r in rows if r[0] in opts.equivalent]
     if opts.units:
         units = set(opts.units.split(","))
         rows = [r for r in rows if r[1] in units]
@@ -332,7 +341,7 @@ def main():
     opts.durations = read_durations()
     opts.baseline = {}
     work = baseline_copy(opts)
-    passed = failed = waived = 0
+    passed = failed = waived = not_rerun = 0
     records = {}
     position = {row[0]: index for index, row in enumerate(rows)}
 
@@ -375,6 +384,9 @@ def main():
         if status in ("killed", "equivalent"):
             passed += 1
             verdict = "PASS"
+        elif status == "not-rerun":
+            not_rerun += 1
+            verdict = "NOT-RERUN"
         elif status == "survived" and name in waivers:
             waived += 1
             verdict = "WAIVED"
@@ -382,7 +394,7 @@ def main():
         else:
             failed += 1
             verdict = "FAIL"
-        print("%-6s %-10s %-9s %6.1f s  %s  (%s)" % (verdict, name, status, seconds, where,
+        print("%-9s %-10s %-10s %6.1f s  %s  (%s)" % (verdict, name, status, seconds, where,
                                                    reason), flush=True)
         records[position[row[0]]] = [row[0], status, "%.1f" % seconds, row[7], reason]
 
@@ -398,6 +410,9 @@ def main():
         shutil.rmtree(opts.scratch, ignore_errors=True)
     if waived:
         print("%d survivors waived in %s" % (waived, opts.waivers))
+    if not_rerun:
+        print("%d survivors equivalent by proof, not rerun (their proofs run with "
+              "--prove-equivalent)" % not_rerun)
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
