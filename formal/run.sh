@@ -38,6 +38,16 @@ mapfile -t proofs < <(for p in "${proofs[@]}"; do
     END {print (seconds == "" ? 1e9 : seconds), proof}' "$here/../dv/durations.tsv"
 done | sort -s -k1,1gr | cut -d' ' -f2-)
 
+# Count the solver processes of one proof: one per engine, and two for an smtbmc engine in
+# prove mode, whose base case and induction run at once
+solvers() {
+  (cd "$here" && sby --dumpcfg "$1" "$2") | awk '
+    /^\[/ {section = $0; next}
+    section == "[options]" && $1 == "mode" {mode = $2}
+    section == "[engines]" && NF {engines++; if ($1 == "smtbmc") smtbmc++}
+    END {n = engines + (mode == "prove" ? smtbmc : 0); print (n > 0 ? n : 1)}'
+}
+
 # Run one proof; a wall-clock limit, an error or an undecided result is a failure
 run_one() {
   local name="$1" file="$2" task="$3"
@@ -69,16 +79,24 @@ else
   for ((i = 0; i < jobs; i++)); do printf + >&9; done
   echo "formal: ${#proofs[@]} proofs, $jobs at a time, results in $out"
 fi
+cores=$(nproc 2>/dev/null || echo 2)
+[ -n "${JOB_POOL:-}" ] || cores=$jobs
 for p in "${proofs[@]}"; do
   set -- $p
-  # Wait for a slot; in the shared pool, behind any longer step of another runner
-  if [ -n "${JOB_POOL:-}" ]; then
-    python3 "$here/../dv/job_slots.py" take "formal:$1" "$limit" || exit 1
-  else
-    IFS= read -r -n 1 -u 9 _
-  fi
-  echo "formal: start $1"
-  { run_one "$1" "$2" "$3"; printf + >&9; } &
+  # Hold a slot for each solver process, but never more slots than the pool has
+  slots=$(solvers "$2" "$3")
+  [ "$slots" -le "$cores" ] || slots=$cores
+  [ "$slots" -ge 1 ] || slots=1
+  for ((s = 0; s < slots; s++)); do
+    # Wait for a slot; in the shared pool, behind any longer step of another runner
+    if [ -n "${JOB_POOL:-}" ]; then
+      python3 "$here/../dv/job_slots.py" take "formal:$1" "$limit" || exit 1
+    else
+      IFS= read -r -n 1 -u 9 _
+    fi
+  done
+  echo "formal: start $1 on $slots slots"
+  { run_one "$1" "$2" "$3"; for ((s = 0; s < slots; s++)); do printf + >&9; done; } &
 done
 wait
 
