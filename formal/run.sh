@@ -95,7 +95,7 @@ for p in "${proofs[@]}"; do
       IFS= read -r -n 1 -u 9 _
     fi
   done
-  echo "formal: start $1 on $slots slots"
+  echo "formal: start $1 on $slots slot$([ "$slots" = 1 ] || echo s)"
   { run_one "$1" "$2" "$3"; for ((s = 0; s < slots; s++)); do printf + >&9; done; } &
 done
 wait
