@@ -110,10 +110,11 @@ for p in "${proofs[@]}"; do
 done
 echo "formal: $cpu_total cpu s in ${#proofs[@]} proofs"
 
-# Write the seconds of each proof for the table of step durations
+# Write the CPU seconds of each proof for the table of step durations, which a loaded machine
+# stretches less than wall seconds
 for p in "${proofs[@]}"; do
   set -- $p
-  [ -f "$out/$1.result" ] && sed -n 's/^[A-Z]* \([^ ]*\) \([0-9]*\)s .*/formal:\1 \2/p' "$out/$1.result"
+  [ -f "$out/$1.result" ] && sed -n 's/^[A-Z]* \([^ ]*\) [0-9]*s \([0-9]*\)cpu$/formal:\1 \2/p' "$out/$1.result"
 done > "$out/durations.tsv"
 for p in "${proofs[@]}"; do
   set -- $p
