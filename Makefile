@@ -44,7 +44,7 @@ test: | $(RESULTS)
 	  --template '$(SIM_TEMPLATE)' --outdir $(BUILD)/test --jobs $(JOBS) \
 	  --random-start='$(SIM_RANDOM_START)' --random-module='$(SIM_RANDOM_MODULE)' \
 	  $(if $(ONLY),--only $(ONLY)) | tee $(BUILD)/test.log
-	@grep -E "^(PASS|FAIL) " $(BUILD)/test.log | awk '{print $$1, $$2}' > $(RESULTS)/test.txt
+	@grep -E "^(PASS|FAIL|KNOWN-FAIL) " $(BUILD)/test.log | awk '{print $$1, $$2}' > $(RESULTS)/test.txt
 	@tail -1 $(BUILD)/test.log | grep -q " 0 failed"
 
 # Synthesis lint of the whole design
