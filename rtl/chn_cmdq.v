@@ -403,26 +403,30 @@ module chn_cmdq #(
   wire [NB-1:0] s1_rd_v;
   wire [NB*RQ_IDX_W-1:0] s1_rd_slot;
   wire [NB*KEY_W-1:0] s1_rd_key;
-  wire [NB-1:0] s1_rd_open;
   wire [NB*CHN_ROW_W-1:0] s1_rd_row;
   wire [NB*CHN_COL_W-1:0] s1_rd_col;
   wire [NB-1:0] s1_rd_bl16;
   wire [NB-1:0] s1_rd_half;
   wire [NB*CHN_PORT_W-1:0] s1_rd_port;
   wire [NB*CHN_ROB_SLOT_W-1:0] s1_rd_tag;
-  wire [NB*RANK_W-1:0] s1_rd_rank;
   wire [NB-1:0] s1_wr_v;
   wire [NB*WQ_IDX_W-1:0] s1_wr_slot;
   wire [NB*KEY_W-1:0] s1_wr_key;
-  wire [NB-1:0] s1_wr_open;
   wire [NB*CHN_ROW_W-1:0] s1_wr_row;
   wire [NB*CHN_COL_W-1:0] s1_wr_col;
   wire [NB-1:0] s1_wr_bl16;
   wire [NB-1:0] s1_wr_half;
   wire [NB*CHN_PORT_W-1:0] s1_wr_port;
-  wire [NB*RANK_W-1:0] s1_wr_rank;
   wire [NB-1:0] s1_multi_hit;
   wire [NB-1:0] s1_bank_busy;
+  wire [NB-1:0] s1_col_rd_hit;
+  wire [NB-1:0] s1_col_wr_hit;
+  wire [NB-1:0] s1_col_miss;
+  wire [NB-1:0] s1_col_open;
+  wire [NB*RANK_W-1:0] s1_col_rank;
+  wire [NB-1:0] s1_prep_want;
+  wire [NB*RANK_W-1:0] s1_prep_rank;
+  wire batch_wr_next;
   wire [CNT_W-1:0] s1_rd_elig;
   wire [ECNT_W-1:0] s1_wr_elig;
   wire s1_rd_pri;
@@ -437,6 +441,7 @@ module chn_cmdq #(
       .clk(sched_clk),
       .rst_n(rst_n),
       .sw_armed(sw_armed),
+      .batch_wr_next(batch_wr_next),
       .rd_valid(copy_rd_valid[a*RQ+:RQ]),
       .rd_linked(copy_rd_linked[a*RQ+:RQ]),
       .rd_follow(copy_rd_follow[a*RQ+:RQ]),
@@ -473,26 +478,29 @@ module chn_cmdq #(
       .s1_rd_v(s1_rd_v),
       .s1_rd_slot(s1_rd_slot),
       .s1_rd_key(s1_rd_key),
-      .s1_rd_open(s1_rd_open),
       .s1_rd_row(s1_rd_row),
       .s1_rd_col(s1_rd_col),
       .s1_rd_bl16(s1_rd_bl16),
       .s1_rd_half(s1_rd_half),
       .s1_rd_port(s1_rd_port),
       .s1_rd_tag(s1_rd_tag),
-      .s1_rd_rank(s1_rd_rank),
       .s1_wr_v(s1_wr_v),
       .s1_wr_slot(s1_wr_slot),
       .s1_wr_key(s1_wr_key),
-      .s1_wr_open(s1_wr_open),
       .s1_wr_row(s1_wr_row),
       .s1_wr_col(s1_wr_col),
       .s1_wr_bl16(s1_wr_bl16),
       .s1_wr_half(s1_wr_half),
       .s1_wr_port(s1_wr_port),
-      .s1_wr_rank(s1_wr_rank),
       .s1_multi_hit(s1_multi_hit),
       .s1_bank_busy(s1_bank_busy),
+      .s1_col_rd_hit(s1_col_rd_hit),
+      .s1_col_wr_hit(s1_col_wr_hit),
+      .s1_col_miss(s1_col_miss),
+      .s1_col_open(s1_col_open),
+      .s1_col_rank(s1_col_rank),
+      .s1_prep_want(s1_prep_want),
+      .s1_prep_rank(s1_prep_rank),
       .s1_rd_elig(s1_rd_elig),
       .s1_wr_elig(s1_wr_elig),
       .s1_rd_pri(s1_rd_pri),
@@ -517,26 +525,29 @@ module chn_cmdq #(
       .s1_rd_v(s1_rd_v),
       .s1_rd_slot(s1_rd_slot),
       .s1_rd_key(s1_rd_key),
-      .s1_rd_open(s1_rd_open),
       .s1_rd_row(s1_rd_row),
       .s1_rd_col(s1_rd_col),
       .s1_rd_bl16(s1_rd_bl16),
       .s1_rd_half(s1_rd_half),
       .s1_rd_port(s1_rd_port),
       .s1_rd_tag(s1_rd_tag),
-      .s1_rd_rank(s1_rd_rank),
       .s1_wr_v(s1_wr_v),
       .s1_wr_slot(s1_wr_slot),
       .s1_wr_key(s1_wr_key),
-      .s1_wr_open(s1_wr_open),
       .s1_wr_row(s1_wr_row),
       .s1_wr_col(s1_wr_col),
       .s1_wr_bl16(s1_wr_bl16),
       .s1_wr_half(s1_wr_half),
       .s1_wr_port(s1_wr_port),
-      .s1_wr_rank(s1_wr_rank),
       .s1_multi_hit(s1_multi_hit),
       .s1_bank_busy(s1_bank_busy),
+      .s1_col_rd_hit(s1_col_rd_hit),
+      .s1_col_wr_hit(s1_col_wr_hit),
+      .s1_col_miss(s1_col_miss),
+      .s1_col_open(s1_col_open),
+      .s1_col_rank(s1_col_rank),
+      .s1_prep_want(s1_prep_want),
+      .s1_prep_rank(s1_prep_rank),
       .s1_rd_elig(s1_rd_elig),
       .s1_wr_elig(s1_wr_elig),
       .s1_rd_pri(s1_rd_pri),
@@ -572,7 +583,8 @@ module chn_cmdq #(
       .iss_wr_en(sch_iss_wr_en),
       .iss_wr_slot(sch_iss_wr_slot),
       .rd_issue(rd_issue),
-      .wr_issue(wr_issue)
+      .wr_issue(wr_issue),
+      .batch_wr_next(batch_wr_next)
   );
 
   // Status

@@ -16,26 +16,29 @@ module chn_sched #(
     s1_rd_v,
     s1_rd_slot,
     s1_rd_key,
-    s1_rd_open,
     s1_rd_row,
     s1_rd_col,
     s1_rd_bl16,
     s1_rd_half,
     s1_rd_port,
     s1_rd_tag,
-    s1_rd_rank,
     s1_wr_v,
     s1_wr_slot,
     s1_wr_key,
-    s1_wr_open,
     s1_wr_row,
     s1_wr_col,
     s1_wr_bl16,
     s1_wr_half,
     s1_wr_port,
-    s1_wr_rank,
     s1_multi_hit,
     s1_bank_busy,
+    s1_col_rd_hit,
+    s1_col_wr_hit,
+    s1_col_miss,
+    s1_col_open,
+    s1_col_rank,
+    s1_prep_want,
+    s1_prep_rank,
     s1_rd_elig,
     s1_wr_elig,
     s1_rd_pri,
@@ -71,7 +74,8 @@ module chn_sched #(
     iss_wr_en,
     iss_wr_slot,
     rd_issue,
-    wr_issue
+    wr_issue,
+    batch_wr_next
 );
 
   `include "chn_defs.vh"
@@ -108,26 +112,29 @@ module chn_sched #(
   input wire [NB-1:0] s1_rd_v;
   input wire [NB*RQ_IDX_W-1:0] s1_rd_slot;
   input wire [NB*KEY_W-1:0] s1_rd_key;
-  input wire [NB-1:0] s1_rd_open;
   input wire [NB*CHN_ROW_W-1:0] s1_rd_row;
   input wire [NB*CHN_COL_W-1:0] s1_rd_col;
   input wire [NB-1:0] s1_rd_bl16;
   input wire [NB-1:0] s1_rd_half;
   input wire [NB*CHN_PORT_W-1:0] s1_rd_port;
   input wire [NB*CHN_ROB_SLOT_W-1:0] s1_rd_tag;
-  input wire [NB*RANK_W-1:0] s1_rd_rank;
   input wire [NB-1:0] s1_wr_v;
   input wire [NB*WQ_IDX_W-1:0] s1_wr_slot;
   input wire [NB*KEY_W-1:0] s1_wr_key;
-  input wire [NB-1:0] s1_wr_open;
   input wire [NB*CHN_ROW_W-1:0] s1_wr_row;
   input wire [NB*CHN_COL_W-1:0] s1_wr_col;
   input wire [NB-1:0] s1_wr_bl16;
   input wire [NB-1:0] s1_wr_half;
   input wire [NB*CHN_PORT_W-1:0] s1_wr_port;
-  input wire [NB*RANK_W-1:0] s1_wr_rank;
   input wire [NB-1:0] s1_multi_hit;
   input wire [NB-1:0] s1_bank_busy;
+  input wire [NB-1:0] s1_col_rd_hit;
+  input wire [NB-1:0] s1_col_wr_hit;
+  input wire [NB-1:0] s1_col_miss;
+  input wire [NB-1:0] s1_col_open;
+  input wire [NB*RANK_W-1:0] s1_col_rank;
+  input wire [NB-1:0] s1_prep_want;
+  input wire [NB*RANK_W-1:0] s1_prep_rank;
   input wire [RCNT_W-1:0] s1_rd_elig;
   input wire [WCNT_W-1:0] s1_wr_elig;
   input wire s1_rd_pri;
@@ -164,6 +171,7 @@ module chn_sched #(
   output wire [WQ_IDX_W-1:0] iss_wr_slot;
   output wire [NUM_PORTS-1:0] rd_issue;
   output wire [NUM_PORTS-1:0] wr_issue;
+  output wire batch_wr_next;
 
   integer b;
   integer p;
@@ -205,29 +213,26 @@ module chn_sched #(
       .active_sel(active_sel),
       .sched_en(sched_en),
       .s1_fresh(s1_fresh),
-      .s1_rd_v(s1_rd_v),
       .s1_rd_slot(s1_rd_slot),
-      .s1_rd_key(s1_rd_key),
-      .s1_rd_open(s1_rd_open),
       .s1_rd_row(s1_rd_row),
       .s1_rd_col(s1_rd_col),
       .s1_rd_bl16(s1_rd_bl16),
       .s1_rd_half(s1_rd_half),
       .s1_rd_port(s1_rd_port),
       .s1_rd_tag(s1_rd_tag),
-      .s1_rd_rank(s1_rd_rank),
-      .s1_wr_v(s1_wr_v),
       .s1_wr_slot(s1_wr_slot),
-      .s1_wr_key(s1_wr_key),
-      .s1_wr_open(s1_wr_open),
       .s1_wr_row(s1_wr_row),
       .s1_wr_col(s1_wr_col),
       .s1_wr_bl16(s1_wr_bl16),
       .s1_wr_half(s1_wr_half),
       .s1_wr_port(s1_wr_port),
-      .s1_wr_rank(s1_wr_rank),
       .s1_multi_hit(s1_multi_hit),
       .s1_bank_busy(s1_bank_busy),
+      .s1_col_rd_hit(s1_col_rd_hit),
+      .s1_col_wr_hit(s1_col_wr_hit),
+      .s1_col_miss(s1_col_miss),
+      .s1_col_open(s1_col_open),
+      .s1_col_rank(s1_col_rank),
       .seq_req_valid(seq_req_valid),
       .seq_req_cd(seq_req_cd),
       .seq_req_ready(seq_req_ready),
@@ -255,7 +260,6 @@ module chn_sched #(
       .spill_q(spill_q),
       .touched_q(touched_q),
       .batch_wr_q(batch_wr_q),
-      .batch_v(batch_v),
       .last_bg_q(last_bg_q),
       .last_bg_v_q(last_bg_v_q),
       .prep_v_q(prep_v_q),
@@ -321,9 +325,8 @@ module chn_sched #(
 
   always @(*) begin
     for (b = 0; b < NB; b = b + 1) begin
-      prep_want[b] = (col_wr ? (s1_rd_v[b] & ~s1_rd_key[b*KEY_W+K_HIT] & ~s1_rd_open[b]) :
-          (s1_wr_v[b] & ~s1_wr_key[b*KEY_W+K_HIT] & ~s1_wr_open[b])) & ~batch_v[b] &
-          ~tm_bank_open[b] & ~ref_block_act[b] & s1_fresh & ~touched_q[b];
+      prep_want[b] = s1_prep_want[b] & ~tm_bank_open[b] & ~ref_block_act[b] & s1_fresh &
+          ~touched_q[b];
       batch_hit[b] = (col_wr ? s1_wr_key[b*KEY_W+K_HIT] : s1_rd_key[b*KEY_W+K_HIT]) &
           ~ref_block_col[b];
       batch_miss[b] = batch_v[b] & ~batch_hit[b];
@@ -365,7 +368,7 @@ module chn_sched #(
       .FLAT(0)
   ) u_prep_pick (
       .valid(prep_want),
-      .key(col_wr ? s1_rd_rank : s1_wr_rank),
+      .key(s1_prep_rank),
       .found(prep_found),
       .index(),
       .onehot(prep_oh),
@@ -390,6 +393,9 @@ module chn_sched #(
       ((len_tail >= {1'b0, rd_max}) | (rd_elig <= PREP_TAIL_RD) |
        ((len_tail >= {1'b0, rd_min}) & (wr_elig >= {1'b0, wr_high})));
   wire prep_v = prep_found & (~(|batch_miss) | near_end) & ~(to_write | to_read) & ~sw_armed;
+
+  // Stage 1 registers the candidates of the next cycle's batch direction
+  assign batch_wr_next = batch_wr_q ^ (to_write | to_read);
 
   // Register the cycle's outcome
   always @(posedge clk or negedge rst_n) begin

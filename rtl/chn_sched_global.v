@@ -13,29 +13,26 @@ module chn_sched_global #(
     active_sel,
     sched_en,
     s1_fresh,
-    s1_rd_v,
     s1_rd_slot,
-    s1_rd_key,
-    s1_rd_open,
     s1_rd_row,
     s1_rd_col,
     s1_rd_bl16,
     s1_rd_half,
     s1_rd_port,
     s1_rd_tag,
-    s1_rd_rank,
-    s1_wr_v,
     s1_wr_slot,
-    s1_wr_key,
-    s1_wr_open,
     s1_wr_row,
     s1_wr_col,
     s1_wr_bl16,
     s1_wr_half,
     s1_wr_port,
-    s1_wr_rank,
     s1_multi_hit,
     s1_bank_busy,
+    s1_col_rd_hit,
+    s1_col_wr_hit,
+    s1_col_miss,
+    s1_col_open,
+    s1_col_rank,
     seq_req_valid,
     seq_req_cd,
     seq_req_ready,
@@ -63,7 +60,6 @@ module chn_sched_global #(
     spill_q,
     touched_q,
     batch_wr_q,
-    batch_v,
     last_bg_q,
     last_bg_v_q,
     prep_v_q,
@@ -91,9 +87,6 @@ module chn_sched_global #(
   localparam integer NB_IDX_W = (NB > 1) ? $clog2(NB) : 1;
   localparam integer RQ_IDX_W = $clog2(RQ_DEPTH);
   localparam integer WQ_IDX_W = $clog2(WQ_DEPTH);
-  localparam integer AGE_W = CHN_CP_AGE_W;
-  localparam integer KEY_W = AGE_W + 4;
-  localparam integer K_HIT = AGE_W;
   localparam integer BUCKET_W = 4;
   localparam integer RANK_W = 3 + BUCKET_W;
   localparam integer PKEY_W = RANK_W + 1;
@@ -105,29 +98,26 @@ module chn_sched_global #(
   input wire active_sel;
   input wire sched_en;
   input wire s1_fresh;
-  input wire [NB-1:0] s1_rd_v;
   input wire [NB*RQ_IDX_W-1:0] s1_rd_slot;
-  input wire [NB*KEY_W-1:0] s1_rd_key;
-  input wire [NB-1:0] s1_rd_open;
   input wire [NB*CHN_ROW_W-1:0] s1_rd_row;
   input wire [NB*CHN_COL_W-1:0] s1_rd_col;
   input wire [NB-1:0] s1_rd_bl16;
   input wire [NB-1:0] s1_rd_half;
   input wire [NB*CHN_PORT_W-1:0] s1_rd_port;
   input wire [NB*CHN_ROB_SLOT_W-1:0] s1_rd_tag;
-  input wire [NB*RANK_W-1:0] s1_rd_rank;
-  input wire [NB-1:0] s1_wr_v;
   input wire [NB*WQ_IDX_W-1:0] s1_wr_slot;
-  input wire [NB*KEY_W-1:0] s1_wr_key;
-  input wire [NB-1:0] s1_wr_open;
   input wire [NB*CHN_ROW_W-1:0] s1_wr_row;
   input wire [NB*CHN_COL_W-1:0] s1_wr_col;
   input wire [NB-1:0] s1_wr_bl16;
   input wire [NB-1:0] s1_wr_half;
   input wire [NB*CHN_PORT_W-1:0] s1_wr_port;
-  input wire [NB*RANK_W-1:0] s1_wr_rank;
   input wire [NB-1:0] s1_multi_hit;
   input wire [NB-1:0] s1_bank_busy;
+  input wire [NB-1:0] s1_col_rd_hit;
+  input wire [NB-1:0] s1_col_wr_hit;
+  input wire [NB-1:0] s1_col_miss;
+  input wire [NB-1:0] s1_col_open;
+  input wire [NB*RANK_W-1:0] s1_col_rank;
   input wire seq_req_valid;
   input wire [CHN_CD_W-1:0] seq_req_cd;
   output wire seq_req_ready;
@@ -155,7 +145,6 @@ module chn_sched_global #(
   input wire spill_q;
   input wire [NB-1:0] touched_q;
   input wire batch_wr_q;
-  input wire [NB-1:0] batch_v;
   input wire [CHN_BG_W-1:0] last_bg_q;
   input wire last_bg_v_q;
   input wire prep_v_q;
@@ -255,29 +244,29 @@ module chn_sched_global #(
     end
   endgenerate
 
-  // Column candidates of the batch direction
+  // Candidates of the batch direction. Stage 1 has selected them by the direction of this cycle
+  // and marks a page hit by its direction, so the direction register reaches only the command
+  // fields and the issue outputs.
   wire col_wr = batch_wr_q;
+  wire [NB-1:0] col_v = s1_col_rd_hit | s1_col_wr_hit | s1_col_miss;
+  wire [NB-1:0] col_miss = s1_col_miss & {NB{s1_fresh}} & ~touched_q;
   reg [NB-1:0] col_ready;
   reg [NB-1:0] col_ok0;
   reg [NB-1:0] col_ok1;
   reg [NB-1:0] bg_other;
-  reg [KEY_W-1:0] key_col;
-  reg hit_cand;
   reg base_ok;
 
   always @(*) begin
-    key_col  = {KEY_W{1'b0}};
-    hit_cand = 1'b0;
-    base_ok  = 1'b0;
+    base_ok = 1'b0;
     for (b = 0; b < NB; b = b + 1) begin
-      key_col = col_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
-      hit_cand = (col_wr ? s1_wr_v[b] : s1_rd_v[b]) & key_col[K_HIT];
-      base_ok = hit_cand & s1_fresh & ~touched_q[b] & ~ref_block_col[b] & (col_wr | rrb_avail);
-      col_ok0[b] = free[0] & (col_wr ? tm_wr_ok[b] : tm_rd_ok[b]);
-      col_ok1[b] = free[1] & (col_wr ? tm_wr_ok[NB+b] : tm_rd_ok[NB+b]);
+      base_ok = ((s1_col_rd_hit[b] & rrb_avail) | s1_col_wr_hit[b]) & s1_fresh & ~touched_q[b] &
+          ~ref_block_col[b];
+      col_ok0[b] = free[0] & ((s1_col_rd_hit[b] & tm_rd_ok[b]) | (s1_col_wr_hit[b] & tm_wr_ok[b]));
+      col_ok1[b] = free[1] &
+          ((s1_col_rd_hit[b] & tm_rd_ok[NB+b]) | (s1_col_wr_hit[b] & tm_wr_ok[NB+b]));
       col_elig[b] = base_ok & (~tm_wck_synced | col_ok0[b] | col_ok1[b]);
-      col_ready[b] = base_ok & (col_wr ? (tm_wr_ok[b] | tm_wr_ok[NB+b]) :
-          (tm_rd_ok[b] | tm_rd_ok[NB+b]));
+      col_ready[b] = base_ok & ((s1_col_rd_hit[b] & (tm_rd_ok[b] | tm_rd_ok[NB+b])) |
+          (s1_col_wr_hit[b] & (tm_wr_ok[b] | tm_wr_ok[NB+b])));
       bg_other[b] = bg_interleave & last_bg_v_q & (bank_bg[b*CHN_BG_W+:CHN_BG_W] != last_bg_q);
     end
   end
@@ -302,53 +291,28 @@ module chn_sched_global #(
     end
   end
 
-  // Order the banks pairwise in both directions at once and let the batch direction choose
-  // the order, so that its fan-out runs beside the compares. Ties go to the lower bank.
+  // Order the banks pairwise for the column and the row command. Ties go to the lower bank.
   wire [NB*NB-1:0] col_beats;
   wire [NB*NB-1:0] row_beats;
-  reg [NB-1:0] rd_miss;
-  reg [NB-1:0] wr_miss;
-
-  always @(*) begin
-    for (b = 0; b < NB; b = b + 1) begin
-      rd_miss[b] = s1_rd_v[b] & ~s1_rd_key[b*KEY_W+K_HIT] & s1_fresh & ~touched_q[b];
-      wr_miss[b] = s1_wr_v[b] & ~s1_wr_key[b*KEY_W+K_HIT] & s1_fresh & ~touched_q[b];
-    end
-  end
-
-  wire [NB*PKEY_W-1:0] rd_col_key;
-  wire [NB*PKEY_W-1:0] wr_col_key;
-  wire [NB*PKEY_W-1:0] rd_row_key;
-  wire [NB*PKEY_W-1:0] wr_row_key;
+  wire [NB*PKEY_W-1:0] col_key;
+  wire [NB*PKEY_W-1:0] row_key;
 
   genvar i;
   genvar j;
   generate
     for (i = 0; i < NB; i = i + 1) begin : g_key
-      wire [RANK_W-1:0] rd_rank = s1_rd_rank[i*RANK_W+:RANK_W];
-      wire [RANK_W-1:0] wr_rank = s1_wr_rank[i*RANK_W+:RANK_W];
-      assign rd_col_key[i*PKEY_W+:PKEY_W] = {
-        rd_rank[RANK_W-1-:3], bg_other[i], rd_rank[BUCKET_W-1:0]
-      };
-      assign wr_col_key[i*PKEY_W+:PKEY_W] = {
-        wr_rank[RANK_W-1-:3], bg_other[i], wr_rank[BUCKET_W-1:0]
-      };
-      assign rd_row_key[i*PKEY_W+:PKEY_W] = rd_miss[i] ?
-          {rd_rank[RANK_W-1-:3], 1'b1, rd_rank[BUCKET_W-1:0]} : {PKEY_W{1'b0}};
-      assign wr_row_key[i*PKEY_W+:PKEY_W] = wr_miss[i] ?
-          {wr_rank[RANK_W-1-:3], 1'b1, wr_rank[BUCKET_W-1:0]} : {PKEY_W{1'b0}};
+      wire [RANK_W-1:0] rank = s1_col_rank[i*RANK_W+:RANK_W];
+      assign col_key[i*PKEY_W+:PKEY_W] = {rank[RANK_W-1-:3], bg_other[i], rank[BUCKET_W-1:0]};
+      assign row_key[i*PKEY_W+:PKEY_W] = col_miss[i] ?
+          {rank[RANK_W-1-:3], 1'b1, rank[BUCKET_W-1:0]} : {PKEY_W{1'b0}};
     end
 
     for (i = 0; i < NB; i = i + 1) begin : g_order
       assign col_beats[i*NB+i] = 1'b1;
       assign row_beats[i*NB+i] = 1'b1;
       for (j = i + 1; j < NB; j = j + 1) begin : g_pair
-        wire col_first = col_wr ?
-            (wr_col_key[i*PKEY_W+:PKEY_W] >= wr_col_key[j*PKEY_W+:PKEY_W]) :
-            (rd_col_key[i*PKEY_W+:PKEY_W] >= rd_col_key[j*PKEY_W+:PKEY_W]);
-        wire row_first = col_wr ?
-            (wr_row_key[i*PKEY_W+:PKEY_W] >= wr_row_key[j*PKEY_W+:PKEY_W]) :
-            (rd_row_key[i*PKEY_W+:PKEY_W] >= rd_row_key[j*PKEY_W+:PKEY_W]);
+        wire col_first = col_key[i*PKEY_W+:PKEY_W] >= col_key[j*PKEY_W+:PKEY_W];
+        wire row_first = row_key[i*PKEY_W+:PKEY_W] >= row_key[j*PKEY_W+:PKEY_W];
         assign col_beats[i*NB+j] = col_first;
         assign col_beats[j*NB+i] = ~col_first;
         assign row_beats[i*NB+j] = row_first;
@@ -458,20 +422,11 @@ module chn_sched_global #(
   reg [NB-1:0] row_c0;
   reg [NB-1:0] row_c1;
   reg [NB-1:0] row_ph1;
-  reg [KEY_W-1:0] key_row;
-  reg miss_cand;
-  reg open_cand;
 
   always @(*) begin
-    key_row   = {KEY_W{1'b0}};
-    miss_cand = 1'b0;
-    open_cand = 1'b0;
     for (b = 0; b < NB; b = b + 1) begin
-      key_row = col_wr ? s1_wr_key[b*KEY_W+:KEY_W] : s1_rd_key[b*KEY_W+:KEY_W];
-      miss_cand = (col_wr ? s1_wr_v[b] : s1_rd_v[b]) & ~key_row[K_HIT] & s1_fresh & ~touched_q[b];
-      open_cand = col_wr ? s1_wr_open[b] : s1_rd_open[b];
-      want_act[b] = miss_cand & ~open_cand & ~ref_block_act[b];
-      want_pre[b] = (miss_cand & open_cand) |
+      want_act[b] = col_miss[b] & ~s1_col_open[b] & ~ref_block_act[b];
+      want_pre[b] = (col_miss[b] & s1_col_open[b]) |
           (close_policy & tm_bank_open[b] & ~s1_bank_busy[b] & s1_fresh & ~touched_q[b]);
       act0[b] = want_act[b] & tm_act_ok[b] & free[0];
       row_c0[b] = free[1] & ((want_act[b] & tm_act_ok[NB+b] & ~pair_next) |
@@ -517,7 +472,7 @@ module chn_sched_global #(
   // Open the row of the other direction's registered choice in a row slot that the batch
   // direction leaves empty. The bank must still be closed, untouched and without a candidate of
   // the batch direction, so that the pair rules hold as for the batch direction's own ACT.
-  wire [NB-1:0] prep_bank_ok = prep_oh_q & ~tm_bank_open & ~ref_block_act & ~touched_q & ~batch_v;
+  wire [NB-1:0] prep_bank_ok = prep_oh_q & ~tm_bank_open & ~ref_block_act & ~touched_q & ~col_v;
   wire prep_ok0 = free[0] & (|(prep_bank_ok & tm_act_ok[0+:NB]));
   wire prep_ok1 = free[1] & ~pair_next & (|(prep_bank_ok & tm_act_ok[NB+:NB]));
   wire prep_phase = c_fire | ~prep_ok0;

@@ -8,6 +8,7 @@ module chn_sched_stage1 #(
     clk,
     rst_n,
     sw_armed,
+    batch_wr_next,
     rd_valid,
     rd_linked,
     rd_follow,
@@ -44,26 +45,29 @@ module chn_sched_stage1 #(
     s1_rd_v,
     s1_rd_slot,
     s1_rd_key,
-    s1_rd_open,
     s1_rd_row,
     s1_rd_col,
     s1_rd_bl16,
     s1_rd_half,
     s1_rd_port,
     s1_rd_tag,
-    s1_rd_rank,
     s1_wr_v,
     s1_wr_slot,
     s1_wr_key,
-    s1_wr_open,
     s1_wr_row,
     s1_wr_col,
     s1_wr_bl16,
     s1_wr_half,
     s1_wr_port,
-    s1_wr_rank,
     s1_multi_hit,
     s1_bank_busy,
+    s1_col_rd_hit,
+    s1_col_wr_hit,
+    s1_col_miss,
+    s1_col_open,
+    s1_col_rank,
+    s1_prep_want,
+    s1_prep_rank,
     s1_rd_elig,
     s1_wr_elig,
     s1_rd_pri,
@@ -89,6 +93,7 @@ module chn_sched_stage1 #(
   input wire clk;
   input wire rst_n;
   input wire sw_armed;
+  input wire batch_wr_next;
   input wire [RQ-1:0] rd_valid;
   input wire [RQ-1:0] rd_linked;
   input wire [RQ-1:0] rd_follow;
@@ -125,26 +130,29 @@ module chn_sched_stage1 #(
   output reg [NB-1:0] s1_rd_v;
   output reg [NB*RQ_IDX_W-1:0] s1_rd_slot;
   output reg [NB*KEY_W-1:0] s1_rd_key;
-  output reg [NB-1:0] s1_rd_open;
   output reg [NB*CHN_ROW_W-1:0] s1_rd_row;
   output reg [NB*CHN_COL_W-1:0] s1_rd_col;
   output reg [NB-1:0] s1_rd_bl16;
   output reg [NB-1:0] s1_rd_half;
   output reg [NB*CHN_PORT_W-1:0] s1_rd_port;
   output reg [NB*CHN_ROB_SLOT_W-1:0] s1_rd_tag;
-  output reg [NB*RANK_W-1:0] s1_rd_rank;
   output reg [NB-1:0] s1_wr_v;
   output reg [NB*WQ_IDX_W-1:0] s1_wr_slot;
   output reg [NB*KEY_W-1:0] s1_wr_key;
-  output reg [NB-1:0] s1_wr_open;
   output reg [NB*CHN_ROW_W-1:0] s1_wr_row;
   output reg [NB*CHN_COL_W-1:0] s1_wr_col;
   output reg [NB-1:0] s1_wr_bl16;
   output reg [NB-1:0] s1_wr_half;
   output reg [NB*CHN_PORT_W-1:0] s1_wr_port;
-  output reg [NB*RANK_W-1:0] s1_wr_rank;
   output reg [NB-1:0] s1_multi_hit;
   output reg [NB-1:0] s1_bank_busy;
+  output reg [NB-1:0] s1_col_rd_hit;
+  output reg [NB-1:0] s1_col_wr_hit;
+  output reg [NB-1:0] s1_col_miss;
+  output reg [NB-1:0] s1_col_open;
+  output reg [NB*RANK_W-1:0] s1_col_rank;
+  output reg [NB-1:0] s1_prep_want;
+  output reg [NB*RANK_W-1:0] s1_prep_rank;
   output reg [RCNT_W-1:0] s1_rd_elig;
   output reg [WCNT_W-1:0] s1_wr_elig;
   output reg s1_rd_pri;
@@ -549,6 +557,15 @@ module chn_sched_stage1 #(
     end
   end
 
+  // Candidates of the next cycle's batch direction, and the other direction's banks to prepare.
+  // Stage 2 picks from these, so that its direction register selects nothing ahead of the picks.
+  // Page hits are kept apart by direction, so that each bank's hit selects its own readiness.
+  // A bank is prepared for the other direction only without a candidate of the batch direction.
+  wire [NB-1:0] rd_cand_d = rd_found & rd_live_d;
+  wire [NB-1:0] wr_cand_d = wr_found & wr_live_d;
+  wire [NB-1:0] rd_prep_d = rd_cand_d & ~rd_hit_d & ~rd_open_d & ~wr_cand_d;
+  wire [NB-1:0] wr_prep_d = wr_cand_d & ~wr_hit_d & ~wr_open_d & ~rd_cand_d;
+
   // Register the candidates
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -556,16 +573,24 @@ module chn_sched_stage1 #(
       s1_wr_v <= {NB{1'b0}};
       s1_multi_hit <= {NB{1'b0}};
       s1_bank_busy <= {NB{1'b0}};
+      s1_col_rd_hit <= {NB{1'b0}};
+      s1_col_wr_hit <= {NB{1'b0}};
+      s1_col_miss <= {NB{1'b0}};
+      s1_prep_want <= {NB{1'b0}};
       s1_rd_elig <= {RCNT_W{1'b0}};
       s1_wr_elig <= {WCNT_W{1'b0}};
       s1_rd_pri <= 1'b0;
       s1_wr_pri <= 1'b0;
       s1_oldest_age <= {AGE_W{1'b0}};
     end else begin
-      s1_rd_v <= rd_found & rd_live_d;
-      s1_wr_v <= wr_found & wr_live_d;
+      s1_rd_v <= rd_cand_d;
+      s1_wr_v <= wr_cand_d;
       s1_multi_hit <= multi_hit;
       s1_bank_busy <= bank_busy;
+      s1_col_rd_hit <= {NB{~batch_wr_next}} & rd_cand_d & rd_hit_d;
+      s1_col_wr_hit <= {NB{batch_wr_next}} & wr_cand_d & wr_hit_d;
+      s1_col_miss <= batch_wr_next ? (wr_cand_d & ~wr_hit_d) : (rd_cand_d & ~rd_hit_d);
+      s1_prep_want <= batch_wr_next ? rd_prep_d : wr_prep_d;
       s1_rd_elig <= rd_elig_cnt;
       s1_wr_elig <= wr_elig_cnt;
       s1_rd_pri <= |(rd_elig & rd_class);
@@ -584,22 +609,21 @@ module chn_sched_stage1 #(
         wr_pick_key[bk*KEY_W+AGE_W+1+:3], wr_hit_d[bk], wr_pick_key[bk*KEY_W+:AGE_W]
       };
     end
-    s1_rd_open <= rd_open_d;
-    s1_rd_row  <= rd_row_d;
-    s1_rd_col  <= rd_col_d;
+    s1_rd_row <= rd_row_d;
+    s1_rd_col <= rd_col_d;
     s1_rd_bl16 <= rd_bl16_d;
     s1_rd_half <= rd_half_d;
     s1_rd_port <= rd_port_d;
-    s1_rd_tag  <= rd_tag_d;
-    s1_rd_rank <= rd_rank_d;
+    s1_rd_tag <= rd_tag_d;
     s1_wr_slot <= wr_pick;
-    s1_wr_open <= wr_open_d;
-    s1_wr_row  <= wr_row_d;
-    s1_wr_col  <= wr_col_d;
+    s1_wr_row <= wr_row_d;
+    s1_wr_col <= wr_col_d;
     s1_wr_bl16 <= wr_bl16_d;
     s1_wr_half <= wr_half_d;
     s1_wr_port <= wr_port_d;
-    s1_wr_rank <= wr_rank_d;
+    s1_col_open <= batch_wr_next ? wr_open_d : rd_open_d;
+    s1_col_rank <= batch_wr_next ? wr_rank_d : rd_rank_d;
+    s1_prep_rank <= batch_wr_next ? rd_rank_d : wr_rank_d;
   end
 
 endmodule
