@@ -171,9 +171,9 @@ module chn_pnr_admit #(
   output reg [WD_ROW_W-1:0] line_wr_row;
   output reg [WD_W-1:0] line_wr_data;
 
-  // These registers stand for those of the ports, the register file, the switch sequencer and
-  // queue copy 1, so that the admission's paths start at a register here as they do in the
-  // command queue
+  // These registers stand for those of the ports, the register file, the switch sequencer, the
+  // write data rows and queue copy 1, so that the admission's paths start at a register here as
+  // they do in the command queue
   reg [NUM_PORTS-1:0] rd_req_valid_q;
   reg [NUM_PORTS-1:0] wr_req_valid_q;
   reg [NUM_PORTS-1:0] port_rd_hi_q;
@@ -185,6 +185,7 @@ module chn_pnr_admit #(
   reg copy1_wr_full_q;
   reg [NUM_PORTS*CNT_W-1:0] copy1_rd_port_count_q;
   reg [NUM_PORTS*CNT_W-1:0] copy1_wr_port_count_q;
+  reg [WQ-1:0] wr_held_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,6 +200,7 @@ module chn_pnr_admit #(
       copy1_wr_full_q <= 1'b0;
       copy1_rd_port_count_q <= {NUM_PORTS * CNT_W{1'b0}};
       copy1_wr_port_count_q <= {NUM_PORTS * CNT_W{1'b0}};
+      wr_held_q <= {WQ{1'b0}};
     end else begin
       rd_req_valid_q <= rd_req_valid;
       wr_req_valid_q <= wr_req_valid;
@@ -211,6 +213,7 @@ module chn_pnr_admit #(
       copy1_wr_full_q <= copy1_wr_full;
       copy1_rd_port_count_q <= copy1_rd_port_count;
       copy1_wr_port_count_q <= copy1_wr_port_count;
+      wr_held_q <= wr_held;
     end
   end
 
@@ -296,7 +299,7 @@ module chn_pnr_admit #(
       .port_wr_hi(port_wr_hi_q),
       .port_rd_limited(port_rd_limited),
       .port_wr_limited(port_wr_limited),
-      .wr_held(wr_held),
+      .wr_held(wr_held_q),
       .adm_rd_en(adm_rd_en & ~adm_copy_q),
       .adm_rd_lr(adm_rd_lr),
       .adm_rd_tag(adm_rd_tag),
