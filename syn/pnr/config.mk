@@ -38,13 +38,13 @@ export PLACE_DENSITY ?= 0.60
 # cells, so their pins outnumber the places at every second track around a die sized by
 # utilization alone. The admission's harness carries the six ports' write lines and a whole
 # queue copy's entries as pins, and takes a larger die as well.
-ifneq ($(filter sched admit xbar admit_q_r32,$(PNR_UNIT)),)
+ifneq ($(filter sched admit xbar admit_q_r32 admit_q_r64,$(PNR_UNIT)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 ifeq ($(PNR_UNIT),admit)
 export CORE_UTILIZATION = 8
 endif
-ifeq ($(PNR_UNIT),admit_q_r32)
+ifneq ($(filter admit_q_r32 admit_q_r64,$(PNR_UNIT)),)
 export CORE_UTILIZATION = 25
 endif
 
