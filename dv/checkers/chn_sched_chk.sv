@@ -3,7 +3,8 @@
 module chn_sched_chk #(
     parameter integer NUM_PORTS = 6,
     parameter integer RQ_DEPTH  = 64,
-    parameter integer WQ_DEPTH  = 32
+    parameter integer WQ_DEPTH  = 32,
+    parameter integer NUM_BANKS = 16
 ) (
     clk,
     rst_n,
@@ -23,15 +24,28 @@ module chn_sched_chk #(
     copy_rd_valid,
     copy_wr_valid,
     rd_issue,
-    wr_issue
+    wr_issue,
+    batch_wr,
+    s1_fresh,
+    s1_rd_v,
+    s1_rd_key,
+    s1_wr_v,
+    s1_wr_key,
+    s1_col_rd_hit,
+    s1_col_wr_hit,
+    s1_col_miss
 );
 
   `include "chn_defs.vh"
+  `include "chn_regs.vh"
 
   localparam integer RQ = RQ_DEPTH;
   localparam integer WQ = WQ_DEPTH;
   localparam integer RQ_IDX_W = $clog2(RQ);
   localparam integer WQ_IDX_W = $clog2(WQ);
+  localparam integer NB = NUM_BANKS;
+  localparam integer KEY_W = CHN_CP_AGE_W + 4;
+  localparam integer K_HIT = CHN_CP_AGE_W;
 
   input wire clk;
   input wire rst_n;
@@ -52,6 +66,15 @@ module chn_sched_chk #(
   input wire [2*WQ-1:0] copy_wr_valid;
   input wire [NUM_PORTS-1:0] rd_issue;
   input wire [NUM_PORTS-1:0] wr_issue;
+  input wire batch_wr;
+  input wire s1_fresh;
+  input wire [NB-1:0] s1_rd_v;
+  input wire [NB*KEY_W-1:0] s1_rd_key;
+  input wire [NB-1:0] s1_wr_v;
+  input wire [NB*KEY_W-1:0] s1_wr_key;
+  input wire [NB-1:0] s1_col_rd_hit;
+  input wire [NB-1:0] s1_col_wr_hit;
+  input wire [NB-1:0] s1_col_miss;
 
   // Classify each phase
   wire [CHN_CD_W-1:0] cd0 = sch_cd[0+:CHN_CD_W];
@@ -163,12 +186,32 @@ module chn_sched_chk #(
   ) && ((rd_issue != '0) == sch_iss_rd_en) && ((wr_issue != '0) == sch_iss_wr_en))
   else $error("sched: token takes do not match the issued command");
 
+  // Take the page-hit bit of each bank's read and write candidate
+  logic [NB-1:0] rd_hit;
+  logic [NB-1:0] wr_hit;
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      rd_hit[b] = s1_rd_key[b*KEY_W+K_HIT];
+      wr_hit[b] = s1_wr_key[b*KEY_W+K_HIT];
+    end
+  end
+
+  // Stage 1 registers the batch direction's candidates by the direction that stage 2 takes in
+  // the same edge, so they must equal the read or write candidates of that direction
+  a_batch_candidates :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_fresh |->
+    (s1_col_rd_hit == ({NB{~batch_wr}} & s1_rd_v & rd_hit)) &&
+    (s1_col_wr_hit == ({NB{batch_wr}} & s1_wr_v & wr_hit)) &&
+    (s1_col_miss == (batch_wr ? (s1_wr_v & ~wr_hit) : (s1_rd_v & ~rd_hit))))
+  else $error("sched: stage-1 candidates differ from those of the batch direction");
+
 endmodule
 
 bind chn_cmdq chn_sched_chk #(
     .NUM_PORTS(NUM_PORTS),
     .RQ_DEPTH (RQ_DEPTH),
-    .WQ_DEPTH (WQ_DEPTH)
+    .WQ_DEPTH (WQ_DEPTH),
+    .NUM_BANKS(NUM_BANKS)
 ) u_sched_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -188,5 +231,14 @@ bind chn_cmdq chn_sched_chk #(
     .copy_rd_valid(copy_rd_valid),
     .copy_wr_valid(copy_wr_valid),
     .rd_issue(rd_issue),
-    .wr_issue(wr_issue)
+    .wr_issue(wr_issue),
+    .batch_wr(u_sched.batch_wr_q),
+    .s1_fresh(s1_fresh),
+    .s1_rd_v(s1_rd_v),
+    .s1_rd_key(s1_rd_key),
+    .s1_wr_v(s1_wr_v),
+    .s1_wr_key(s1_wr_key),
+    .s1_col_rd_hit(s1_col_rd_hit),
+    .s1_col_wr_hit(s1_col_wr_hit),
+    .s1_col_miss(s1_col_miss)
 );
