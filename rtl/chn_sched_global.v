@@ -177,7 +177,6 @@ module chn_sched_global #(
   // Pick the maintenance request by source priority
   wire osc_pass;
   wire ref_first = ref_req_valid & ~osc_pass;
-  wire m_valid = seq_req_valid | ref_req_valid | osc_req_valid;
   wire [CHN_CD_W-1:0] m_cd = seq_req_valid ? seq_req_cd : ref_first ? ref_req_cd : osc_req_cd;
   wire [CHN_CMD_W-1:0] m_cmd = m_cd[CHN_CD_CMD+:CHN_CMD_W];
   wire [NB_IDX_W-1:0] m_bank = m_cd[CHN_CD_BANK+:NB_IDX_W];
@@ -223,16 +222,19 @@ module chn_sched_global #(
   endgenerate
 
   // An oscillator command takes the slot of a refresh request that cannot issue in this cycle
-  assign osc_pass = osc_req_valid & ~(|(src_ok[3:2] & free)) & (|(src_ok[5:4] & free));
+  wire [1:0] seq_ok = src_ok[1:0] & free;
+  wire [1:0] ref_ok = src_ok[3:2] & free;
+  wire [1:0] osc_ok = src_ok[5:4] & free;
+  assign osc_pass = osc_req_valid & ~(|ref_ok) & (|osc_ok);
+  wire m_ok0 = seq_req_valid ? seq_ok[0] : ref_first ? ref_ok[0] : osc_ok[0];
 
-  wire [1:0] m_ok_raw = seq_req_valid ? src_ok[1:0] : ref_first ? src_ok[3:2] : src_ok[5:4];
-  wire [1:0] m_ok = m_ok_raw & free;
-
-  // The sequencer issues while it owns the power state, so pwr_hold does not stop it
+  // The sequencer issues while it owns the power state, so pwr_hold does not stop it. Whether a
+  // maintenance command fires is found without the source select, which is later.
   wire m_go = sched_en & ~upd_hold & (seq_req_valid | ~pwr_hold);
-  wire m_fire = m_go & m_valid & (|m_ok);
-  wire m_phase = ~m_ok[0];
-  wire [1:0] m_phase_oh = m_fire ? (m_ok[0] ? 2'b01 : 2'b10) : 2'b00;
+  wire m_fire = m_go & (seq_req_valid ? (|seq_ok) :
+      ((ref_req_valid & (|ref_ok)) | (osc_req_valid & (|osc_ok))));
+  wire m_phase = ~m_ok0;
+  wire [1:0] m_phase_oh = m_fire ? (m_ok0 ? 2'b01 : 2'b10) : 2'b00;
 
   // Bank group of each bank
   wire [NB*CHN_BG_W-1:0] bank_bg;
@@ -458,16 +460,16 @@ module chn_sched_global #(
   assign act_first = two_phase & ~c_cas & (c_ok_bank == 2'b10) & ~m_fire & rn_found &
       (|(rn_oh & act0)) & ~seq_req_valid;
 
-  // Place the row command around the column command
-  wire use_r0 = c_fire & ~c_phase;
-  wire use_r1 = c_fire & c_phase;
-  wire r_found = use_r0 ? r0_found : use_r1 ? r1_found : rn_found;
-  wire [NB-1:0] r_oh = use_r0 ? r0_oh : use_r1 ? r1_oh : rn_oh;
-  wire r_phase = use_r0 | (~use_r1 & (|(rn_oh & row_ph1)));
-
-  // Hold new ACTs while the sequencer waits, so that its PREA or MRW is not starved
-  wire r_act = |(r_oh & want_act);
-  wire r_fire = go & ~m_fire & r_found & ~(r_act & seq_req_valid);
+  // Find the row command for each placement of the column command ahead of the column
+  // command's fire, which then only chooses among them. Hold new ACTs while the sequencer waits,
+  // so that its PREA or MRW is not starved.
+  wire m_idle = go & ~m_fire;
+  wire rn_act = |(rn_oh & want_act);
+  wire r0_act = |(r0_oh & want_act);
+  wire r1_act = |(r1_oh & want_act);
+  wire rn_fire = m_idle & rn_found & ~(rn_act & seq_req_valid);
+  wire r0_fire = m_idle & r0_found & ~(r0_act & seq_req_valid);
+  wire r1_fire = m_idle & r1_found & ~(r1_act & seq_req_valid);
 
   // Open the row of the other direction's registered choice in a row slot that the batch
   // direction leaves empty. The bank must still be closed, untouched and without a candidate of
@@ -475,9 +477,19 @@ module chn_sched_global #(
   wire [NB-1:0] prep_bank_ok = prep_oh_q & ~tm_bank_open & ~ref_block_act & ~touched_q & ~col_v;
   wire prep_ok0 = free[0] & (|(prep_bank_ok & tm_act_ok[0+:NB]));
   wire prep_ok1 = free[1] & ~pair_next & (|(prep_bank_ok & tm_act_ok[NB+:NB]));
+  wire prep_go = m_idle & ~seq_req_valid & prep_v_q & s1_fresh;
+  wire prepn_fire = prep_go & ~rn_fire & (prep_ok0 | prep_ok1);
+  wire prep0_fire = prep_go & ~r0_fire & prep_ok1;
+
+  // Place the row command around the column command
+  wire use_r0 = c_fire & ~c_phase;
+  wire use_r1 = c_fire & c_phase;
+  wire [NB-1:0] r_oh = use_r0 ? r0_oh : use_r1 ? r1_oh : rn_oh;
+  wire r_act = use_r0 ? r0_act : use_r1 ? r1_act : rn_act;
+  wire r_fire = use_r0 ? r0_fire : use_r1 ? r1_fire : rn_fire;
+  wire r_phase = use_r0 | (~use_r1 & (|(rn_oh & row_ph1)));
+  wire prep_fire = use_r0 ? prep0_fire : (~use_r1 & prepn_fire);
   wire prep_phase = c_fire | ~prep_ok0;
-  wire prep_fire = go & ~m_fire & ~r_fire & ~seq_req_valid & prep_v_q & s1_fresh &
-      ~use_r1 & ((~use_r0 & prep_ok0) | prep_ok1);
   assign spill_new = (r_fire & r_act & (r_phase | ~two_phase)) |
       (prep_fire & (prep_phase | ~two_phase));
 
@@ -544,20 +556,22 @@ module chn_sched_global #(
     prep_cd[CHN_CD_ROW+:CHN_ROW_W] = prep_row_q;
   end
 
-  // Merge the picks onto the phases
+  // Merge the picks onto the phases. The placement rules above never put two picks on one
+  // phase, so the merge is a plain OR of the selected descriptors rather than a priority chain.
+  reg [1:0] on_m;
+  reg [1:0] on_c;
+  reg [1:0] on_r;
+  reg [1:0] on_prep;
+
   always @(*) begin
     for (p = 0; p < 2; p = p + 1) begin
-      if (m_fire && (m_phase == p[0])) begin
-        sch_cd[p*CHN_CD_W+:CHN_CD_W] = m_cd | {{(CHN_CD_W - 1) {1'b0}}, 1'b1};
-      end else if (c_fire && (c_phase == p[0])) begin
-        sch_cd[p*CHN_CD_W+:CHN_CD_W] = col_cd;
-      end else if (r_fire && (r_phase == p[0])) begin
-        sch_cd[p*CHN_CD_W+:CHN_CD_W] = row_cd;
-      end else if (prep_fire && (prep_phase == p[0])) begin
-        sch_cd[p*CHN_CD_W+:CHN_CD_W] = prep_cd;
-      end else begin
-        sch_cd[p*CHN_CD_W+:CHN_CD_W] = {CHN_CD_W{1'b0}};
-      end
+      on_m[p] = m_fire & (m_phase == p[0]);
+      on_c[p] = c_fire & (c_phase == p[0]);
+      on_r[p] = r_fire & (r_phase == p[0]);
+      on_prep[p] = prep_fire & (prep_phase == p[0]);
+      sch_cd[p*CHN_CD_W+:CHN_CD_W] = ({CHN_CD_W{on_m[p]}} &
+          (m_cd | {{(CHN_CD_W - 1) {1'b0}}, 1'b1})) | ({CHN_CD_W{on_c[p]}} & col_cd) |
+          ({CHN_CD_W{on_r[p]}} & row_cd) | ({CHN_CD_W{on_prep[p]}} & prep_cd);
     end
   end
 
