@@ -668,3 +668,68 @@ run plants the failing case and must be caught.
        ``switch_unit_margin`` (no sequencer REFAB below minus CREDIT),
        ``refresh_unit`` (signed debt against the status). Top-level tests
        ``top_switch_*``, ``top_refresh_rules_*`` and ``top_mr4_temperature``
+   * - DR49
+     - An MR4 read that fell due while a pulled-in per-bank refresh waited on
+       tpbR2pbR went after that refresh, up to 9 cycles past its bound at
+       6400 MT/s and 6 at 3200 MT/s.
+     - medium
+     - A due MR4 read takes the place of a refresh that is not urgent, or of
+       an RFM, once that job's current command has issued, and the read is
+       requested one cycle earlier.
+     - Top-level tests ``top_mr4_pull_in_3200``, ``top_mr4_pull_in_6400``,
+       ``top_refresh_pull_in`` and ``top_mixed_*`` (the device model's MR4
+       bound)
+   * - DR50
+     - With PER_BANK set the fallback REFAB, which pays a whole round, could
+       take the debt below minus CREDIT, so the controller pulled in more
+       refresh than programmed.
+     - medium
+     - The REFAB waits, with its banks closed, until the debt is at least
+       16 minus CREDIT, or DEBT_LIMIT where that is lower. The programming
+       rules ask for DEBT_LIMIT plus CREDIT of at least 16 with PER_BANK and
+       MR4_EN set. The sequencer's REFAB before a switch keeps its floor of
+       minus 18, which the README lists.
+     - Unit test ``refresh_unit``, the refresh checker's ``a_refab_round``
+       and ``a_debt_credit`` in every top-level test, top-level test
+       ``top_refresh_readme_set``
+   * - DR51
+     - An urgent REFAB could wait for a power-down exit or for an update
+       window to close, so the window W_AB of the Refresh section exceeded
+       three quarters of REF_INTERVAL at the README's settings.
+     - medium
+     - Refresh that is one nominal interval from urgent refuses new
+       power-down entries and update windows and wakes power-down, a waiting
+       update window gets the refresh paid first, and self-refresh is entered
+       only with nothing owed.
+     - Top-level tests ``top_refresh_readme_set`` and ``top_sr_walk_due``,
+       the power checker's ``a_pde_due`` and ``a_sre_paid`` and the PHY
+       interface checker's ``a_upd_near`` in every top-level test
+   * - DR52
+     - On switches from 1600 MT/s CNT_BLACKOUT_MAX read one cycle long,
+       because a data slot at 1600 MT/s spans two cycles and the meter ended
+       it after the first.
+     - low
+     - The meter holds a data slot busy for its second cycle at 1600 MT/s.
+     - The blackout watch of every top-level switch test, which compares the
+       counter with its own figure on every switch
+   * - DR53
+     - The mode-register writes of a switch's preparation held the
+       maintenance slot ahead of a refresh that had turned mandatory, so the
+       debt passed DEBT_LIMIT (seen under Verilator in
+       ``top_switch_basic_large``).
+     - high
+     - A preparation write waits on a channel whose refresh is mandatory.
+     - Top-level tests ``top_switch_basic_large`` and
+       ``top_switch_debt_limit_*`` (the device model's debt limit)
+   * - DR54
+     - A timing counter that ran across a swap from 6400 MT/s counted two CK
+       in the cycle after the swap, and tCMDPD of the commands between SRX
+       and the swap was counted with the old set, so a PDE could follow a
+       switch to 1600 MT/s one CK inside tCMDPD.
+     - high
+     - The engine's step comes from a register that counts one CK in the
+       cycle after a swap, and the swap restarts tCMDPD with the new set.
+     - Proofs ``timing_swap`` and ``timing_swap_group`` (a bounded run of
+       their harness fails on the RTL before the fix), the timing checker's
+       swap assertions in every
+       top-level test, top-level test ``top_mixed_small_a``
