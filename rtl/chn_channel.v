@@ -47,6 +47,8 @@ module chn_channel #(
     ref_clear,
     ref_debt,
     ref_level,
+    ref_bank,
+    ref_busy,
     pstate,
     data_busy,
     phy_idle,
@@ -144,6 +146,8 @@ module chn_channel #(
   output wire ref_clear;
   output wire [CHN_CR_DEBT_W-1:0] ref_debt;
   output signed [CHN_REF_LEVEL_W-1:0] ref_level;
+  output wire [CHN_BANK_W-1:0] ref_bank;
+  output wire ref_busy;
   output wire [CHN_PST_W-1:0] pstate;
   output wire data_busy;
   output wire phy_idle;
@@ -476,6 +480,8 @@ module chn_channel #(
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
       .ref_level(ref_level),
+      .ref_bank(ref_bank),
+      .ref_busy(ref_busy),
       .ref_urgent(ref_urgent),
       .ref_near(ref_near),
       .ref_sr_block(ref_sr_block),

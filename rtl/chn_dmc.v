@@ -316,6 +316,8 @@ module chn_dmc #(
   wire [NC-1:0] ch_banks_open;
   wire [NC-1:0] ch_ref_clear;
   wire [NC*CHN_REF_LEVEL_W-1:0] ch_ref_level;
+  wire [NC*CHN_BANK_W-1:0] ch_ref_bank;
+  wire [NC-1:0] ch_ref_busy;
   wire [NC*CHN_PST_W-1:0] ch_pstate;
   wire [NC-1:0] ch_data_busy;
   wire [NC-1:0] ch_phy_idle;
@@ -575,6 +577,8 @@ module chn_dmc #(
           .ref_debt(),
           /* verilator lint_on PINCONNECTEMPTY */
           .ref_level(ch_ref_level[c*CHN_REF_LEVEL_W+:CHN_REF_LEVEL_W]),
+          .ref_bank(ch_ref_bank[c*CHN_BANK_W+:CHN_BANK_W]),
+          .ref_busy(ch_ref_busy[c]),
           .pstate(ch_pstate[c*CHN_PST_W+:CHN_PST_W]),
           .data_busy(ch_data_busy[c]),
           .phy_idle(ch_phy_idle[c]),
@@ -669,6 +673,8 @@ module chn_dmc #(
       .ch_banks_open(ch_banks_open),
       .ch_ref_clear(ch_ref_clear),
       .ch_ref_level(ch_ref_level),
+      .ch_ref_bank(ch_ref_bank),
+      .ch_ref_busy(ch_ref_busy),
       .ch_pstate(ch_pstate),
       .ch_data_busy(ch_data_busy),
       .ch_phy_idle(ch_phy_idle),

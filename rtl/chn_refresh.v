@@ -27,6 +27,8 @@ module chn_refresh #(
     ref_clear,
     ref_debt,
     ref_level,
+    ref_bank,
+    ref_busy,
     ref_urgent,
     ref_near,
     ref_sr_block,
@@ -66,6 +68,8 @@ module chn_refresh #(
   output wire ref_clear;
   output wire [CHN_CR_DEBT_W-1:0] ref_debt;
   output signed [CHN_REF_LEVEL_W-1:0] ref_level;
+  output wire [CHN_BANK_W-1:0] ref_bank;
+  output wire ref_busy;
   output wire ref_urgent;
   output wire ref_near;
   output wire ref_sr_block;
@@ -624,6 +628,8 @@ module chn_refresh #(
   assign ref_debt = ~debt_pos ? {CHN_CR_DEBT_W{1'b0}} :
       (debt_q > 7'sd15) ? {CHN_CR_DEBT_W{1'b1}} : debt_q[CHN_CR_DEBT_W-1:0];
   assign ref_level = debt_q;
+  assign ref_bank = {{(CHN_BANK_W - BI_W) {1'b0}}, rr_bank_q};
+  assign ref_busy = ref_req_valid;
   assign mr4_alarm = cfg_mr4_en & ((mr4_code_q == 3'b000) | (mr4_code_q == 3'b111));
 
 endmodule

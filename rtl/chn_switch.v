@@ -31,6 +31,8 @@ module chn_switch #(
     ch_banks_open,
     ch_ref_clear,
     ch_ref_level,
+    ch_ref_bank,
+    ch_ref_busy,
     ch_pstate,
     ch_data_busy,
     ch_phy_idle,
@@ -91,6 +93,8 @@ module chn_switch #(
   input wire [NUM_CH-1:0] ch_banks_open;
   input wire [NUM_CH-1:0] ch_ref_clear;
   input wire [NUM_CH*CHN_REF_LEVEL_W-1:0] ch_ref_level;
+  input wire [NUM_CH*CHN_BANK_W-1:0] ch_ref_bank;
+  input wire [NUM_CH-1:0] ch_ref_busy;
   input wire [NUM_CH*CHN_PST_W-1:0] ch_pstate;
   input wire [NUM_CH-1:0] ch_data_busy;
   input wire [NUM_CH-1:0] ch_phy_idle;
@@ -673,6 +677,8 @@ module chn_switch #(
       .ch_banks_open(ch_banks_open),
       .ch_ref_clear(ch_ref_clear),
       .ch_ref_level(ch_ref_level),
+      .ch_ref_bank(ch_ref_bank),
+      .ch_ref_busy(ch_ref_busy),
       .ch_pstate(ch_pstate),
       .ch_data_busy(ch_data_busy),
       .slot_pairs(old_slot_pairs),

@@ -27,6 +27,8 @@ module chn_switch_chan #(
     ch_banks_open,
     ch_ref_clear,
     ch_ref_level,
+    ch_ref_bank,
+    ch_ref_busy,
     ch_pstate,
     ch_data_busy,
     slot_pairs,
@@ -72,6 +74,8 @@ module chn_switch_chan #(
   input wire [NC-1:0] ch_banks_open;
   input wire [NC-1:0] ch_ref_clear;
   input wire [NC*CHN_REF_LEVEL_W-1:0] ch_ref_level;
+  input wire [NC*CHN_BANK_W-1:0] ch_ref_bank;
+  input wire [NC-1:0] ch_ref_busy;
   input wire [NC*CHN_PST_W-1:0] ch_pstate;
   input wire [NC-1:0] ch_data_busy;
   input wire slot_pairs;
@@ -105,6 +109,10 @@ module chn_switch_chan #(
   // the active copy has emptied, and a refresh that turns urgent after the last data lands in
   // the blackout. Below zero, a REFAB is pulled in only while the debt stays within CREDIT, and
   // with PER_BANK set, where it pays a whole round, only from a debt of minus 2 or more.
+  // Below minus 2 the drain pays with REFPB to the refresh manager's next bank instead, within
+  // CREDIT while requests remain, so that no REFAB of the drain or of self-refresh entry takes
+  // the debt below minus 18. The preparation keeps to REFAB, because a REFPB after every tick
+  // could keep it from ending.
   localparam signed [LEVEL_W-1:0] ROUND_FLOOR = -3;
   wire signed [LEVEL_W-1:0] credit_floor = -$signed({{(LEVEL_W - CHN_CR_DEBT_W) {1'b0}}, credit});
   wire signed [LEVEL_W-1:0] pay_floor = pay_thr;
@@ -114,6 +122,7 @@ module chn_switch_chan #(
   wire [NC-1:0] ch_pay_owed;
   wire [NC-1:0] ch_pull_owed;
   wire [NC-1:0] ch_debt_ok;
+  wire [NC*CHN_CMD_W-1:0] ch_ref_cmd;
   genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_view
@@ -123,13 +132,17 @@ module chn_switch_chan #(
       wire signed [LEVEL_W-1:0] level = {
         {(LEVEL_W - CHN_REF_LEVEL_W) {ref_level[CHN_REF_LEVEL_W-1]}}, ref_level
       };
-      wire within_credit = per_bank ? (level > ROUND_FLOOR) : (level > credit_floor);
+      wire round_ok = per_bank && (level > ROUND_FLOOR);
+      wire credit_ok = level > credit_floor;
+      wire within_credit = per_bank ? round_ok : credit_ok;
 
       assign ch_active[c] = (pst == CHN_PST_ACTIVE);
       assign ch_sr[c] = (pst == CHN_PST_SR);
       assign ch_pay_owed[c] = (level > pay_floor) && ((level > 0) || within_credit);
-      assign ch_pull_owed[c] = (level > sre_floor - 2) && (level <= 0) && within_credit;
+      assign ch_pull_owed[c] = (level > sre_floor - 2) && (level <= 0) && (round_ok || credit_ok);
       assign ch_debt_ok[c] = (level <= sre_floor);
+      assign ch_ref_cmd[c*CHN_CMD_W+:CHN_CMD_W] = (per_bank && !round_ok) ? CHN_CMD_REFPB :
+          CHN_CMD_REFAB;
     end
   endgenerate
 
@@ -153,17 +166,20 @@ module chn_switch_chan #(
         // Banks still closing by auto-precharge need no PREA, whose tCMDPD would delay SRE
         ST_DRAIN: begin
           if (!ch_active_empty[i]) begin
-            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = ch_banks_closed[i] ? CHN_CMD_REFAB : CHN_CMD_PREA;
+            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = ch_banks_closed[i] ?
+                ch_ref_cmd[i*CHN_CMD_W+:CHN_CMD_W] : CHN_CMD_PREA;
           end else if (ch_banks_open[i]) begin
             step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_PREA;
           end else if (!ch_debt_ok[i]) begin
-            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_REFAB;
+            step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = ch_ref_cmd[i*CHN_CMD_W+:CHN_CMD_W];
           end else begin
             step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_SRE;
           end
           step_need[i] = ~ch_sr[i] & ~sre_q[i] & ch_active_empty[i] & ch_ref_clear[i];
+          // Let a waiting request of the refresh manager go first, so that a pull-in's PREA held
+          // back by page hits does not keep an MR4 read past its bound
           if (!ch_active_empty[i]) begin
-            step_need[i] = ch_pull_owed[i] & ch_ref_clear[i];
+            step_need[i] = ch_pull_owed[i] & ch_ref_clear[i] & ~ch_ref_busy[i];
           end
           if (step_cmd[i*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_SRE) begin
             step_need[i] = step_need[i] & ~ch_data_busy[i];
@@ -205,6 +221,9 @@ module chn_switch_chan #(
       cmd_cd[i*CHN_CD_W+CHN_CD_MA+:CHN_MA_W] = step_ma;
       cmd_cd[i*CHN_CD_W+CHN_CD_OP+:CHN_OP_W] = step_op;
       cmd_cd[i*CHN_CD_W+CHN_CD_TAG+:CHN_TAG_W] = CHN_MRR_DST_SEQ;
+      if (step_cmd[i*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_REFPB) begin
+        cmd_cd[i*CHN_CD_W+CHN_CD_BANK+:CHN_BANK_W] = ch_ref_bank[i*CHN_BANK_W+:CHN_BANK_W];
+      end
     end
   end
 
@@ -292,7 +311,8 @@ module chn_switch_chan #(
     for (h = 0; h < NC; h = h + 1) begin
       pay_owed[h] = ((state == ST_PAY) || ((state == ST_DRAIN) && !ch_active_empty[h])) &
           step_need[h];
-      pay_ref_fire[h] = cmd_fire[h] & (step_cmd[h*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_REFAB);
+      pay_ref_fire[h] = cmd_fire[h] & ((step_cmd[h*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_REFAB) ||
+          (step_cmd[h*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_REFPB));
     end
   end
 

@@ -52,6 +52,9 @@ module tb_switch;
   wire [NC-1:0] ch_banks_open;
   wire [NC-1:0] ch_ref_clear;
   wire [NC*CHN_REF_LEVEL_W-1:0] ch_ref_level;
+  // PER_BANK stays clear here, so no REFPB of the sequencer needs the next bank
+  wire [NC*CHN_BANK_W-1:0] ch_ref_bank = '0;
+  wire [NC-1:0] ch_ref_busy = '0;
   wire [NC*CHN_PST_W-1:0] ch_pstate;
   wire [NC-1:0] ch_data_busy;
   wire [NC-1:0] ch_phy_idle;
@@ -107,6 +110,8 @@ module tb_switch;
       .ch_banks_open(ch_banks_open),
       .ch_ref_clear(ch_ref_clear),
       .ch_ref_level(ch_ref_level),
+      .ch_ref_bank(ch_ref_bank),
+      .ch_ref_busy(ch_ref_busy),
       .ch_pstate(ch_pstate),
       .ch_data_busy(ch_data_busy),
       .ch_phy_idle(ch_phy_idle),
