@@ -668,3 +668,19 @@ run plants the failing case and must be caught.
        ``switch_unit_margin`` (no sequencer REFAB below minus CREDIT),
        ``refresh_unit`` (signed debt against the status). Top-level tests
        ``top_switch_*``, ``top_refresh_rules_*`` and ``top_mr4_temperature``
+   * - DR49
+     - With PER_BANK set, the drain could not pull in at a debt between
+       minus 3 and the self-refresh threshold, because a REFAB there pays a
+       whole round. A drain that ended at the threshold, followed by an
+       interval end while SRE waited, left the debt at minus 3, and the REFAB
+       before self-refresh entry took it to minus 19. A seeded switch test
+       with DEBT_LIMIT 2 and a threshold of minus 4 reached it.
+     - medium
+     - Below minus 2 the drain pulls in with REFPB to the refresh manager's
+       next bank, within CREDIT, and self-refresh entry is preceded by one
+       REFPB for each interval above the threshold. The pull-in waits while
+       the refresh manager has a command waiting, so that an MR4 read is not
+       held behind it.
+     - Top-level test ``top_switch_debt_room`` (the refresh checker's debt
+       floor of minus 18 and the device model's MR4 bound), unit tests
+       ``switch_unit`` and ``refresh_unit``

@@ -1821,7 +1821,7 @@ sequencer pulls in further (see Frequency switch). No command of the refresh
 manager takes the debt below minus CREDIT. A REFAB with PER_BANK set lowers
 the debt by 16, so it issues only once the debt is at least 16 - CREDIT, or
 at DEBT_LIMIT where DEBT_LIMIT + CREDIT is below 16. While it waits for that
-debt, its banks stay closed and blocked. The sequencer's REFAB before a switch can
+debt, its banks stay closed and blocked. The sequencer's refresh before a switch can
 go further (see Frequency switch). With PER_BANK clear it stays within CREDIT
 as long as DEBT_LIMIT + CREDIT is at least the self-refresh room plus 2, and
 with PER_BANK set it can leave the debt at minus 18. While the device is in self-refresh (SR, SRPD or
@@ -2206,7 +2206,12 @@ both channels from the start of the preparation to the swap.
    requests remain, the sequencer pulls refresh in as in the preparation,
    within the same bounds, whenever the debt is zero or below but less
    than two below the self-refresh threshold, so that no refresh turns urgent
-   between the last data and self-refresh entry.
+   between the last data and self-refresh entry. With PER_BANK set and a
+   debt below minus 2, where a REFAB would take the debt below minus 18, it
+   pulls in with REFPB instead, to the bank that the refresh manager would
+   refresh next, as long as the debt stays at or above minus CREDIT. The
+   pull-in waits while the refresh manager has a command waiting, so that an
+   MR4 read is not held behind a PREA of the pull-in.
 4. Self-refresh entry on both channels, once the banks are closed, the last
    data transfer is over and the debt of each channel is at most the
    self-refresh threshold, DEBT_LIMIT minus the room. The room is the number
@@ -2217,7 +2222,9 @@ both channels from the start of the preparation to the swap.
    exit to the first refresh after the swap, and the 16 cycles cover the
    command slots of the exit and the restart of refresh after the swap. The
    threshold is below zero where DEBT_LIMIT is smaller than the room. A
-   channel whose debt is above it gets a REFAB first. A PREA is issued only
+   channel whose debt is above it gets a REFAB first. With PER_BANK set and
+   a debt below minus 2 it gets REFPB commands instead, one for each
+   interval by which the debt lies above the threshold. A PREA is issued only
    for a bank that is left open. Banks that close by auto-precharge need
    none, so SRE goes on the first cycle the timing parameters allow (tRPpb
    after the last auto-precharge and tCMDPD after the last command).
@@ -2251,12 +2258,13 @@ The thresholds, the CREDIT floor and the floor of minus 2 with PER_BANK set
 are the same as when the sequencer could only bound the debt.
 
 A refresh stays out of the blackout as long as the sequencer can pull in far
-enough. Where it cannot, the REFAB of step 4 follows the last data and falls
-inside the blackout, and with PER_BANK set it can then take the debt below
-minus 18. This happens with PER_BANK clear where DEBT_LIMIT plus CREDIT is
-below the room plus 2, and with PER_BANK set where the self-refresh threshold
-is below minus 16, because a REFAB pulled in from minus 2 leaves the debt at
-minus 18.
+enough. Where it cannot, the refresh of step 4 follows the last data and falls
+inside the blackout. This happens with PER_BANK clear where DEBT_LIMIT plus
+CREDIT is below the room plus 2, and with PER_BANK set where the threshold
+lies below minus CREDIT or an interval ends after the last pull-in. With
+PER_BANK set the REFAB of step 4 issues only from a debt of minus 2 or more,
+so it takes the debt below minus 18 only where the self-refresh threshold is
+below minus 16, and the REFPB commands of step 4 stop at the threshold.
 
 The AXI ports keep accepting throughout, unless the shadow copy is full for a
 port. A write still in the active copy and a read of the same line in the
