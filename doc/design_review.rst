@@ -731,5 +731,21 @@ run plants the failing case and must be caught.
        cycle after a swap, and the swap restarts tCMDPD with the new set.
      - Proofs ``timing_swap`` and ``timing_swap_group`` (a bounded run of
        their harness fails on the RTL before the fix), the timing checker's
-       swap assertions in every
-       top-level test, top-level test ``top_mixed_small_a``
+       swap assertions in every top-level test, top-level test
+       ``top_mixed_small_a``
+   * - DR55
+     - With PER_BANK set, the drain could not pull in at a debt between
+       minus 3 and the self-refresh threshold, because a REFAB there pays a
+       whole round. A drain that ended at the threshold, followed by an
+       interval end while SRE waited, left the debt at minus 3, and the REFAB
+       before self-refresh entry took it to minus 19. A seeded switch test
+       with DEBT_LIMIT 2 and a threshold of minus 4 reached it.
+     - medium
+     - Below minus 2 the drain pulls in with REFPB to the refresh manager's
+       next bank, within CREDIT, and self-refresh entry is preceded by one
+       REFPB for each interval above the threshold. The pull-in waits while
+       the refresh manager has a command waiting, so that an MR4 read is not
+       held behind it.
+     - Top-level test ``top_switch_debt_room`` (the refresh checker's debt
+       floor of minus 18 and the device model's MR4 bound), unit tests
+       ``switch_unit`` and ``refresh_unit``
