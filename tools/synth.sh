@@ -50,5 +50,6 @@ echo "synth: estimate report in $out/synth_estimate.txt"
 
 # Every endpoint's slack, summed up by unit
 sed -n '/^Endpoints by slack/,$p' "$out/synth.log" > "$out/synth_endpoints.txt"
-python3 syn/paths_by_unit.py "$out/synth_endpoints.txt" | tee "$out/synth_units.txt" | head -40
+python3 syn/paths_by_unit.py "$out/synth_endpoints.txt" > "$out/synth_units.txt"
+head -40 "$out/synth_units.txt"
 exit "${status:-0}"
