@@ -1826,9 +1826,18 @@ go further (see Frequency switch). With PER_BANK clear it stays within CREDIT
 as long as DEBT_LIMIT + CREDIT is at least the self-refresh room plus 2, and
 with PER_BANK set it can leave the debt at minus 18. While the device is in self-refresh (SR, SRPD or
 DS) the debt is frozen. It does not grow, because the device refreshes
-itself, and nothing postponed before the entry is paid back. The debt never
-exceeds DEBT_LIMIT, also across a switch, as long as you keep to the
-programming rules below.
+itself, and nothing postponed before the entry is paid back. The freeze lasts
+until the device can take a refresh again. An interval that ends in the cycle
+in which SRE shows on the DFI, or in any later cycle up to the first one after
+SRX in which the timing parameters allow a REFAB to issue (tXSR after the
+SRX), adds nothing to the debt. The interval timer runs on throughout, so the
+next interval can end in the cycle after. No refresh is required between a
+self-refresh exit and the next entry, because the power manager enters
+self-refresh only at a debt of zero or less and the device refreshes itself
+while it is there. The timing engine counts tXSR after the SRX of a switch
+with the timing set and rate in force before the swap (see Timing and
+power-state rules under Formal proofs). The debt never exceeds DEBT_LIMIT,
+also across a switch, as long as you keep to the programming rules below.
 
 A write that changes PER_BANK or REF_INTERVAL restarts the debt at zero and
 starts a new interval, because the old count is in other units. A refresh
@@ -1986,11 +1995,11 @@ tick that would raise the debt above DEBT_LIMIT. You must therefore program
   W_AB < 3 x REF_INTERVAL / 4, because the REFAB of the fallback has two
   intervals of REF_INTERVAL / 2, or three of REF_INTERVAL / 4, and
   DEBT_LIMIT + CREDIT >= 16, or the REFAB pulls in 16 - DEBT_LIMIT
-  refreshes,
-* with SR_EN set, also ceil(tXSR) + W < DEBT_LIMIT x P, because the power
-  manager enters self-refresh only at a debt of zero or less, a tick can
-  come in the cycle after the exit, and no command issues for tXSR after
-  it.
+  refreshes.
+
+Self-refresh adds no rule of its own, because the power manager enters it
+only at a debt of zero or less, and no interval adds to the debt before a
+refresh can issue after the exit.
 
 In the second rule, tRFCab is left out of S, because a REFAB with PER_BANK set
 comes at least 13 intervals after the previous one (the previous REFAB lowered
@@ -2002,9 +2011,8 @@ The README's timing sets keep every rule with power-down, self-refresh,
 update windows, oscillator runs and MR4 reads enabled. With per-bank refresh
 every 97 cycles, DEBT_LIMIT and CREDIT of 8 and MR4_EN set, W_PB and W_AB are
 60 cycles at every rate, against 97 and 72.75, X_PD is at most 13 + L against
-P_NEAR = 96, the urgent thresholds 8, 7 and 6 are above 1, 2 and 4, and
-ceil(tXSR) + W_AB is at most 176 against 192. Update windows of the PHY must
-then stay under 96 cycles.
+P_NEAR = 96, and the urgent thresholds 8, 7 and 6 are above 1, 2 and 4.
+Update windows of the PHY must then stay under 96 cycles.
 
 The rules hold while the MR4 code stays the same. An MR4 read that returns a
 faster code keeps the part of the running interval that has passed, so the
@@ -2220,7 +2228,11 @@ both channels from the start of the preparation to the swap.
    and at REF_INTERVAL / 4, the shortest interval that MR4 reads can give,
    with MR4_EN set. It counts the intervals that can end from self-refresh
    exit to the first refresh after the swap, and the 16 cycles cover the
-   command slots of the exit and the restart of refresh after the swap. The
+   command slots of the exit and the restart of refresh after the swap. No
+   interval adds to the debt before the timing engine's tXSR after the exit
+   has passed (see Refresh), but the room still counts tXSR of the new
+   profile, because in cycles it can be longer than the old set's tXSR that
+   the engine counts, so the room is an upper bound. The
    threshold is below zero where DEBT_LIMIT is smaller than the room. A
    channel whose debt is above it gets a REFAB first. With PER_BANK set and
    a debt below minus 2 it gets REFPB commands instead, one for each
@@ -3210,7 +3222,9 @@ The harness models its environment as follows:
   self-refresh with every bank closed. It enters power-down only with no
   refresh due and no switch armed, and self-refresh outside a switch only
   with no urgent refresh in the cycle before. It wakes the device from
-  power-down within the table's wake bound once refresh is due.
+  power-down within the table's wake bound once refresh is due. The timing
+  engine's readiness for a REFAB, which ends the freeze after a self-refresh
+  exit, takes any value in any cycle.
 - The switch sequencer arms and swaps only with the device active. While a
   switch is armed, it enters self-refresh once, with a reported debt of at
   most DEBT_LIMIT - 1. No ACT issues from that entry to the swap. The device

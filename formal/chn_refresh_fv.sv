@@ -21,6 +21,7 @@ module chn_refresh_fv #(
     q_empty,
     active_empty,
     env_cd,
+    tm_ref_ok,
     mrr_valid,
     mrr_tag,
     mrr_data,
@@ -41,6 +42,7 @@ module chn_refresh_fv #(
   input wire q_empty;
   input wire active_empty;
   input wire [2*CHN_CD_W-1:0] env_cd;
+  input wire tm_ref_ok;
   input wire mrr_valid;
   input wire [CHN_TAG_W-1:0] mrr_tag;
   input wire [CHN_OP_W-1:0] mrr_data;
@@ -79,6 +81,7 @@ module chn_refresh_fv #(
       .active_empty    (active_empty),
       .iss_cd          (iss_cd),
       .tm_bank_open    (bank_open_q),
+      .tm_ref_ok       (tm_ref_ok),
       .mrr_valid       (mrr_valid),
       .mrr_tag         (mrr_tag),
       .mrr_data        (mrr_data),

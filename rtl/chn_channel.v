@@ -452,7 +452,11 @@ module chn_channel #(
       .dfi_wck_en(dfi_wck_en)
   );
 
-  // Refresh manager
+  // Refresh manager, which restarts its interval once a refresh can follow a self-refresh exit
+  localparam [5:0] REFAB_OK0 = {1'b0, CHN_CMD_REFAB};
+  localparam [5:0] REFAB_OK1 = REFAB_OK0 + CHN_NUM_CMDS[5:0];
+  wire tm_ref_ok = tm_cmd_ok[REFAB_OK0] | tm_cmd_ok[REFAB_OK1];
+
   chn_refresh #(
       .NUM_BANKS(NB)
   ) u_refresh (
@@ -467,6 +471,7 @@ module chn_channel #(
       .active_empty(active_empty),
       .iss_cd(iss_cd),
       .tm_bank_open(tm_bank_open),
+      .tm_ref_ok(tm_ref_ok),
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
       .mrr_data(mrr_data),

@@ -14,6 +14,7 @@ module chn_refresh #(
     active_empty,
     iss_cd,
     tm_bank_open,
+    tm_ref_ok,
     mrr_valid,
     mrr_tag,
     mrr_data,
@@ -52,6 +53,7 @@ module chn_refresh #(
   input wire active_empty;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [NUM_BANKS-1:0] tm_bank_open;
+  input wire tm_ref_ok;
   input wire mrr_valid;
   input wire [CHN_TAG_W-1:0] mrr_tag;
   // Only the refresh-rate field of MR4 is used
@@ -216,6 +218,23 @@ module chn_refresh #(
     end
   end
 
+  // Freeze the debt from self-refresh entry until a refresh can issue after the exit. The device
+  // refreshes itself in self-refresh, and a tick during tXSR would make refresh urgent while no
+  // command can issue.
+  reg  self_hold_q;
+  wire freeze = st_self | self_hold_q;
+  wire tick_add = tick & ~freeze;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      self_hold_q <= 1'b0;
+    end else if (st_self) begin
+      self_hold_q <= 1'b1;
+    end else if (tm_ref_ok) begin
+      self_hold_q <= 1'b0;
+    end
+  end
+
   // Track the refresh debt
   reg signed  [DEBT_W-1:0] debt_q;
   reg signed  [DEBT_W-1:0] debt_d;
@@ -229,9 +248,9 @@ module chn_refresh #(
       pay = pay + (cfg_per_bank ? nb_s : 7'sd1);
     end
     debt_d = debt_q - pay;
-    // Freeze the debt in self-refresh, where the device refreshes itself but pays back nothing
-    // that was postponed. Saturate, because a wrap to a large credit would stop refresh.
-    if (tick && !st_self && (debt_d < DEBT_MAX)) begin
+    // Nothing postponed is paid back by the freeze. Saturate, because a wrap to a large credit
+    // would stop refresh.
+    if (tick_add && (debt_d < DEBT_MAX)) begin
       debt_d = debt_d + 7'sd1;
     end
     if (!cfg_enable || !init_done || cfg_change) begin
@@ -301,7 +320,7 @@ module chn_refresh #(
 
   // A tick that makes refresh urgent is due in its own cycle, so that no self-refresh entry can
   // start in the cycle the refresh turns urgent
-  wire tick_due = cfg_enable & tick & near_limit;
+  wire tick_due = cfg_enable & tick_add & near_limit;
 
   // Read MR4 periodically
   reg [CHN_CR_MR4_INTERVAL_W-1:0] mr4_count_q;
@@ -622,7 +641,7 @@ module chn_refresh #(
   assign ref_near = init_done & cfg_enable & (st_active | st_pd) & (wake_debt | mandatory);
   // Refuse self-refresh entry while anything is owed, also by a tick in the same cycle, so that
   // the debt at the exit is at most zero
-  assign ref_sr_block = init_done & cfg_enable & (debt_pos | (tick & ~debt_q[DEBT_W-1]));
+  assign ref_sr_block = init_done & cfg_enable & (debt_pos | (tick_add & ~debt_q[DEBT_W-1]));
   // A due MR4 read wakes the device from every parked state, which cannot absorb it
   assign mr4_wake = init_done & want_mr4;
   assign ref_debt = ~debt_pos ? {CHN_CR_DEBT_W{1'b0}} :

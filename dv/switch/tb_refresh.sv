@@ -29,6 +29,7 @@ module tb_refresh;
   reg active_empty = 1'b1;
   reg [2*CHN_CD_W-1:0] iss_cd;
   reg [NB-1:0] tm_bank_open = '0;
+  reg tm_ref_ok = 1'b1;
   reg mrr_valid = 1'b0;
   reg [CHN_TAG_W-1:0] mrr_tag = '0;
   reg [CHN_OP_W-1:0] mrr_data = '0;
@@ -64,6 +65,7 @@ module tb_refresh;
       .active_empty(active_empty),
       .iss_cd(iss_cd),
       .tm_bank_open(tm_bank_open),
+      .tm_ref_ok(tm_ref_ok),
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
       .mrr_data(mrr_data),
@@ -137,8 +139,10 @@ module tb_refresh;
 
 
   // Own count of the debt: one per interval of the programmed rate, less the issued refresh
-  // commands, frozen in self-refresh and restarted by a new unit or interval
+  // commands, restarted by a new unit or interval. An interval adds nothing from self-refresh
+  // entry until a refresh can follow the exit.
   integer model_debt = 0;
+  logic model_hold = 1'b0;
   integer model_count = 0;
   integer model_code = 3;
   logic model_per_bank = 1'b0;
@@ -174,6 +178,7 @@ module tb_refresh;
     if (!rst_n) begin
       model_debt  = 0;
       model_count = 0;
+      model_hold  = 1'b0;
     end else begin
       integer shown;
       integer interval;
@@ -185,6 +190,8 @@ module tb_refresh;
       logic   changed;
       logic   tick;
       logic   faster;
+      logic   self;
+      logic   held;
 
       shown = (ref_level < 0) ? 0 : (ref_level > 15) ? 15 : int'(ref_level);
       if (ref_level < 0) n_level_below++;
@@ -223,6 +230,10 @@ module tb_refresh;
         end
       end
       tick = 1'b0;
+      self = (pstate == CHN_PST_SR) || (pstate == CHN_PST_SRPD) || (pstate == CHN_PST_DS);
+      held = self || model_hold;
+      if (self) model_hold = 1'b1;
+      else if (tm_ref_ok) model_hold = 1'b0;
       if (!on || changed || period == 0) begin
         model_count = 0;
       end else if (faster) begin
@@ -233,7 +244,7 @@ module tb_refresh;
       end else begin
         model_count++;
       end
-      if (tick && pstate != CHN_PST_SR && pstate != CHN_PST_SRPD && pstate != CHN_PST_DS) begin
+      if (tick && !held) begin
         model_debt++;
         model_ticks++;
       end
@@ -416,6 +427,7 @@ module tb_refresh;
   integer refs;
   integer start_debt;
   integer reads_before;
+  integer exit_wait;
 
   initial begin
     for (int k = 0; k < NB; k++) begin
@@ -523,6 +535,44 @@ module tb_refresh;
     if (mr4_wake) fail("self-refresh: MR4 wake left after the read");
     @(negedge clk);
     cfg_ref[CHN_CR_MR4_EN] = 1'b0;
+
+    // An interval adds nothing after a self-refresh exit until a refresh can issue, and the
+    // timer keeps its phase
+    @(negedge clk);
+    q_empty = 1'b1;
+    repeat (3 * INTERVAL) @(posedge clk);
+    @(negedge clk);
+    q_empty = 1'b0;
+    pstate = CHN_PST_SR;
+    tm_ref_ok = 1'b0;
+    repeat (INTERVAL + 7) @(posedge clk);
+    @(negedge clk);
+    pstate = CHN_PST_ACTIVE;
+    start_debt = debt_now;
+    repeat (3 * INTERVAL / 2) @(posedge clk);
+    @(negedge clk);
+    if (debt_now != start_debt) begin
+      fail($sformatf(
+           "exit: debt %0d moved from %0d before a refresh could issue", debt_now, start_debt));
+    end
+    tm_ref_ok = 1'b1;
+    exit_wait = 0;
+    while (debt_now == start_debt && exit_wait < 2 * INTERVAL) begin
+      @(posedge clk);
+      exit_wait++;
+      @(negedge clk);
+    end
+    if (debt_now != start_debt + 1 || exit_wait > INTERVAL + 1) begin
+      fail($sformatf(
+           "exit: debt %0d after %0d cycles, expected %0d within %0d",
+           debt_now,
+           exit_wait,
+           start_debt + 1,
+           INTERVAL + 1
+           ));
+    end else begin
+      $display("[%0d] exit: first tick %0d cycles after a refresh could issue", cyc, exit_wait);
+    end
 
     // Power-down raises ref_due as the debt nears the limit
     @(negedge clk);

@@ -11,6 +11,7 @@ module tb_refresh_limit;
   localparam integer INTERVAL = 40;
   localparam integer GRANT_DELAY = 3;
   localparam integer EPISODES = 60;
+  localparam integer XSR = 9;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -29,6 +30,8 @@ module tb_refresh_limit;
   wire ref_clear;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
   wire ref_urgent;
+  wire signed [CHN_REF_LEVEL_W-1:0] ref_level;
+  wire tm_ref_ok;
   wire mr4_wake;
   wire mr4_alarm;
 
@@ -46,6 +49,7 @@ module tb_refresh_limit;
       .active_empty(1'b1),
       .iss_cd(iss_cd),
       .tm_bank_open({NB{1'b0}}),
+      .tm_ref_ok(tm_ref_ok),
       .mrr_valid(1'b0),
       .mrr_tag({CHN_TAG_W{1'b0}}),
       .mrr_data({CHN_OP_W{1'b0}}),
@@ -58,7 +62,7 @@ module tb_refresh_limit;
       .ref_due(ref_due),
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
-      .ref_level(),
+      .ref_level(ref_level),
       .ref_urgent(ref_urgent),
       .ref_near(),
       .ref_sr_block(),
@@ -88,15 +92,26 @@ module tb_refresh_limit;
     if (ref_fire) iss_cd[0+:CHN_CD_W] = ref_req_cd;
   end
 
-  // Tick times, learned from the first debt increment after the start
+  // Tick times, learned from the first debt increment after the start. A tick adds to the debt
+  // only outside self-refresh and once a refresh can issue after the exit, XSR cycles after it.
   integer first_tick = -1;
   integer prev_debt = 0;
-  wire is_tick = (first_tick >= 0) && (cyc >= first_tick) && ((cyc - first_tick) % INTERVAL == 0);
+  wire in_self = (pstate == CHN_PST_SR);
+  reg exit_hold = 1'b0;
+  integer since_exit = 0;
+  assign tm_ref_ok = !in_self && (since_exit >= XSR);
+  wire on_tick = (first_tick >= 0) && (cyc >= first_tick) && ((cyc - first_tick) % INTERVAL == 0);
+  wire is_tick = on_tick && !in_self && !exit_hold;
 
-  // Reference debt: a tick adds one, or pays one back in self-refresh, and each REFAB pays one
+  // Reference debt: a counted tick adds one and each REFAB pays one. The refresh manager's own
+  // level must move by exactly the same steps, one cycle later.
   integer model_debt = 0;
   integer model_on = 0;
-  wire in_self = (pstate == CHN_PST_SR);
+  integer prev_level = 0;
+  integer prev_pay = 0;
+  logic prev_tick = 1'b0;
+  integer exits_checked = 0;
+  integer held_ticks = 0;
 
   // Power-manager stand-in: enter self-refresh in a planned cycle unless ref_due was set in the
   // cycle before, and leave it a planned number of cycles before a tick. The channel is idle, so
@@ -109,9 +124,11 @@ module tb_refresh_limit;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      integer checking;
       // Values of the cycle that ends here
       if (ref_fire && req_cmd != CHN_CMD_REFAB) fail($sformatf("unexpected command %0d", req_cmd));
       wait_count <= (ref_req_valid && !ref_req_ready) ? wait_count + 1 : 0;
+      checking = model_on;
       if (first_tick < 0 && init_done && ref_debt == prev_debt + 1) begin
         first_tick = cyc - 1;
         model_debt = ref_debt;
@@ -119,16 +136,35 @@ module tb_refresh_limit;
         $display("[%0d] limit %0d: first tick in cycle %0d", cyc, limit, first_tick);
       end
       prev_debt = ref_debt;
-      if (model_on) begin
-        if (ref_fire) model_debt = model_debt - 1;
-        if (is_tick) begin
-          if (!in_self) model_debt = model_debt + 1;
-          else if (model_debt > 0) model_debt = model_debt - 1;
+      if (checking) begin
+        // The level of this cycle shows the tick and the payment of the cycle before
+        if (int'(ref_level) - prev_level + prev_pay != (prev_tick ? 1 : 0)) begin
+          fail($sformatf(
+               "level went from %0d to %0d, expected a tick: %0d", prev_level, ref_level, prev_tick
+               ));
         end
+        if (ref_fire) model_debt = model_debt - 1;
+        if (is_tick) model_debt = model_debt + 1;
         if (model_debt > limit) fail($sformatf("debt %0d above the limit %0d", model_debt, limit));
       end
+      prev_level = int'(ref_level);
+      prev_pay   = ref_fire ? 1 : 0;
+      prev_tick  = is_tick;
       if (ref_debt > limit)
         fail($sformatf("reported debt %0d above the limit %0d", ref_debt, limit));
+
+      // Follow the exit time, and count the ticks that fall in it
+      if (in_self) begin
+        exit_hold  <= 1'b1;
+        since_exit <= 0;
+      end else begin
+        since_exit <= since_exit + 1;
+        if (exit_hold && on_tick) held_ticks++;
+        if (exit_hold && tm_ref_ok) begin
+          exit_hold <= 1'b0;
+          exits_checked++;
+        end
+      end
 
       // Plan the next power state
       if (in_self && cyc + 1 == plan_exit) begin
@@ -158,6 +194,10 @@ module tb_refresh_limit;
     pstate = CHN_PST_RESET;
     first_tick = -1;
     prev_debt = 0;
+    prev_level = 0;
+    prev_pay = 0;
+    prev_tick = 1'b0;
+    exit_hold = 1'b0;
     model_on = 0;
     plan_enter = -1;
     plan_exit = -1;
@@ -174,6 +214,7 @@ module tb_refresh_limit;
     while (first_tick < 0) @(posedge clk);
     entries = 0;
     entries_near_tick = 0;
+    held_ticks = 0;
     for (int e = 0; e < EPISODES; e++) begin
       next_tick  = first_tick + ((cyc - first_tick) / INTERVAL + 2) * INTERVAL;
       plan_enter = next_tick - 2 + (e % 5);
@@ -185,6 +226,10 @@ module tb_refresh_limit;
         "[%0d] limit %0d: %0d self-refresh entries, %0d of them within two cycles after a tick",
         cyc, lim, entries, entries_near_tick);
     if (entries < EPISODES / 2) fail($sformatf("only %0d self-refresh entries", entries));
+    if (exits_checked < entries) fail($sformatf("only %0d exits followed", exits_checked));
+    if (held_ticks == 0) fail("no tick fell in the exit time");
+    $display("[%0d] limit %0d: %0d ticks fell in the exit time and added nothing", cyc, lim,
+             held_ticks);
   endtask
 
   initial begin

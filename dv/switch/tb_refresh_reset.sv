@@ -47,6 +47,7 @@ module tb_refresh_reset;
       .active_empty(1'b0),
       .iss_cd(iss_cd),
       .tm_bank_open({NB{1'b0}}),
+      .tm_ref_ok(1'b1),
       .mrr_valid(1'b0),
       .mrr_tag({CHN_TAG_W{1'b0}}),
       .mrr_data({CHN_OP_W{1'b0}}),
