@@ -1828,9 +1828,9 @@ with PER_BANK set it can leave the debt at minus 18. While the device is in self
 DS) the debt is frozen. It does not grow, because the device refreshes
 itself, and nothing postponed before the entry is paid back. The freeze lasts
 until the device can take a refresh again. An interval that ends in the cycle
-in which SRE shows on the DFI, or in any later cycle up to the first one after
-SRX in which the timing parameters allow a REFAB to issue (tXSR after the
-SRX), adds nothing to the debt. The interval timer runs on throughout, so the
+in which SRE issues (the cycle before it shows on the DFI), or in any later
+cycle up to the first one after SRX in which the timing parameters allow a
+REFAB to issue (tXSR after the SRX), adds nothing to the debt. The interval timer runs on throughout, so the
 next interval can end in the cycle after. No refresh is required between a
 self-refresh exit and the next entry, because the power manager enters
 self-refresh only at a debt of zero or less and the device refreshes itself

@@ -152,6 +152,7 @@ module chn_refresh #(
   wire [NB-1:0] rfm_ph[0:1];
   wire [1:0] refab_ph;
   wire [1:0] refpb_any_ph;
+  wire [1:0] sre_ph;
   generate
     for (ph = 0; ph < 2; ph = ph + 1) begin : g_phase
       wire valid = iss_cd[ph*CHN_CD_W+CHN_CD_V];
@@ -165,6 +166,7 @@ module chn_refresh #(
       end
       assign refab_ph[ph] = valid & (cmd == CHN_CMD_REFAB);
       assign refpb_any_ph[ph] = valid & (cmd == CHN_CMD_REFPB);
+      assign sre_ph[ph] = valid & (cmd == CHN_CMD_SRE);
     end
   endgenerate
 
@@ -225,6 +227,10 @@ module chn_refresh #(
   wire freeze = st_self | self_hold_q;
   wire tick_add = tick & ~freeze;
 
+  // Drop a tick in the cycle that SRE issues too, because the sequencer decided the entry on the
+  // debt before it. The status outputs leave this term out, because they decide SRE.
+  wire sre_issue = |sre_ph;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       self_hold_q <= 1'b0;
@@ -250,7 +256,7 @@ module chn_refresh #(
     debt_d = debt_q - pay;
     // Nothing postponed is paid back by the freeze. Saturate, because a wrap to a large credit
     // would stop refresh.
-    if (tick_add && (debt_d < DEBT_MAX)) begin
+    if (tick_add && !sre_issue && (debt_d < DEBT_MAX)) begin
       debt_d = debt_d + 7'sd1;
     end
     if (!cfg_enable || !init_done || cfg_change) begin

@@ -232,6 +232,10 @@ module tb_refresh;
       tick = 1'b0;
       self = (pstate == CHN_PST_SR) || (pstate == CHN_PST_SRPD) || (pstate == CHN_PST_DS);
       held = self || model_hold;
+      for (int p = 0; p < 2; p++) begin
+        if (iss_cd[p*CHN_CD_W+CHN_CD_V] && iss_cd[p*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_SRE)
+          held = 1'b1;
+      end
       if (self) model_hold = 1'b1;
       else if (tm_ref_ok) model_hold = 1'b0;
       if (!on || changed || period == 0) begin
@@ -285,6 +289,7 @@ module tb_refresh;
   wire row_busy = ref_fire & (req_cmd != CHN_CMD_MRR);
   wire cand_ok = cand_valid & traffic[0] & (pstate == CHN_PST_ACTIVE) & ~row_busy &
       (cand_act ? (~tm_bank_open[cand_bank] & ~ref_block_act[cand_bank]) : tm_bank_open[cand_bank]);
+  reg sre_inject = 1'b0;
   always @(*) begin
     iss_cd = '0;
     if (ref_fire) iss_cd[0+:CHN_CD_W] = ref_req_cd;
@@ -292,6 +297,9 @@ module tb_refresh;
       iss_cd[CHN_CD_W+CHN_CD_V] = 1'b1;
       iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] = cand_act ? CHN_CMD_ACT : CHN_CMD_PRE;
       iss_cd[CHN_CD_W+CHN_CD_BANK+:CHN_BANK_W] = cand_bank;
+    end else if (sre_inject) begin
+      iss_cd[CHN_CD_W+CHN_CD_V] = 1'b1;
+      iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] = CHN_CMD_SRE;
     end
   end
 
@@ -572,6 +580,19 @@ module tb_refresh;
            ));
     end else begin
       $display("[%0d] exit: first tick %0d cycles after a refresh could issue", cyc, exit_wait);
+    end
+
+    // A tick in the cycle that SRE issues adds nothing
+    @(negedge clk);
+    start_debt = debt_now;
+    sre_inject = 1'b1;
+    repeat (2 * INTERVAL) @(posedge clk);
+    @(negedge clk);
+    sre_inject = 1'b0;
+    if (debt_now != start_debt) begin
+      fail($sformatf("SRE cycles: debt %0d moved from %0d", debt_now, start_debt));
+    end else begin
+      $display("[%0d] SRE cycles: debt held at %0d over two intervals", cyc, start_debt);
     end
 
     // Power-down raises ref_due as the debt nears the limit
