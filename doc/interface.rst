@@ -1815,29 +1815,32 @@ commands lower it as follows.
 
 While traffic is pending the refresh manager postpones refresh until the
 refresh becomes urgent, which is at DEBT_LIMIT unless the fallback below
-applies. When the channel is idle it pulls refresh in, down to a debt of
-minus CREDIT, or down to zero while a frequency switch prepares, where the
-sequencer pulls in further (see Frequency switch). No command of the refresh
-manager takes the debt below minus CREDIT. A REFAB with PER_BANK set lowers
-the debt by 16, so it issues only once the debt is at least 16 - CREDIT, or
-at DEBT_LIMIT where DEBT_LIMIT + CREDIT is below 16. While it waits for that
-debt, its banks stay closed and blocked. The sequencer's refresh before a switch can
-go further (see Frequency switch). With PER_BANK clear it stays within CREDIT
-as long as DEBT_LIMIT + CREDIT is at least the self-refresh room plus 2, and
-with PER_BANK set it can leave the debt at minus 18. While the device is in self-refresh (SR, SRPD or
-DS) the debt is frozen. It does not grow, because the device refreshes
-itself, and nothing postponed before the entry is paid back. The freeze lasts
-until the device can take a refresh again. An interval that ends in the cycle
-in which SRE issues (the cycle before it shows on the DFI), or in any later
-cycle up to the first one after SRX in which the timing parameters allow a
-REFAB to issue (tXSR after the SRX), adds nothing to the debt. The interval timer runs on throughout, so the
-next interval can end in the cycle after. No refresh is required between a
+applies. When the channel is idle it pulls refresh in, down to a debt of minus
+CREDIT, or down to zero while a frequency switch prepares, where the sequencer
+pulls in further (see Frequency switch). No command of the refresh manager
+takes the debt below minus CREDIT. A REFAB with PER_BANK set lowers the debt by
+16, so it issues only once the debt is at least 16 - CREDIT, or at DEBT_LIMIT
+where DEBT_LIMIT + CREDIT is below 16. While it waits for that debt, its banks
+stay closed and blocked. The sequencer's refresh before a switch can go further
+(see Frequency switch). With PER_BANK clear it stays within CREDIT, because the
+rules below ask for DEBT_LIMIT + CREDIT of at least two more than the
+self-refresh room of a switch. With PER_BANK set its REFAB can leave the debt
+at minus 18, and its REFPB commands before self-refresh entry take the debt
+down to the self-refresh threshold of the switch, also where that lies below
+minus CREDIT. While the device is in self-refresh (SR, SRPD or DS) the debt is
+frozen. It does not grow, because the device refreshes itself, and nothing
+postponed before the entry is paid back. The freeze lasts until the device can
+take a refresh again. An interval that ends in the cycle in which SRE issues
+(the cycle before it shows on the DFI), or in any later cycle up to the first
+one after SRX in which the timing parameters allow a REFAB to issue (tXSR after
+the SRX), adds nothing to the debt. The interval timer runs on throughout, so
+the next interval can end in the cycle after. No refresh is required between a
 self-refresh exit and the next entry, because the power manager enters
 self-refresh only at a debt of zero or less and the device refreshes itself
-while it is there. The timing engine counts tXSR after the SRX of a switch
-with the timing set and rate in force before the swap (see Timing and
-power-state rules under Formal proofs). The debt never exceeds DEBT_LIMIT,
-also across a switch, as long as you keep to the programming rules below.
+while it is there. The timing engine counts tXSR after the SRX of a switch with
+the timing set and rate in force before the swap (see Timing and power-state
+rules under Formal proofs). The debt never exceeds DEBT_LIMIT, also across a
+switch, as long as you keep to the programming rules below.
 
 A write that changes PER_BANK or REF_INTERVAL restarts the debt at zero and
 starts a new interval, because the old count is in other units. A refresh
@@ -2007,12 +2010,21 @@ the debt by 16), so you must also keep 13 x REF_INTERVAL / 4 above
 ceil(tRFCab). The self-refresh entry of a switch follows the sequencer's own
 rule (see Frequency switch).
 
+A frequency switch adds two rules. The self-refresh room of `Frequency
+switch`_ (step 4) must be at most 15, because the sequencer counts no more,
+so tXSR plus tZQLAT of every profile plus 16 cycles must fit in 15 intervals
+of P. With PER_BANK clear, DEBT_LIMIT + CREDIT must be at least the room plus
+2, so that the sequencer can pull the debt down to two below the
+self-refresh threshold within CREDIT before the blackout starts. Otherwise a
+refresh of step 4 falls inside the blackout, which then exceeds its budget.
+
 The README's timing sets keep every rule with power-down, self-refresh,
 update windows, oscillator runs and MR4 reads enabled. With per-bank refresh
 every 97 cycles, DEBT_LIMIT and CREDIT of 8 and MR4_EN set, W_PB and W_AB are
 60 cycles at every rate, against 97 and 72.75, X_PD is at most 13 + L against
 P_NEAR = 96, and the urgent thresholds 8, 7 and 6 are above 1, 2 and 4.
-Update windows of the PHY must then stay under 96 cycles.
+The room of a switch is 6 intervals at every target rate. Update windows of
+the PHY must then stay under 96 cycles.
 
 The rules hold while the MR4 code stays the same. An MR4 read that returns a
 faster code keeps the part of the running interval that has passed, so the
@@ -2206,40 +2218,44 @@ both channels from the start of the preparation to the swap.
    sequencer or by the refresh manager, is over, tRFCab of the active timing
    set after a REFAB and tRFCpb after a REFPB.
 2. Arm. Admission moves to the shadow copies.
-3. Drain. The active copies issue until they are empty. Each bank is closed
-   by auto-precharge on its last queued access, or precharged as soon as no
-   queued work remains for it. A refresh that becomes mandatory is issued
-   first. A refresh that is not mandatory starts only while the channel's
-   active copy still holds requests, never after it has emptied. While
-   requests remain, the sequencer pulls refresh in as in the preparation,
-   within the same bounds, whenever the debt is zero or below but less
-   than two below the self-refresh threshold, so that no refresh turns urgent
-   between the last data and self-refresh entry. With PER_BANK set and a
-   debt below minus 2, where a REFAB would take the debt below minus 18, it
-   pulls in with REFPB instead, to the bank that the refresh manager would
-   refresh next, as long as the debt stays at or above minus CREDIT. The
-   pull-in waits while the refresh manager has a command waiting, so that an
-   MR4 read is not held behind a PREA of the pull-in.
+3. Drain. The active copies issue until they are empty. Each bank is closed by
+   auto-precharge on its last queued access, or precharged as soon as no queued
+   work remains for it. A refresh that becomes mandatory is issued first. A
+   refresh that is not mandatory starts only while the channel's active copy
+   still holds requests, never after it has emptied. While requests remain, the
+   sequencer pulls refresh in as in the preparation, within the same bounds,
+   whenever the debt is zero or below but less than two below the self-refresh
+   threshold, so that no refresh turns urgent between the last data and
+   self-refresh entry. With PER_BANK set and a debt below minus 2, where a
+   REFAB would take the debt below minus 18, it pulls in with REFPB instead, to
+   the bank that the refresh manager would refresh next, as long as the debt
+   stays at or above minus CREDIT. A PREA goes first when a bank is open, and
+   the hold of the preparation applies to these REFPB commands as to a REFAB.
+   The pull-in waits while the refresh manager has a command waiting, so that
+   an MR4 read is not held behind a PREA of the pull-in.
 4. Self-refresh entry on both channels, once the banks are closed, the last
    data transfer is over and the debt of each channel is at most the
-   self-refresh threshold, DEBT_LIMIT minus the room. The room is the number
-   of refresh intervals that fit in tXSR plus tZQLAT of the new profile plus
-   16 cycles, rounded up and at least one, at REF_INTERVAL with MR4_EN clear
-   and at REF_INTERVAL / 4, the shortest interval that MR4 reads can give,
-   with MR4_EN set. It counts the intervals that can end from self-refresh
-   exit to the first refresh after the swap, and the 16 cycles cover the
-   command slots of the exit and the restart of refresh after the swap. No
-   interval adds to the debt before the timing engine's tXSR after the exit
-   has passed (see Refresh), but the room still counts tXSR of the new
-   profile, because in cycles it can be longer than the old set's tXSR that
-   the engine counts, so the room is an upper bound. The
-   threshold is below zero where DEBT_LIMIT is smaller than the room. A
-   channel whose debt is above it gets a REFAB first. With PER_BANK set and
-   a debt below minus 2 it gets REFPB commands instead, one for each
-   interval by which the debt lies above the threshold. A PREA is issued only
-   for a bank that is left open. Banks that close by auto-precharge need
-   none, so SRE goes on the first cycle the timing parameters allow (tRPpb
-   after the last auto-precharge and tCMDPD after the last command).
+   self-refresh threshold, DEBT_LIMIT minus the room. The room is the number of
+   refresh intervals that fit in tXSR plus tZQLAT of the new profile plus 16
+   cycles, rounded up, at least one and at most 15, at REF_INTERVAL with MR4_EN
+   clear and at REF_INTERVAL / 4, the shortest interval that MR4 reads can
+   give, with MR4_EN set. It counts the intervals that can end from
+   self-refresh exit to the first refresh after the swap, and the 16 cycles
+   cover the command slots of the exit and the restart of refresh after the
+   swap. No interval adds to the debt before the timing engine's tXSR after the
+   exit has passed (see Refresh), but the room still counts tXSR of the new
+   profile, because in cycles it can be longer than the old set's tXSR that the
+   engine counts, so the room is an upper bound. The threshold is below zero
+   where DEBT_LIMIT is smaller than the room. A channel whose debt is above it
+   gets refresh commands until its debt is at most the threshold, counting the
+   intervals that end meanwhile. They are REFAB commands, and one is enough
+   with PER_BANK set because it pays a whole round. With PER_BANK set and a
+   debt below minus 2 they are REFPB commands to the refresh manager's next
+   bank, one for each interval by which the debt lies above the threshold. They
+   take no account of CREDIT. A PREA is issued only for a bank that is left
+   open. Banks that close by auto-precharge need none, so SRE goes on the first
+   cycle the timing parameters allow (tRPpb after the last auto-precharge and
+   tCMDPD after the last command).
 5. MRW of MR16 with FSP-OP set to the target set point.
 6. Frequency-change handshake with ``dfi_frequency`` at the target rate,
    started in the cycle after the MRW so that tFC runs during the relock.
@@ -2261,22 +2277,24 @@ both channels from the start of the preparation to the swap.
    cycles. The first command after the swap therefore comes three cycles after
    it at the earliest, and never before tZQLAT has passed.
 
-The debt never exceeds DEBT_LIMIT across a switch, at every setting. The
-sequencer reads the exact signed debt of each channel from the refresh
-manager, including the part below zero that STATUS does not show. It
-therefore sees every interval end, with MR4_EN set as well, and pulls refresh
-in exactly as far as the rules of step 1 allow, over a drain of any length.
-The thresholds, the CREDIT floor and the floor of minus 2 with PER_BANK set
-are the same as when the sequencer could only bound the debt.
+The debt never exceeds DEBT_LIMIT across a switch, at every setting that keeps
+the rules of `Refresh`_. The sequencer reads the exact signed debt of each
+channel from the refresh manager, including the part below zero that STATUS
+does not show. It therefore sees every interval end, with MR4_EN set as well,
+and pulls refresh in exactly as far as the rules of step 1 allow, over a drain
+of any length.
 
-A refresh stays out of the blackout as long as the sequencer can pull in far
-enough. Where it cannot, the refresh of step 4 follows the last data and falls
-inside the blackout. This happens with PER_BANK clear where DEBT_LIMIT plus
-CREDIT is below the room plus 2, and with PER_BANK set where the threshold
-lies below minus CREDIT or an interval ends after the last pull-in. With
-PER_BANK set the REFAB of step 4 issues only from a debt of minus 2 or more,
-so it takes the debt below minus 18 only where the self-refresh threshold is
-below minus 16, and the REFPB commands of step 4 stop at the threshold.
+A refresh stays out of the blackout as long as the sequencer can pull the
+debt down to two below the threshold before arming and between the drain's
+requests. Where it cannot, the refresh of step 4 follows the last data and
+falls inside the blackout. With PER_BANK clear the programming rules of
+`Refresh`_ exclude this. With PER_BANK set it happens where two below the
+threshold lies below minus CREDIT, where the debt lies above the threshold but
+below minus 2 when a switch arms with its active copies empty, because the
+preparation pays only with REFAB, and where an interval ends after the last
+pull-in. The REFAB of step 4 issues only from a debt of minus 2 or more, so it
+leaves the debt at minus 18 or above, and the REFPB commands of step 4 stop at
+the threshold, which is at least minus 15.
 
 The AXI ports keep accepting throughout, unless the shadow copy is full for a
 port. A write still in the active copy and a read of the same line in the
