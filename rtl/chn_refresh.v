@@ -493,7 +493,11 @@ module chn_refresh #(
 
   wire refab_wait = (job_q == JOB_REF) & job_all_q & cfg_per_bank & ~any_open & refab_low;
 
-  assign ref_req_valid = (job_q != JOB_NONE) & can_start & ~drain_stop & ~prep_stop & ~refab_wait;
+  // Present no RFMPB in the cycle in which a refresh has already relieved its bank
+  wire rfm_stale = (job_q == JOB_RFM) & ~rfm_live[job_bank_q];
+
+  assign ref_req_valid = (job_q != JOB_NONE) & can_start & ~drain_stop & ~prep_stop & ~refab_wait &
+      ~rfm_stale;
   assign ref_req_cd = req_cd;
 
   always @(posedge clk or negedge rst_n) begin
