@@ -2224,15 +2224,15 @@ both channels from the start of the preparation to the swap.
    refresh that is not mandatory starts only while the channel's active copy
    still holds requests, never after it has emptied. While requests remain, the
    sequencer pulls refresh in as in the preparation, within the same bounds,
-   whenever the debt is zero or below but less than two below the self-refresh
-   threshold, so that no refresh turns urgent between the last data and
-   self-refresh entry. With PER_BANK set and a debt below minus 2, where a
-   REFAB would take the debt below minus 18, it pulls in with REFPB instead, to
-   the bank that the refresh manager would refresh next, as long as the debt
-   stays at or above minus CREDIT. A PREA goes first when a bank is open, and
-   the hold of the preparation applies to these REFPB commands as to a REFAB.
-   The pull-in waits while the refresh manager has a command waiting, so that
-   an MR4 read is not held behind a PREA of the pull-in.
+   whenever the debt is zero or below but above the floor of the preparation,
+   so that no refresh turns urgent between the last data and self-refresh
+   entry. With PER_BANK set and a debt below minus 2, where a REFAB would take
+   the debt below minus 18, it pulls in with REFPB instead, to the bank that
+   the refresh manager would refresh next, as long as the debt stays at or
+   above minus CREDIT. A PREA goes first when a bank is open, and the hold of
+   the preparation applies to these REFPB commands as to a REFAB. The pull-in
+   waits while the refresh manager has a command waiting, so that an MR4 read
+   is not held behind a PREA of the pull-in.
 4. Self-refresh entry on both channels, once the banks are closed, the last
    data transfer is over and the debt of each channel is at most the
    self-refresh threshold, DEBT_LIMIT minus the room. The room is the number of
