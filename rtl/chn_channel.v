@@ -452,7 +452,7 @@ module chn_channel #(
       .dfi_wck_en(dfi_wck_en)
   );
 
-  // Refresh manager, which restarts its interval once a refresh can follow a self-refresh exit
+  // Refresh manager, whose debt stays frozen after a self-refresh exit until a REFAB may issue
   localparam [5:0] REFAB_OK0 = {1'b0, CHN_CMD_REFAB};
   localparam [5:0] REFAB_OK1 = REFAB_OK0 + CHN_NUM_CMDS[5:0];
   wire tm_ref_ok = tm_cmd_ok[REFAB_OK0] | tm_cmd_ok[REFAB_OK1];
