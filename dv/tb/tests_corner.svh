@@ -70,23 +70,26 @@
     end
   end
 
-  // Switch starts with the refresh debt at DEBT_LIMIT. A write leaves the APB bridge two to four
-  // cycles after the pclk edge that completes it, and the register file passes it on in that
-  // cycle or the next, so the sequencer takes a software request one to seven cycles after that
-  // edge, the window of the start. The device model's count of the debt trails or leads the
-  // controller's by the phase of the controller's interval timer, at most 16 cycles. In the first
-  // interval after a REF_INTERVAL write, which restarts both counts, the controller's tick comes
-  // no more than 7 cycles after the device's, by the same path. The debt is known to be at the
-  // limit over the window only when the device's count has stood at the limit since that margin
-  // before the window, with no refresh command between.
+  // Switch starts with the refresh debt at DEBT_LIMIT. The register file takes a write two to
+  // four cycles after the pclk edge that first samples PENABLE high, the access edge, and passes a
+  // switch request on in that cycle or the next, so the sequencer takes it in the window from one
+  // to six cycles after that edge, one cycle wider on each side for the count of the pclk edge.
+  // The device model's count of the debt trails or leads the controller's by the phase of the
+  // controller's interval timer, at most 16 cycles. In the first interval after a REF_INTERVAL
+  // write, which restarts both counts, the controller's tick comes no more than 7 cycles after
+  // the device's, by the same path. The debt is known to be at the limit over the window only
+  // when the device's count has stood at the limit since that margin before the window, with no
+  // refresh command between.
   localparam int DL_WINDOW_FIRST = 1;
-  localparam int DL_WINDOW_LAST = 7;
+  localparam int DL_WINDOW_LAST = 6;
   localparam int DL_PHASE = 16;
   localparam int DL_RESTART_PHASE = 7;
 
   longint dl_req_edge = -1;
   bit dl_req_real = 0;
   longint dl_restart = -1;
+  longint dl_access = -1;
+  longint apb_access_at = -1;
   longint dl_at_limit_since[NC];
   bit dl_window_end = 0;
   bit dl_at_limit[NC];
@@ -99,14 +102,18 @@
       dl_hits[c] = 0;
     end
 
-  // Software switch requests and REF_INTERVAL writes, at the pclk edge that completes them
+  // Note the access edge of every transfer, and of software switch requests and REF_INTERVAL
+  // writes in particular. The device model restarts its interval SNOOP_TAKE_CYCLES after it.
   always @(posedge pclk)
-    if (rst_n && psel && penable && pready && pwrite && !pslverr) begin
-      if (paddr == CHN_REG_SWITCH && pwdata[8]) begin
+    if (!rst_n || psel !== 1'b1 || penable !== 1'b1) dl_access = -1;
+    else if (dl_access < 0) begin
+      dl_access = cycle;
+      apb_access_at = cycle;
+      if (pwrite && paddr == CHN_REG_SWITCH && pwdata[8]) begin
         dl_req_edge = cycle;
         dl_req_real = (int'(pwdata[1:0]) != watch_rate(0)) && sw_phase == SW_IDLE && cycle > sw_last_swap + 8;
       end
-      if (paddr == CHN_REG_REF_INTERVAL) dl_restart = cycle;
+      if (pwrite && paddr == CHN_REG_REF_INTERVAL) dl_restart = cycle + SNOOP_TAKE_CYCLES;
     end
 
   always @(posedge clk) begin
@@ -130,7 +137,7 @@
                          dl_at_limit_since[c] <= dl_req_edge + DL_WINDOW_FIRST - margin;
         if (dl_at_limit[c]) dl_hits[c]++;
         if ($test$plusargs("REFRESH_TRACE"))
-          $display("[%0t] switch start window: ch%0d device debt at the limit since cycle %0d, request edge %0d%s",
+          $display("[%0t] switch start window: ch%0d device debt at the limit since cycle %0d, access edge %0d%s",
                    $time, c, dl_at_limit_since[c], dl_req_edge, dl_at_limit[c] ? ", at the limit" : "");
       end
     end
@@ -149,11 +156,22 @@
 
   // Switches started with the refresh debt at DEBT_LIMIT under traffic that keeps refresh
   // postponed to the limit. Each trial rewrites REF_INTERVAL, which restarts the debt and the
-  // interval in the controller and in the device model within a few cycles of each other, and
-  // then completes the switch request so that its start window follows the first tick of the
-  // new interval by the phase margin, before the urgent refresh that the tick calls for. The
-  // request is timed from the APB latency measured in the trials before.
-  localparam int DL_AIM = DL_RESTART_PHASE - DL_WINDOW_FIRST;
+  // interval in the controller and in the device model, reads the device model's first tick of
+  // the new interval, and starts the switch request on the first pclk edge whose access edge
+  // lies at least the phase margin and one cycle more after that tick. The new interval is one
+  // more than a multiple of the pclk period of four cycles, so that edge lies exactly that far
+  // after the tick, before the urgent refresh that the tick calls for. The latency from a pclk
+  // edge to the access edge is measured on the write before. An urgent refresh that finds its
+  // banks closed can still issue inside the window, so the trials go on past the planned count
+  // until a switch has started at the limit, up to a bound that fails the test.
+  localparam int DL_AIM = DL_RESTART_PHASE - DL_WINDOW_FIRST + 1;
+  localparam int DL_TRIALS_MAX_FACTOR = 3;
+
+  // Cycles from now to the device model's next interval end on a channel
+  function automatic int dev_next_tick(int c);
+    if (c == 0) return g_ch[0].u_phy.u_device.guard_next_tick();
+    return g_ch[NC-1].u_phy.u_device.guard_next_tick();
+  endfunction
 
   task automatic test_switch_debt_limit();
     bit per_bank = 0;
@@ -163,9 +181,12 @@
     int trials;
     int targets[3] = '{CHN_RATE_3200, CHN_RATE_1600, CHN_RATE_6400};
     int write_pct = 70;
+    int credit = 2;
     int reached = 0;
     int armed_mandatory = 0;
-    longint apb_latency = 10;
+    int trials_max;
+    int ran = 0;
+    longint apb_latency;
     if ($value$plusargs("PER_BANK=%d", arg)) per_bank = (arg != 0);
     if ($value$plusargs("DEBT_LIMIT=%d", arg)) limit = arg;
     interval = per_bank ? 100 : 200;
@@ -173,24 +194,26 @@
     if ($value$plusargs("REF_INTERVAL=%d", arg)) interval = arg;
     if ($value$plusargs("WRITE_PCT=%d", arg)) write_pct = arg;
     if ($value$plusargs("TRIALS=%d", arg)) trials = arg;
-    $display("[%0t] switch_debt_limit: %s refresh, DEBT_LIMIT %0d, REF_INTERVAL %0d and %0d cycles, MR4 off, %0d switches",
-             $time, per_bank ? "per-bank" : "all-bank", limit, interval, interval + 2, trials);
+    if ($value$plusargs("CREDIT=%d", arg)) credit = arg;
+    trials_max = DL_TRIALS_MAX_FACTOR * trials;
+    $display("[%0t] switch_debt_limit: %s refresh, DEBT_LIMIT %0d, CREDIT %0d, REF_INTERVAL %0d and %0d cycles, MR4 off, %0d switches, up to %0d until one starts at the limit",
+             $time, per_bank ? "per-bank" : "all-bank", limit, credit, interval + 1, interval + 5, trials, trials_max);
 
     // The programming rule W < REF_INTERVAL at every rate the test runs
     chn_dv_pkg::ensure_sets();
     for (int r = 0; r < 3; r++) begin
       int w = urgent_ref_bound(r, per_bank);
       $display("switch_debt_limit: rate code %0d, urgent refresh bound W %0d cycles", r, w);
-      if (w >= interval)
+      if (w >= interval + 1)
         report_error($sformatf("switch_debt_limit: REF_INTERVAL %0d breaks the rule W < P at rate code %0d (W %0d)",
-                               interval, r, w));
+                               interval + 1, r, w));
     end
 
     program_profiles();
     program_map();
     program_settings(per_bank, 0, 0, 0);
     u_apb.wr(CHN_REG_REF_INTERVAL, 32'(interval));
-    u_apb.wr(CHN_REG_REF_LIMITS, 32'(limit | (2 << 8)));
+    u_apb.wr(CHN_REG_REF_LIMITS, 32'(limit | (credit << 8)));
     start_init();
     wait_init_done();
     set_traffic_knobs(0, 100, 32);
@@ -200,29 +223,36 @@
       corner_feed(write_pct, 8);
     join_none
     wait_cycles(300);
-    for (int i = 0; i < trials; i++) begin
+    for (int i = 0; i < trials_max && (i < trials || reached == 0); i++) begin
       int target = targets[i % 3];
-      int p_new = interval + 2 * (i % 2 == 0 ? 1 : 0);
-      int aim = DL_AIM + (i / 3) % 3;
+      int p_new = interval + 1 + 4 * (i % 2);
       int hits_before[NC];
       int armed_before[NC];
       int switches_before;
+      longint tick;
       longint t_call;
       for (int c = 0; c < NC; c++) begin
         hits_before[c] = dl_hits[c];
         armed_before[c] = cover_debt_limit_hits(c);
       end
 
-      // Restart the interval, then complete the request about aim cycles after the first tick
+      // Measure the latency from a pclk edge to the access edge
+      @(posedge pclk);
+      t_call = cycle;
       u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);
+      apb_latency = apb_access_at - t_call;
       switches_before = switches.size();
+
+      // Restart the interval and read the device model's first tick of it
       u_apb.wr(CHN_REG_REF_INTERVAL, 32'(p_new));
-      while (cycle < dl_restart + p_new + aim - apb_latency) @(posedge clk);
+      tick = cycle + longint'(dev_next_tick(0));
+
+      // Start the request so that its access edge follows the tick by DL_AIM cycles
+      do @(posedge pclk); while (cycle + apb_latency < tick + DL_AIM);
       t_call = cycle;
       request_switch(target);
-      apb_latency = dl_req_edge - t_call;
-      $display("[%0t] switch_debt_limit: trial %0d, REF_INTERVAL %0d written at cycle %0d, request to rate code %0d completed at cycle %0d, %0d cycles after the first tick",
-               $time, i, p_new, dl_restart, target, dl_req_edge, dl_req_edge - dl_restart - p_new);
+      $display("[%0t] switch_debt_limit: trial %0d, REF_INTERVAL %0d taken at cycle %0d, first device tick at cycle %0d, request to rate code %0d with its access edge at cycle %0d, %0d cycles after the tick (%0d planned)",
+               $time, i, p_new, dl_restart, tick, target, dl_req_edge, dl_req_edge - tick, t_call + apb_latency - tick);
       wait_switch_idle(20000, "switch_debt_limit");
       check_blackout_counter($sformatf("switch_debt_limit: trial %0d", i), switches_before);
       for (int c = 0; c < NC; c++) begin
@@ -234,6 +264,7 @@
         if (hits > 0) reached++;
         armed_mandatory += armed;
       end
+      ran++;
       wait_cycles(300);
     end
     corner_feed_on = 0;
@@ -250,9 +281,10 @@
     for (int c = 0; c < NC; c++)
       $display("MEASURED switch_debt_limit_debt_max ch%0d %0d limit %0d", c, dev_debt_max(c), limit);
     $display("switch_debt_limit: %0d channel switches of %0d started with the debt at its limit, %0d armed after the preparation with refresh mandatory",
-             reached, NC * trials, armed_mandatory);
+             reached, NC * ran, armed_mandatory);
     if (reached == 0)
-      report_error("switch_debt_limit: no switch started with the refresh debt at its limit, so the case was not reached");
+      report_error($sformatf("switch_debt_limit: no switch of %0d started with the refresh debt at its limit, so the case was not reached",
+                             ran));
     for (int c = 0; c < NC; c++)
       if (dev_overruns(c) > 0)
         report_error($sformatf("switch_debt_limit: the device counted the debt past DEBT_LIMIT %0d times on channel %0d",
