@@ -2859,17 +2859,40 @@ bound for any relock.
        ``top_switch_debt_limit_small``
      - large, small
      - DEBT_LIMIT is 1, MR4 reads are off and REF_INTERVAL alternates between
-       200 and 202 cycles for all-bank (``_ab``, ``_small``) and 100 and 102
+       201 and 205 cycles for all-bank (``_ab``, ``_small``) and 101 and 105
        cycles for per-bank refresh (``_pb``), above W at every rate. Every port
        keeps eight one-line reads and writes queued in four rows of every
        bank, so refresh is postponed to the limit. Nine switches (twelve with
        per-bank refresh) go from each rate in turn. Each rewrites REF_INTERVAL,
-       which restarts the debt, and completes its request a few cycles after
-       the first tick of the new interval, before its urgent refresh. The
-       device model must count no debt above DEBT_LIMIT, every read and a
-       final read of every line the test wrote must match the memory model,
-       and every blackout must stay within its budget.
-       ``switch_at_debt_limit`` must be hit at least once.
+       which restarts the debt, and starts its SWITCH write so that the first
+       ``pclk`` edge that samples its PENABLE high comes 7 cycles after the
+       device model's first tick of the new interval, before its urgent
+       refresh. An urgent refresh can
+       still find its banks closed and issue at once, so where no switch has
+       started at the limit the test goes on with more switches, up to three
+       times as many, and fails if none does. The device model must count no
+       debt above DEBT_LIMIT, every read and a final read of every line the
+       test wrote must match the memory model, and every blackout must stay
+       within its budget. ``switch_at_debt_limit`` must be hit at least once.
+   * - ``top_switch_arm_mandatory``
+     - large
+     - All-bank refresh with DEBT_LIMIT 1 and CREDIT 0, so that the
+       preparation can only pull the debt down to zero and one interval end
+       makes refresh mandatory. MR4 reads and power states are off and no
+       traffic runs. The cycles from a REF_INTERVAL write to arming are
+       learned for 6400 to 3200 and 3200 to 6400 MT/s, with the request a
+       fixed number of ``pclk`` edges after the write. Then 22 switches
+       alternate between the two, each after a REF_INTERVAL write that puts
+       the first interval end from 6 cycles before to 4 cycles after arming.
+       A switch counts as armed with refresh mandatory when the refresh
+       manager's ``mandatory`` signal, read through its plan cover checker,
+       is high in the cycle of arming and the device model's debt is at its
+       urgent level then, because the device model's tick is known only to
+       within a cycle or two of the controller's. At least one switch must
+       be armed so, a refresh must issue from its arming on, and
+       CNT_BLACKOUT_MAX must count from the end of that refresh. The device
+       model must count no debt above DEBT_LIMIT, and the watch holds every
+       switch to its budget.
    * - ``top_switch_shadow_line``, ``top_switch_shadow_line_small``
      - large, small
      - In each of three switches, thirty writes to other rows of one bank
@@ -2966,9 +2989,11 @@ sequencer takes the request with the debt at DEBT_LIMIT. Arming is the first
 step of a switch in that case, which here is the start of the preparation, so
 ``switch_at_debt_limit`` marks that moment and not the later step named Arm.
 The testbench computes it from the device model's count and the APB write of
-SWITCH. The sequencer takes the request one to seven cycles after the ``pclk``
-edge that completes that write. The count must have stood at DEBT_LIMIT since
-16 cycles before that window (7 cycles in the first interval after a
+SWITCH. The register file takes the write two to four cycles after the
+``pclk`` edge that first samples PENABLE high and passes it on in that cycle
+or the next, so the testbench takes the window of the start from one to six
+cycles after that edge. The count must have stood at DEBT_LIMIT since 16
+cycles before that window (7 cycles in the first interval after a
 REF_INTERVAL write), with no refresh command up to its end.
 
 .. list-table::
