@@ -359,10 +359,10 @@
 
     if (s.relock >= relock_floor || sw_mission_strict) begin
       sw_mission_checked++;
-      if (sw_mission_spare_min < 0 || s.budget - figure < sw_mission_spare_min) sw_mission_spare_min = s.budget - figure;
+      if (sw_mission_checked == 1 || s.budget - figure < sw_mission_spare_min) sw_mission_spare_min = s.budget - figure;
     end else begin
       sw_bound_checked++;
-      if (sw_bound_spare_min < 0 || s.bound - figure < sw_bound_spare_min) sw_bound_spare_min = s.bound - figure;
+      if (sw_bound_checked == 1 || s.bound - figure < sw_bound_spare_min) sw_bound_spare_min = s.bound - figure;
     end
     watch_limits(s, figure, "blackout");
 
@@ -372,7 +372,7 @@
     if (s.t_first >= 0 && s.t_first - s.t_swap <= SW_DFI_WAIT && s.last_data >= s.t_arm - 1 &&
         s.last_data >= s.last_ref) begin
       sw_dfi_checked++;
-      if (sw_dfi_spare_min < 0 || s.limit - s.dfi_reading < sw_dfi_spare_min) sw_dfi_spare_min = s.limit - s.dfi_reading;
+      if (sw_dfi_checked == 1 || s.limit - s.dfi_reading < sw_dfi_spare_min) sw_dfi_spare_min = s.limit - s.dfi_reading;
       watch_limits(s, s.dfi_reading, "DFI reading");
     end
   endfunction
