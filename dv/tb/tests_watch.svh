@@ -98,6 +98,8 @@
     longint budget;
     longint bound;
     longint limit;
+    longint step4;
+    longint allow;
   } watch_switch_t;
 
   localparam int SW_IDLE = 0;
@@ -163,6 +165,11 @@
   int sw_arm_ref_ph[NC];
   bit sw_arm_ref_ab[NC];
 
+  // Refresh commands of each channel from the preparation up to its self-refresh entry
+  longint sw_ref_at[NC][$];
+  longint sw_ref_end[NC][$];
+  bit sw_sre_seen[NC];
+
   // Results over the run
   int sw_budget_misses = 0;
   int sw_bound_breaks = 0;
@@ -173,6 +180,7 @@
   longint sw_bound_spare_min = -1;
   int sw_dfi_checked = 0;
   longint sw_dfi_spare_min = -1;
+  int sw_allowed = 0;
   longint sw_blackout_max = 0;
   longint sw_cnt_max = 0;
 
@@ -231,6 +239,33 @@
 
   function automatic longint watch_relock_floor(int to_rate);
     return watch_tp_cycles(to_rate, CHN_TP_TFC);
+  endfunction
+
+  // Settings under which the sequencer can pull refresh in far enough before a switch's
+  // self-refresh entry, so that no refresh of step 4 falls inside the blackout. The room counts
+  // the intervals in tXSR plus tZQLAT of the new profile plus 16 cycles, at REF_INTERVAL or at a
+  // quarter of it with MR4 reads on.
+  function automatic bit watch_budget_rule(int to_rate);
+    int limit = int'(snoop_ref_limits[3:0]);
+    int credit = int'(snoop_ref_limits[11:8]);
+    int period = snoop_ref_ctrl[2] ? int'(snoop_ref_interval[15:0]) / 4 : int'(snoop_ref_interval[15:0]);
+    int span = watch_tp_cycles(to_rate, CHN_TP_TXSR) + watch_tp_cycles(to_rate, CHN_TP_TZQLAT) + 16;
+    int room;
+    if (!snoop_ref_ctrl[0] || period <= 0) return 1;
+    room = (span + period - 1) / period;
+    if (room < 1) room = 1;
+    if (!snoop_ref_ctrl[1]) return limit + credit >= room + 2;
+    return limit - room >= -credit;
+  endfunction
+
+  // Cycles from the start of the blackout to the end of the last refresh that issued on either
+  // channel after that start and before the channel's self-refresh entry
+  function automatic longint watch_step4(longint start);
+    longint last = start;
+    for (int c = 0; c < NC; c++)
+      foreach (sw_ref_at[c][k])
+        if (sw_ref_at[c][k] > start) last = max_of(last, sw_ref_end[c][k]);
+    return last - start;
   endfunction
 
   // Note arming and the refresh debt of each channel then
@@ -294,23 +329,26 @@
     s.t_enable = sw_enable_last;
     s.blackout = s.t_swap - start_sure;
     s.blackout_alt = (start_maybe != start_sure) ? s.t_swap - start_maybe : -1;
+    s.step4 = watch_step4(start_sure);
   endfunction
 
   // Hold a figure of a switch to the bound for any relock, and to the mission's budget where the
   // relock is at least tFC or the test asks for it
   function automatic void watch_limits(watch_switch_t s, longint figure, string what);
     longint relock_floor = watch_relock_floor(s.to_rate);
-    if (figure > s.bound) begin
+    if (figure > s.bound + s.allow) begin
       sw_bound_breaks++;
       sw_budget_misses++;
-      report_error($sformatf("blackout BOUND BROKEN: switch %0d -> %0d: %s %0d cycles over the specification's bound of %0d for a relock of %0d",
-                             s.from_rate, s.to_rate, what, figure, s.bound, s.relock));
+      report_error($sformatf("blackout BOUND BROKEN: switch %0d -> %0d: %s %0d cycles over the specification's bound of %0d for a relock of %0d%s",
+                             s.from_rate, s.to_rate, what, figure, s.bound + s.allow, s.relock,
+                             s.allow > 0 ? $sformatf(", with %0d cycles of refresh before self-refresh entry", s.allow) : ""));
     end
-    if ((s.relock >= relock_floor || sw_mission_strict) && figure > s.budget) begin
+    if ((s.relock >= relock_floor || sw_mission_strict) && figure > s.budget + s.allow) begin
       sw_budget_misses++;
-      report_error($sformatf("blackout MISSION MISS: switch %0d -> %0d: %s %0d cycles over the mission's budget of %0d (relock %0d, %s tFC %0d)",
-                             s.from_rate, s.to_rate, what, figure, s.budget, s.relock,
-                             s.relock >= relock_floor ? "at least" : "below", relock_floor));
+      report_error($sformatf("blackout MISSION MISS: switch %0d -> %0d: %s %0d cycles over the mission's budget of %0d (relock %0d, %s tFC %0d)%s",
+                             s.from_rate, s.to_rate, what, figure, s.budget + s.allow, s.relock,
+                             s.relock >= relock_floor ? "at least" : "below", relock_floor,
+                             s.allow > 0 ? $sformatf(", with %0d cycles of refresh before self-refresh entry", s.allow) : ""));
     end
   endfunction
 
@@ -323,7 +361,9 @@
     s.relock = s.t_relock - s.t_init;
     s.budget = 64 + txsr + s.relock;
     s.bound = watch_bound(s.to_rate, s.relock);
-    s.limit = (s.relock >= relock_floor || sw_mission_strict) ? s.budget : s.bound;
+    s.allow = watch_budget_rule(s.to_rate) ? 0 : s.step4;
+    s.limit = ((s.relock >= relock_floor || sw_mission_strict) ? s.budget : s.bound) + s.allow;
+    if (s.allow > 0) sw_allowed++;
     s.dfi_reading = (s.t_first >= 0 && s.t_enable >= 0) ? s.t_first - s.t_enable : -1;
 
     // Counter against the watch
@@ -347,6 +387,8 @@
     if (figure > sw_cnt_max) sw_cnt_max = figure;
 
     tag = (s.relock >= relock_floor || sw_mission_strict) ? "mission's budget" : "bound for a relock below tFC";
+    if (s.allow > 0)
+      tag = {tag, $sformatf(" plus %0d cycles of refresh before self-refresh entry, outside the budget's refresh rule", s.allow)};
     $display("[%0t] watch: %s switch %0d -> %0d, prepared at cycle %0d, armed +%0d, SRE +%0d and +%0d, FSP-OP MRW +%0d, handshake +%0d, relock %0d cycles, SRX +%0d, ZQLATCH +%0d, swap +%0d, first queue command %s",
              $time, s.by_software ? "software" : "governor", s.from_rate, s.to_rate, s.t_prep, s.t_arm - s.t_prep,
              s.t_sre - s.t_prep, s.t_sre_last - s.t_prep, s.t_fsp_op - s.t_prep, s.t_init - s.t_prep, s.relock,
@@ -359,10 +401,10 @@
 
     if (s.relock >= relock_floor || sw_mission_strict) begin
       sw_mission_checked++;
-      if (sw_mission_checked == 1 || s.budget - figure < sw_mission_spare_min) sw_mission_spare_min = s.budget - figure;
+      if (sw_mission_checked == 1 || s.limit - figure < sw_mission_spare_min) sw_mission_spare_min = s.limit - figure;
     end else begin
       sw_bound_checked++;
-      if (sw_bound_checked == 1 || s.bound - figure < sw_bound_spare_min) sw_bound_spare_min = s.bound - figure;
+      if (sw_bound_checked == 1 || s.limit - figure < sw_bound_spare_min) sw_bound_spare_min = s.limit - figure;
     end
     watch_limits(s, figure, "blackout");
 
@@ -410,6 +452,12 @@
                                                             chn_dv_pkg::tp(r, CHN_TP_PHYWRDATA)));
             sw_enable_last = cycle;
           end
+          if ((cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB) && sw_phase == SW_PREP && !sw_sre_seen[c]) begin
+            sw_ref_at[c].push_back(cycle);
+            sw_ref_end[c].push_back(ck_last_cycle(cycle, ph, r, chn_dv_pkg::tp(r, cmd == CHN_CMD_REFAB ? CHN_TP_TRFCAB :
+                                                                                 CHN_TP_TRFCPB) - 1));
+          end
+          if (cmd == CHN_CMD_SRE && sw_phase == SW_PREP) sw_sre_seen[c] = 1;
           if ((cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB) && sw_arm_at >= 0 && sw_arm_ref_at[c] < 0) begin
             sw_arm_ref_at[c] = cycle;
             sw_arm_ref_ph[c] = ph;
@@ -436,6 +484,11 @@
             sw_cur = '{default: -1};
             sw_cur.t_prep = cycle;
             sw_cur.from_rate = rate0;
+            for (int c = 0; c < NC; c++) begin
+              sw_ref_at[c].delete();
+              sw_ref_end[c].delete();
+              sw_sre_seen[c] = 0;
+            end
             sw_cur.by_software = (sw_request_target >= 0);
             sw_phase = SW_PREP;
             if (!PROBE_ON) report_error("blackout: a switch started, but a netlist has no sequencer probe to measure it");
@@ -554,6 +607,9 @@
     if (sw_dfi_checked > 0)
       $display("watch: %0d readings from the DFI alone held to the same limits, least spare %0d cycles",
                sw_dfi_checked, sw_dfi_spare_min);
+    if (sw_allowed > 0)
+      $display("watch: %0d switches outside the budget's refresh rule held to their limit plus the refresh before self-refresh entry",
+               sw_allowed);
   endfunction
 
   function automatic int count_switches(bit by_software);
