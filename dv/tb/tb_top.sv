@@ -2206,7 +2206,8 @@ module tb_top #(
       "refresh_readme_set": test_refresh_readme_set();
       "switch_debt_room": test_switch_debt_room();
       "sr_walk_due": test_sr_walk_due();
-      "switch_arm_mandatory": test_switch_arm_mandatory();
+      "switch_arm_mandatory": test_switch_arm_mandatory(0);
+      "switch_sre_tick": test_switch_arm_mandatory(1);
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
