@@ -2721,7 +2721,12 @@ equal its own figure, and a read of CNT_BLACKOUT_MAX to equal the longest
 figure since the last clear. Every blackout must stay within the budget of
 the requirements, 64 cycles plus tXSR plus the relock, where the relock is at
 least tFC of the new timing set, and within the bound for any relock that
-`Frequency switch`_ gives where the relock is shorter. The reading from the
+`Frequency switch`_ gives where the relock is shorter. Where the refresh
+settings lie outside the rule of `Frequency switch`_ under which no refresh
+of step 4 falls inside the blackout, the watch adds the cycles from the start
+of the blackout to the end of the last REFAB or REFPB that issued on either
+channel after that start and before the channel's SRE, each ending tRFCab or
+tRFCpb of the old timing set after its command. The reading from the
 DFI alone that `Frequency switch`_ describes is held to the same limits where
 the blackout starts at the end of the data and the first queue command comes
 within 8 cycles of the swap, which shows that the shadow copy held work then.
@@ -2874,25 +2879,29 @@ bound for any relock.
        debt above DEBT_LIMIT, every read and a final read of every line the
        test wrote must match the memory model, and every blackout must stay
        within its budget. ``switch_at_debt_limit`` must be hit at least once.
-   * - ``top_switch_arm_mandatory``
+   * - ``top_switch_arm_mandatory``, ``top_switch_sre_tick``
      - large
      - All-bank refresh with DEBT_LIMIT 1 and CREDIT 0, so that the
        preparation can only pull the debt down to zero and one interval end
        makes refresh mandatory. MR4 reads and power states are off and no
        traffic runs. The cycles from a REF_INTERVAL write to arming are
        learned for 6400 to 3200 and 3200 to 6400 MT/s, with the request a
-       fixed number of ``pclk`` edges after the write. Then 22 switches
+       fixed number of ``pclk`` edges after the write. Then switches
        alternate between the two, each after a REF_INTERVAL write that puts
-       the first interval end from 6 cycles before to 4 cycles after arming.
-       A switch counts as armed with refresh mandatory when the refresh
-       manager's ``mandatory`` signal, read through its plan cover checker,
-       is high in the cycle of arming and the device model's debt is at its
-       urgent level then, because the device model's tick is known only to
-       within a cycle or two of the controller's. At least one switch must
-       be armed so, a refresh must issue from its arming on, and
-       CNT_BLACKOUT_MAX must count from the end of that refresh. The device
+       the first interval end a chosen number of cycles from arming: 6 to 2
+       cycles before it in ``top_switch_arm_mandatory``, and from 1 cycle
+       before to 4 after it in ``top_switch_sre_tick``, around the
+       self-refresh entry. In the first test a switch counts as armed with
+       refresh mandatory when the refresh manager's ``mandatory`` signal,
+       read through its plan cover checker, is high in the cycle of arming
+       and the device model's debt is at its urgent level then, because the
+       device model's tick is known only to within a cycle or two of the
+       controller's. At least one switch must be armed so, a refresh must
+       issue from its arming on, and CNT_BLACKOUT_MAX must count from the end
+       of that refresh. In the second test at least one interval must end
+       within two cycles before SRE shows on the DFI. In both the device
        model must count no debt above DEBT_LIMIT, and the watch holds every
-       switch to its budget.
+       switch to its limit.
    * - ``top_switch_shadow_line``, ``top_switch_shadow_line_small``
      - large, small
      - In each of three switches, thirty writes to other rows of one bank
