@@ -165,9 +165,10 @@
   int sw_arm_ref_ph[NC];
   bit sw_arm_ref_ab[NC];
 
-  // Refresh commands of each channel from the preparation up to its self-refresh entry
+  // Refresh commands of each channel from the preparation up to its self-refresh entry, and
+  // whether each is a REFAB
   longint sw_ref_at[NC][$];
-  longint sw_ref_end[NC][$];
+  bit sw_ref_ab[NC][$];
   bit sw_sre_seen[NC];
 
   // Results over the run
@@ -241,31 +242,23 @@
     return watch_tp_cycles(to_rate, CHN_TP_TFC);
   endfunction
 
-  // Settings under which the sequencer can pull refresh in far enough before a switch's
-  // self-refresh entry, so that no refresh of step 4 falls inside the blackout. The room counts
-  // the intervals in tXSR plus tZQLAT of the new profile plus 16 cycles, at REF_INTERVAL or at a
-  // quarter of it with MR4 reads on.
-  function automatic bit watch_budget_rule(int to_rate);
-    int limit = int'(snoop_ref_limits[3:0]);
-    int credit = int'(snoop_ref_limits[11:8]);
-    int period = snoop_ref_ctrl[2] ? int'(snoop_ref_interval[15:0]) / 4 : int'(snoop_ref_interval[15:0]);
-    int span = watch_tp_cycles(to_rate, CHN_TP_TXSR) + watch_tp_cycles(to_rate, CHN_TP_TZQLAT) + 16;
-    int room;
-    if (!snoop_ref_ctrl[0] || period <= 0) return 1;
-    room = (span + period - 1) / period;
-    if (room < 1) room = 1;
-    if (!snoop_ref_ctrl[1]) return limit + credit >= room + 2;
-    return limit - room >= -credit;
-  endfunction
-
-  // Cycles from the start of the blackout to the end of the last refresh that issued on either
-  // channel after that start and before the channel's self-refresh entry
-  function automatic longint watch_step4(longint start);
-    longint last = start;
-    for (int c = 0; c < NC; c++)
-      foreach (sw_ref_at[c][k])
-        if (sw_ref_at[c][k] > start) last = max_of(last, sw_ref_end[c][k]);
-    return last - start;
+  // Time that refresh commands of step 4 add to the wait for self-refresh entry, by the
+  // Frequency switch section: the REFAB and REFPB commands of a channel after the start of the
+  // blackout and before its SRE, each followed by its spacing under the old timing set, and the
+  // larger sum of the two channels
+  function automatic longint watch_step4(longint start, int rate);
+    longint most = 0;
+    for (int c = 0; c < NC; c++) begin
+      longint sum = 0;
+      foreach (sw_ref_at[c][k]) begin
+        if (sw_ref_at[c][k] <= start) continue;
+        if (sw_ref_ab[c][k]) sum += watch_tp_cycles(rate, CHN_TP_TRFCAB);
+        else if (k + 1 < sw_ref_at[c].size() && !sw_ref_ab[c][k+1]) sum += watch_tp_cycles(rate, CHN_TP_TPBR2PBR);
+        else sum += watch_tp_cycles(rate, CHN_TP_TRFCPB);
+      end
+      most = max_of(most, sum);
+    end
+    return most;
   endfunction
 
   // Note arming and the refresh debt of each channel then
@@ -329,7 +322,7 @@
     s.t_enable = sw_enable_last;
     s.blackout = s.t_swap - start_sure;
     s.blackout_alt = (start_maybe != start_sure) ? s.t_swap - start_maybe : -1;
-    s.step4 = watch_step4(start_sure);
+    s.step4 = watch_step4(start_sure, s.from_rate);
   endfunction
 
   // Hold a figure of a switch to the bound for any relock, and to the mission's budget where the
@@ -361,7 +354,7 @@
     s.relock = s.t_relock - s.t_init;
     s.budget = 64 + txsr + s.relock;
     s.bound = watch_bound(s.to_rate, s.relock);
-    s.allow = watch_budget_rule(s.to_rate) ? 0 : s.step4;
+    s.allow = s.step4;
     s.limit = ((s.relock >= relock_floor || sw_mission_strict) ? s.budget : s.bound) + s.allow;
     if (s.allow > 0) sw_allowed++;
     s.dfi_reading = (s.t_first >= 0 && s.t_enable >= 0) ? s.t_first - s.t_enable : -1;
@@ -388,7 +381,7 @@
 
     tag = (s.relock >= relock_floor || sw_mission_strict) ? "mission's budget" : "bound for a relock below tFC";
     if (s.allow > 0)
-      tag = {tag, $sformatf(" plus %0d cycles of refresh before self-refresh entry, outside the budget's refresh rule", s.allow)};
+      tag = {tag, $sformatf(" plus %0d cycles of refresh before self-refresh entry", s.allow)};
     $display("[%0t] watch: %s switch %0d -> %0d, prepared at cycle %0d, armed +%0d, SRE +%0d and +%0d, FSP-OP MRW +%0d, handshake +%0d, relock %0d cycles, SRX +%0d, ZQLATCH +%0d, swap +%0d, first queue command %s",
              $time, s.by_software ? "software" : "governor", s.from_rate, s.to_rate, s.t_prep, s.t_arm - s.t_prep,
              s.t_sre - s.t_prep, s.t_sre_last - s.t_prep, s.t_fsp_op - s.t_prep, s.t_init - s.t_prep, s.relock,
@@ -454,8 +447,7 @@
           end
           if ((cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB) && sw_phase == SW_PREP && !sw_sre_seen[c]) begin
             sw_ref_at[c].push_back(cycle);
-            sw_ref_end[c].push_back(ck_last_cycle(cycle, ph, r, chn_dv_pkg::tp(r, cmd == CHN_CMD_REFAB ? CHN_TP_TRFCAB :
-                                                                                 CHN_TP_TRFCPB) - 1));
+            sw_ref_ab[c].push_back(cmd == CHN_CMD_REFAB);
           end
           if (cmd == CHN_CMD_SRE && sw_phase == SW_PREP) sw_sre_seen[c] = 1;
           if ((cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB) && sw_arm_at >= 0 && sw_arm_ref_at[c] < 0) begin
@@ -486,7 +478,7 @@
             sw_cur.from_rate = rate0;
             for (int c = 0; c < NC; c++) begin
               sw_ref_at[c].delete();
-              sw_ref_end[c].delete();
+              sw_ref_ab[c].delete();
               sw_sre_seen[c] = 0;
             end
             sw_cur.by_software = (sw_request_target >= 0);
@@ -608,7 +600,7 @@
       $display("watch: %0d readings from the DFI alone held to the same limits, least spare %0d cycles",
                sw_dfi_checked, sw_dfi_spare_min);
     if (sw_allowed > 0)
-      $display("watch: %0d switches outside the budget's refresh rule held to their limit plus the refresh before self-refresh entry",
+      $display("watch: %0d switches with refresh before self-refresh entry inside the blackout, held to their limit plus its time",
                sw_allowed);
   endfunction
 
