@@ -2721,12 +2721,10 @@ equal its own figure, and a read of CNT_BLACKOUT_MAX to equal the longest
 figure since the last clear. Every blackout must stay within the budget of
 the requirements, 64 cycles plus tXSR plus the relock, where the relock is at
 least tFC of the new timing set, and within the bound for any relock that
-`Frequency switch`_ gives where the relock is shorter. Where the refresh
-settings lie outside the rule of `Frequency switch`_ under which no refresh
-of step 4 falls inside the blackout, the watch adds the cycles from the start
-of the blackout to the end of the last REFAB or REFPB that issued on either
-channel after that start and before the channel's SRE, each ending tRFCab or
-tRFCpb of the old timing set after its command. The reading from the
+`Frequency switch`_ gives where the relock is shorter. Where REFAB or REFPB
+commands of step 4 fall inside the blackout, the watch adds their time to
+both, as `Frequency switch`_ gives it from the commands of each channel
+between the start of the blackout and its SRE. The reading from the
 DFI alone that `Frequency switch`_ describes is held to the same limits where
 the blackout starts at the end of the data and the first queue command comes
 within 8 cycles of the swap, which shows that the shadow copy held work then.
