@@ -38,7 +38,6 @@
   localparam int AM_SRE_NEAR = 2;
 
   task automatic test_switch_arm_mandatory(bit entry);
-    int arg;
     int sweep_lo = entry ? -1 : -6;
     int sweep_hi = entry ? 4 : -2;
     string name = entry ? "switch_sre_tick" : "switch_arm_mandatory";
@@ -47,8 +46,8 @@
     int targets[2] = '{CHN_RATE_3200, CHN_RATE_6400};
     int reached = 0;
     int matched = 0;
-    $display("[%0t] %s: all-bank refresh, DEBT_LIMIT 1, CREDIT 0, MR4 off, switches at rest",
-             $time);
+    $display("[%0t] %s: all-bank refresh, DEBT_LIMIT 1, CREDIT 0, MR4 off, switches at rest, interval end %0d to %0d cycles from arming",
+             $time, name, sweep_lo, sweep_hi);
 
     program_profiles();
     program_map();

@@ -250,7 +250,7 @@
     longint most = 0;
     for (int c = 0; c < NC; c++) begin
       longint sum = 0;
-      foreach (sw_ref_at[c][k]) begin
+      for (int k = 0; k < sw_ref_at[c].size(); k++) begin
         if (sw_ref_at[c][k] <= start) continue;
         if (sw_ref_ab[c][k]) sum += watch_tp_cycles(rate, CHN_TP_TRFCAB);
         else if (k + 1 < sw_ref_at[c].size() && !sw_ref_ab[c][k+1]) sum += watch_tp_cycles(rate, CHN_TP_TPBR2PBR);
