@@ -98,6 +98,8 @@
     longint budget;
     longint bound;
     longint limit;
+    longint step4;
+    longint allow;
   } watch_switch_t;
 
   localparam int SW_IDLE = 0;
@@ -163,6 +165,12 @@
   int sw_arm_ref_ph[NC];
   bit sw_arm_ref_ab[NC];
 
+  // Refresh commands of each channel from the preparation up to its self-refresh entry, and
+  // whether each is a REFAB
+  longint sw_ref_at[NC][$];
+  bit sw_ref_ab[NC][$];
+  bit sw_sre_seen[NC];
+
   // Results over the run
   int sw_budget_misses = 0;
   int sw_bound_breaks = 0;
@@ -173,6 +181,7 @@
   longint sw_bound_spare_min = -1;
   int sw_dfi_checked = 0;
   longint sw_dfi_spare_min = -1;
+  int sw_allowed = 0;
   longint sw_blackout_max = 0;
   longint sw_cnt_max = 0;
 
@@ -231,6 +240,25 @@
 
   function automatic longint watch_relock_floor(int to_rate);
     return watch_tp_cycles(to_rate, CHN_TP_TFC);
+  endfunction
+
+  // Time that refresh commands of step 4 add to the wait for self-refresh entry, by the
+  // Frequency switch section: the REFAB and REFPB commands of a channel after the start of the
+  // blackout and before its SRE, each followed by its spacing under the old timing set, and the
+  // larger sum of the two channels
+  function automatic longint watch_step4(longint start, int rate);
+    longint most = 0;
+    for (int c = 0; c < NC; c++) begin
+      longint sum = 0;
+      for (int k = 0; k < sw_ref_at[c].size(); k++) begin
+        if (sw_ref_at[c][k] <= start) continue;
+        if (sw_ref_ab[c][k]) sum += watch_tp_cycles(rate, CHN_TP_TRFCAB);
+        else if (k + 1 < sw_ref_at[c].size() && !sw_ref_ab[c][k+1]) sum += watch_tp_cycles(rate, CHN_TP_TPBR2PBR);
+        else sum += watch_tp_cycles(rate, CHN_TP_TRFCPB);
+      end
+      most = max_of(most, sum);
+    end
+    return most;
   endfunction
 
   // Note arming and the refresh debt of each channel then
@@ -294,23 +322,26 @@
     s.t_enable = sw_enable_last;
     s.blackout = s.t_swap - start_sure;
     s.blackout_alt = (start_maybe != start_sure) ? s.t_swap - start_maybe : -1;
+    s.step4 = watch_step4(start_sure, s.from_rate);
   endfunction
 
   // Hold a figure of a switch to the bound for any relock, and to the mission's budget where the
   // relock is at least tFC or the test asks for it
   function automatic void watch_limits(watch_switch_t s, longint figure, string what);
     longint relock_floor = watch_relock_floor(s.to_rate);
-    if (figure > s.bound) begin
+    if (figure > s.bound + s.allow) begin
       sw_bound_breaks++;
       sw_budget_misses++;
-      report_error($sformatf("blackout BOUND BROKEN: switch %0d -> %0d: %s %0d cycles over the specification's bound of %0d for a relock of %0d",
-                             s.from_rate, s.to_rate, what, figure, s.bound, s.relock));
+      report_error($sformatf("blackout BOUND BROKEN: switch %0d -> %0d: %s %0d cycles over the specification's bound of %0d for a relock of %0d%s",
+                             s.from_rate, s.to_rate, what, figure, s.bound + s.allow, s.relock,
+                             s.allow > 0 ? $sformatf(", with %0d cycles of refresh before self-refresh entry", s.allow) : ""));
     end
-    if ((s.relock >= relock_floor || sw_mission_strict) && figure > s.budget) begin
+    if ((s.relock >= relock_floor || sw_mission_strict) && figure > s.budget + s.allow) begin
       sw_budget_misses++;
-      report_error($sformatf("blackout MISSION MISS: switch %0d -> %0d: %s %0d cycles over the mission's budget of %0d (relock %0d, %s tFC %0d)",
-                             s.from_rate, s.to_rate, what, figure, s.budget, s.relock,
-                             s.relock >= relock_floor ? "at least" : "below", relock_floor));
+      report_error($sformatf("blackout MISSION MISS: switch %0d -> %0d: %s %0d cycles over the mission's budget of %0d (relock %0d, %s tFC %0d)%s",
+                             s.from_rate, s.to_rate, what, figure, s.budget + s.allow, s.relock,
+                             s.relock >= relock_floor ? "at least" : "below", relock_floor,
+                             s.allow > 0 ? $sformatf(", with %0d cycles of refresh before self-refresh entry", s.allow) : ""));
     end
   endfunction
 
@@ -323,7 +354,9 @@
     s.relock = s.t_relock - s.t_init;
     s.budget = 64 + txsr + s.relock;
     s.bound = watch_bound(s.to_rate, s.relock);
-    s.limit = (s.relock >= relock_floor || sw_mission_strict) ? s.budget : s.bound;
+    s.allow = s.step4;
+    s.limit = ((s.relock >= relock_floor || sw_mission_strict) ? s.budget : s.bound) + s.allow;
+    if (s.allow > 0) sw_allowed++;
     s.dfi_reading = (s.t_first >= 0 && s.t_enable >= 0) ? s.t_first - s.t_enable : -1;
 
     // Counter against the watch
@@ -347,6 +380,8 @@
     if (figure > sw_cnt_max) sw_cnt_max = figure;
 
     tag = (s.relock >= relock_floor || sw_mission_strict) ? "mission's budget" : "bound for a relock below tFC";
+    if (s.allow > 0)
+      tag = {tag, $sformatf(" plus %0d cycles of refresh before self-refresh entry", s.allow)};
     $display("[%0t] watch: %s switch %0d -> %0d, prepared at cycle %0d, armed +%0d, SRE +%0d and +%0d, FSP-OP MRW +%0d, handshake +%0d, relock %0d cycles, SRX +%0d, ZQLATCH +%0d, swap +%0d, first queue command %s",
              $time, s.by_software ? "software" : "governor", s.from_rate, s.to_rate, s.t_prep, s.t_arm - s.t_prep,
              s.t_sre - s.t_prep, s.t_sre_last - s.t_prep, s.t_fsp_op - s.t_prep, s.t_init - s.t_prep, s.relock,
@@ -359,10 +394,10 @@
 
     if (s.relock >= relock_floor || sw_mission_strict) begin
       sw_mission_checked++;
-      if (sw_mission_spare_min < 0 || s.budget - figure < sw_mission_spare_min) sw_mission_spare_min = s.budget - figure;
+      if (sw_mission_checked == 1 || s.limit - figure < sw_mission_spare_min) sw_mission_spare_min = s.limit - figure;
     end else begin
       sw_bound_checked++;
-      if (sw_bound_spare_min < 0 || s.bound - figure < sw_bound_spare_min) sw_bound_spare_min = s.bound - figure;
+      if (sw_bound_checked == 1 || s.limit - figure < sw_bound_spare_min) sw_bound_spare_min = s.limit - figure;
     end
     watch_limits(s, figure, "blackout");
 
@@ -372,7 +407,7 @@
     if (s.t_first >= 0 && s.t_first - s.t_swap <= SW_DFI_WAIT && s.last_data >= s.t_arm - 1 &&
         s.last_data >= s.last_ref) begin
       sw_dfi_checked++;
-      if (sw_dfi_spare_min < 0 || s.limit - s.dfi_reading < sw_dfi_spare_min) sw_dfi_spare_min = s.limit - s.dfi_reading;
+      if (sw_dfi_checked == 1 || s.limit - s.dfi_reading < sw_dfi_spare_min) sw_dfi_spare_min = s.limit - s.dfi_reading;
       watch_limits(s, s.dfi_reading, "DFI reading");
     end
   endfunction
@@ -410,6 +445,11 @@
                                                             chn_dv_pkg::tp(r, CHN_TP_PHYWRDATA)));
             sw_enable_last = cycle;
           end
+          if ((cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB) && sw_phase == SW_PREP && !sw_sre_seen[c]) begin
+            sw_ref_at[c].push_back(cycle);
+            sw_ref_ab[c].push_back(cmd == CHN_CMD_REFAB);
+          end
+          if (cmd == CHN_CMD_SRE && sw_phase == SW_PREP) sw_sre_seen[c] = 1;
           if ((cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB) && sw_arm_at >= 0 && sw_arm_ref_at[c] < 0) begin
             sw_arm_ref_at[c] = cycle;
             sw_arm_ref_ph[c] = ph;
@@ -436,6 +476,11 @@
             sw_cur = '{default: -1};
             sw_cur.t_prep = cycle;
             sw_cur.from_rate = rate0;
+            for (int c = 0; c < NC; c++) begin
+              sw_ref_at[c].delete();
+              sw_ref_ab[c].delete();
+              sw_sre_seen[c] = 0;
+            end
             sw_cur.by_software = (sw_request_target >= 0);
             sw_phase = SW_PREP;
             if (!PROBE_ON) report_error("blackout: a switch started, but a netlist has no sequencer probe to measure it");
@@ -554,6 +599,9 @@
     if (sw_dfi_checked > 0)
       $display("watch: %0d readings from the DFI alone held to the same limits, least spare %0d cycles",
                sw_dfi_checked, sw_dfi_spare_min);
+    if (sw_allowed > 0)
+      $display("watch: %0d switches with refresh before self-refresh entry inside the blackout, held to their limit plus its time",
+               sw_allowed);
   endfunction
 
   function automatic int count_switches(bit by_software);
