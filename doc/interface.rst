@@ -2679,21 +2679,31 @@ from the cycle before SRE shows on the DFI to the cycle of SRX, so an interval
 that ends in the cycle before an SRE adds nothing. Its ticks then stay within
 a few cycles of the controller's. This matters because an interval that ends
 in self-refresh on one side of an SR edge and outside it on the other changes
-the count for good. It reports a debt above DEBT_LIMIT that lasts more than 16
+the count for good. Its interval timer runs on in self-refresh, where
+intervals that end add nothing to the debt, and a faster MR4 code shifts
+REF_INTERVAL right, which drops a fraction of a cycle. With PER_BANK set it
+counts a REFAB as a whole round of REFPB, because it refreshes every bank.
+
+The device model reports a debt above DEBT_LIMIT that lasts more than 16
 cycles (the phase of the controller's interval timer), and a credit beyond
-CREDIT plus one that lasts as long, except after a REFAB with PER_BANK set
-that the sequencer requested (the testbench reads the sequencer's commands
-from its bound checker) or that issued where DEBT_LIMIT plus CREDIT is below
-16. Its interval timer runs on in self-refresh, where intervals that end add
-nothing to the debt, and a faster MR4 code shifts REF_INTERVAL right, which
-drops a fraction of a cycle. With PER_BANK set it counts a REFAB as a whole
-round of REFPB, because it refreshes every bank. It holds every MR4 read to
-the bound of `Refresh`_, counted from its request with T_MR4 at the rate of
-the request. A read that still waits at the self-refresh entry of a switch is
-taken as requested after the swap, like one that falls due then. A REF command
-counts as urgent when the table of `Refresh`_ makes that command urgent at the
-debt before it or one more, and the spacing of a command issued just before
-the request is left out as well.
+CREDIT plus one that lasts as long. It makes two exceptions, for which the
+testbench reads the sequencer's commands, and whether the channel's active
+copy is empty, from the sequencer's bound checker. After
+a REFAB with PER_BANK set that the sequencer requested, or one that issued
+where DEBT_LIMIT plus CREDIT is below 16, no credit is reported. After a
+refresh command that the sequencer requested while the channel's active copy
+was empty (a REFPB with PER_BANK set, a REFAB with it clear), the credit may
+reach the self-refresh threshold of `Frequency switch`_ where that lies below
+minus CREDIT, plus one. The model takes the lowest threshold of a switch to
+either rate other than the active one, because it does not know the target.
+
+The device model holds every MR4 read to the bound of `Refresh`_, counted
+from its request with T_MR4 at the rate of the request. A read that still
+waits at the self-refresh entry of a switch is taken as requested after the
+swap, like one that falls due then. A REF command counts as urgent when the
+table of `Refresh`_ makes that command urgent at the debt before it or one
+more, and the spacing of a command issued just before the request is left out
+as well.
 
 The blackout watch of the testbench measures every switch as
 `Frequency switch`_ defines it. It takes arming, the swap and the value that

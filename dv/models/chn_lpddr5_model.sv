@@ -172,6 +172,10 @@ module chn_lpddr5_model
   bit guard_credit_exempt;
   bit seq_source_known;
   bit seq_refab_seen;
+  bit seq_refab_drained;
+  int seq_refpb_bank;
+  bit guard_seq_entry;
+  int guard_seq_entry_count;
   longint guard_tick_at;
   bit guard_tick_counted;
 
@@ -617,7 +621,7 @@ module chn_lpddr5_model
           t_refpb = tick;
           t_refpb_bank[b] = tick;
           debt16 -= 1;
-          guard_refresh(tick, 1'b0);
+          guard_refresh(tick, 1'b0, b);
         end else t_rfm_bank[b] = tick;
       end
 
@@ -864,6 +868,7 @@ module chn_lpddr5_model
       guard_credit_over = 1'b0;
       guard_under_since = -1;
       guard_credit_exempt = 1'b0;
+      guard_seq_entry = 1'b0;
     end
   endfunction
 
@@ -877,10 +882,50 @@ module chn_lpddr5_model
     readback_check = enable;
   endfunction
 
-  // The testbench reports each REFAB that the sequencer requests, ahead of the command
-  function automatic void sequencer_refab();
+  // The testbench reports each REFAB that the sequencer requests, ahead of the command, and
+  // whether the channel's active copy was empty then, as it is for the refresh commands of the
+  // self-refresh entry of a switch
+  function automatic void sequencer_refab(bit drained = 1'b0);
     seq_source_known = 1'b1;
     seq_refab_seen = 1'b1;
+    seq_refab_drained = drained;
+  endfunction
+
+  // The testbench reports each REFPB that the sequencer requests once the channel's active copy
+  // is empty, ahead of the command
+  function automatic void sequencer_refpb(int bank);
+    seq_source_known = 1'b1;
+    seq_refpb_bank = bank;
+  endfunction
+
+  // Lowest self-refresh threshold of a switch to a rate other than the active one. The room
+  // counts the intervals in tXSR plus tZQLAT of the new profile plus 16 cycles, rounded up, at
+  // least one and at most 15, at REF_INTERVAL, or at REF_INTERVAL / 4 with MR4 reads on.
+  function automatic int sr_threshold();
+    int lowest;
+    int period;
+    lowest = guard_limit;
+    period = guard_mr4_en ? guard_interval / 4 : guard_interval;
+    if (period <= 0) return lowest;
+    for (int r = 0; r < 3; r++) begin
+      int span;
+      int room;
+      if (r == cur_rate) continue;
+      span = (tp(r, CHN_TP_TXSR) * ticks_per_ck(r) + 1) / 2;
+      span += (tp(r, CHN_TP_TZQLAT) * ticks_per_ck(r) + 1) / 2 + 16;
+      room = (span + period - 1) / period;
+      if (room < 1) room = 1;
+      if (room > 15) room = 15;
+      if (guard_limit - room < lowest) lowest = guard_limit - room;
+    end
+    return lowest;
+  endfunction
+
+  // Refreshes that may be pulled in: CREDIT, or down to the self-refresh threshold after a refresh
+  // command of the sequencer's self-refresh entry
+  function automatic int guard_credit_allowed();
+    if (guard_seq_entry && -sr_threshold() > guard_credit) return -sr_threshold();
+    return guard_credit;
   endfunction
 
   function automatic void set_sequencer_known(bit known);
@@ -935,6 +980,8 @@ module chn_lpddr5_model
     guard_under_since = -1;
     guard_credit_exempt = 1'b0;
     seq_refab_seen = 1'b0;
+    seq_refpb_bank = -1;
+    guard_seq_entry = 1'b0;
     guard_tick_at = -1;
     guard_tick_counted = 1'b0;
     osc_started = NEVER;
@@ -1056,22 +1103,26 @@ module chn_lpddr5_model
       end
     end else guard_over_since = -1;
 
-    // Pull-in stops at CREDIT, and only a REFAB with per-bank refresh goes further. One interval
-    // more covers an MR4 code that the two sides apply some cycles apart.
-    if (-debt > guard_credit + 1 && !guard_credit_exempt) begin
+    // Pull-in stops at CREDIT. A REFAB with per-bank refresh goes further, and the REFPB of a
+    // switch's self-refresh entry go on to its threshold. One interval more covers an MR4 code
+    // that the two sides apply some cycles apart.
+    if (-debt > guard_credit_allowed() + 1 && !guard_credit_exempt) begin
       if (guard_under_since < 0) guard_under_since = now;
       if (now - guard_under_since == guard_tolerance + 1)
         fail(tick, $sformatf(
-             "refresh pulled in past the credit: %0d refreshes ahead, CREDIT %0d, for %0d cycles",
+             "refresh pulled in past the credit: %0d refreshes ahead, CREDIT %0d, %0d allowed%s, for %0d cycles",
              -debt,
              guard_credit,
+             guard_credit_allowed(),
+             guard_seq_entry ? " after the sequencer's refresh before self-refresh entry" : "",
              now - guard_under_since
              ));
     end else guard_under_since = -1;
-    if (-debt > guard_credit + 2) begin
+    if (-debt > guard_credit_allowed() + 2) begin
       if (!guard_credit_over && guard_credit_check)
         fail(tick, $sformatf(
-             "refresh pulled in past the credit: %0d refreshes ahead, CREDIT %0d", -debt, guard_credit
+             "refresh pulled in past the credit: %0d refreshes ahead, CREDIT %0d, %0d allowed", -debt, guard_credit,
+             guard_credit_allowed()
              ));
       guard_credit_over = 1'b1;
     end else guard_credit_over = 1'b0;
@@ -1108,7 +1159,7 @@ module chn_lpddr5_model
   endfunction
 
   // A REFAB refreshes every bank, so with per-bank refresh it is worth a whole round of REFPB
-  function automatic void guard_refresh(longint tick, bit all_bank);
+  function automatic void guard_refresh(longint tick, bit all_bank, int bank = -1);
     ref_entry_t e;
     e.cycle = tick / 2;
     e.all_bank = all_bank;
@@ -1125,7 +1176,12 @@ module chn_lpddr5_model
     // debt below minus CREDIT. Without word of the sequencer's commands every REFAB may.
     guard_credit_exempt = guard_per_bank && all_bank &&
         (!seq_source_known || seq_refab_seen || guard_limit + guard_credit < 16);
+    // The sequencer's refresh before self-refresh entry goes on to the threshold
+    if (guard_per_bank) guard_seq_entry = !all_bank && bank == seq_refpb_bank;
+    else guard_seq_entry = all_bank && seq_refab_seen && seq_refab_drained;
+    if (guard_seq_entry) guard_seq_entry_count++;
     if (all_bank) seq_refab_seen = 1'b0;
+    if (!all_bank) seq_refpb_bank = -1;
     if (guard_per_bank && all_bank) guard_refab_per_bank++;
     if (guard_per_bank) guard_done16 += all_bank ? 256 : 16;
     else guard_done16 += all_bank ? 16 : 1;
@@ -1367,6 +1423,9 @@ module chn_lpddr5_model
     guard_credit_check = 1'b0;
     guard_refab_per_bank = 0;
     seq_refab_seen = 1'b0;
+    seq_refpb_bank = -1;
+    guard_seq_entry = 1'b0;
+    guard_seq_entry_count = 0;
     guard_tolerance = 16;
     guard_grace = 40;
     guard_mr4_wait = 256;

@@ -88,9 +88,10 @@
     end
   end
 
-  // REFAB commands of the sequencer, which alone may pull refresh in past CREDIT, from the
-  // sequencer checker's view of its command ports. A netlist has no such names, so there the
-  // device model lets every REFAB with PER_BANK set pass CREDIT.
+  // REFAB commands of the sequencer, which alone may pull refresh in past CREDIT, and its REFAB
+  // and REFPB commands once the channel's active copy is empty, which may go on to the
+  // self-refresh threshold, from the sequencer checker's view of its command ports. A netlist has no such
+  // names, so there the device model lets every REFAB with PER_BANK set pass CREDIT.
 `ifndef CHN_GATE_LEVEL
   initial begin
     g_ch[0].u_phy.u_device.set_sequencer_known(1'b1);
@@ -99,10 +100,18 @@
 
   always @(posedge clk)
     for (int c = 0; c < NC; c++)
-      if (u_dut.u_switch.u_switch_chk.seq_cmd_valid[c] === 1'b1 &&
-          u_dut.u_switch.u_switch_chk.seq_cmd_cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB) begin
-        if (c == 0) g_ch[0].u_phy.u_device.sequencer_refab();
-        else g_ch[NC-1].u_phy.u_device.sequencer_refab();
+      if (u_dut.u_switch.u_switch_chk.seq_cmd_valid[c] === 1'b1) begin
+        automatic logic [CHN_CMD_W-1:0] cmd = u_dut.u_switch.u_switch_chk.seq_cmd_cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W];
+        automatic int bank = int'(u_dut.u_switch.u_switch_chk.seq_cmd_cd[c*CHN_CD_W+CHN_CD_BANK+:CHN_BANK_W]);
+        automatic bit drained = u_dut.u_switch.u_switch_chk.ch_active_empty[c] === 1'b1;
+        if (cmd == CHN_CMD_REFAB) begin
+          if (c == 0) g_ch[0].u_phy.u_device.sequencer_refab(drained);
+          else g_ch[NC-1].u_phy.u_device.sequencer_refab(drained);
+        end
+        if (cmd == CHN_CMD_REFPB && drained) begin
+          if (c == 0) g_ch[0].u_phy.u_device.sequencer_refpb(bank);
+          else g_ch[NC-1].u_phy.u_device.sequencer_refpb(bank);
+        end
       end
 `endif
 
