@@ -2962,6 +2962,20 @@ bound for any relock.
        walk starts. An interval must end on at least one walk, the walk must
        stop for the urgent refresh, and the device model must count no debt
        above DEBT_LIMIT.
+   * - ``top_switch_refpb_threshold``
+     - large
+     - Per-bank refresh every 84 cycles with MR4 reads on and device MR4
+       code 3, DEBT_LIMIT 1 and CREDIT 4, so that the room is 7 quarter
+       intervals at every rate and the self-refresh threshold, -6, lies more
+       than one below minus CREDIT. Six switches through every ordered pair
+       of rates are requested at rest, just after the idle channels have
+       pulled the debt in to minus CREDIT again after a tick, so that the
+       preparation can issue no REFAB and the empty active copies start no
+       pull-in. Before each SRE every channel must get at least two REFPB
+       from the sequencer, no REFAB, and the device model's debt at the SRE
+       must be the threshold, give or take one. The device model must report
+       no credit beyond what `Frequency switch`_ allows and no debt above
+       DEBT_LIMIT.
 
 Cover points
 ~~~~~~~~~~~~

@@ -2149,6 +2149,7 @@ module tb_top #(
   `include "tests_governor2.svh"
   `include "tests_corner.svh"
   `include "tests_refresh_debt.svh"
+  `include "tests_refresh_room.svh"
 
   // Test selection
   initial begin
@@ -2205,6 +2206,7 @@ module tb_top #(
       "refresh_readme_set": test_refresh_readme_set();
       "switch_debt_room": test_switch_debt_room();
       "sr_walk_due": test_sr_walk_due();
+      "switch_refpb_threshold": test_switch_refpb_threshold();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
