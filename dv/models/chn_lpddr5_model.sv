@@ -179,6 +179,12 @@ module chn_lpddr5_model
   longint guard_tick_at;
   bit guard_tick_counted;
 
+  // Debt frozen from SRE until the last cycle before a REFAB may follow the SRX, with tXSR of
+  // the set in force at the SRE
+  longint guard_freeze_end;
+  int guard_sre_rate;
+  int guard_exit_ticks;
+
   // Refresh commands with the debt before each, for the testbench's blackout watch
   typedef struct {
     longint cycle;
@@ -204,6 +210,7 @@ module chn_lpddr5_model
   longint mr4_command_cycle;
   longint mr4_late_at;
   longint guard_raise_cycle;
+  longint guard_urgent_from;
   int mr4_reads_checked;
   int mr4_late_reads;
   int mr4_late_max;
@@ -703,6 +710,7 @@ module chn_lpddr5_model
         t_fsp_change = NEVER;
         pstate = CHN_PST_ACTIVE;
         t_srx = tick;
+        guard_srx_edge(tick);
       end
 
       CHN_CMD_DSE: begin
@@ -984,12 +992,15 @@ module chn_lpddr5_model
     guard_seq_entry = 1'b0;
     guard_tick_at = -1;
     guard_tick_counted = 1'b0;
+    guard_freeze_end = -1;
+    guard_exit_ticks = 0;
     osc_started = NEVER;
     ref_log.delete();
     mr4_state = MR4_IDLE;
     mr4_prev = -1;
     mr4_late_at = -1;
     guard_raise_cycle = -1;
+    guard_urgent_from = -1;
     mr4_excluded_tick = -1;
     mr4_command_cycle = -1;
     sw_running = 1'b0;
@@ -1074,19 +1085,31 @@ module chn_lpddr5_model
     end
 
     // The interval timer runs on in self-refresh, but the debt is frozen while the device
-    // refreshes itself, so the intervals that end there add nothing
+    // refreshes itself and up to the last cycle before a REFAB may follow the SRX, so the
+    // intervals that end then add nothing
     if (pstate == CHN_PST_RESET) return;
     guard_acc += GUARD_UNIT;
     while (guard_acc >= guard_cost(guard_code)) begin
+      bit after_exit;
       guard_acc -= guard_cost(guard_code);
       guard_tick_at = now;
-      guard_tick_counted = pstate != CHN_PST_SR && pstate != CHN_PST_SRPD && pstate != CHN_PST_DS;
+      after_exit = guard_freeze_end >= 0 && now <= guard_freeze_end;
+      guard_tick_counted = pstate != CHN_PST_SR && pstate != CHN_PST_SRPD && pstate != CHN_PST_DS && !after_exit;
+      if (after_exit) guard_exit_ticks++;
       if (guard_tick_counted) begin
         guard_owed++;
         guard_raise_cycle = now;
         if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval, debt %0d", CH, now, guard_owed - guard_done);
-      end else if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval in self-refresh", CH, now);
+      end else if (guard_trace)
+        $display("lpddr5 ch%0d cycle %0d: interval in self-refresh%s", CH, now, after_exit ? ", before tXSR after SRX" : "");
     end
+    if (guard_freeze_end >= 0 && now > guard_freeze_end) guard_freeze_end = -1;
+
+    // Urgent from the cycle the debt reached the urgent level at either code in use, which for a
+    // per-bank fallback REFAB can be some intervals before the debt at which it issues
+    if (guard_owed - guard_done < urgent_level(guard_code) && guard_owed - guard_done < urgent_level(guard_next_code))
+      guard_urgent_from = -1;
+    else if (guard_urgent_from < 0) guard_urgent_from = now;
     debt = guard_owed - guard_done;
     if (debt > guard_debt_max) guard_debt_max = debt;
     if (-debt > guard_credit_max) guard_credit_max = -debt;
@@ -1129,13 +1152,32 @@ module chn_lpddr5_model
   endfunction
 
   // The controller freezes the debt from the cycle before SRE shows on the DFI, so an interval
-  // that ended in that cycle adds nothing. Its freeze lasts to the cycle of SRX on the DFI, as
-  // the model's own does.
+  // that ended in that cycle adds nothing. Its freeze lasts past the SRX, as the model's own does.
   function automatic void guard_sre_edge(longint tick);
+    guard_sre_rate = cur_rate;
+    guard_freeze_end = -1;
     if (!guard_on || !guard_run || guard_tick_at != tick / 2 - 1 || !guard_tick_counted) return;
     guard_owed--;
     guard_tick_counted = 1'b0;
     if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval before SRE taken back", CH, tick / 2);
+  endfunction
+
+  // The freeze ends with the cycle before the first command slot at or after tXSR from the SRX,
+  // with tXSR and the slots of the set and rate in force at the SRE, which for a switch are those
+  // before the swap. At 1600 MT/s the slots fall on every other cycle, as the SRX did.
+  function automatic void guard_srx_edge(longint tick);
+    longint allowed;
+    allowed = tick + longint'(tp(guard_sre_rate, CHN_TP_TXSR)) * ticks_per_ck(guard_sre_rate);
+    if (guard_sre_rate == CHN_RATE_3200 && allowed % 2 != 0) allowed++;
+    if (guard_sre_rate == CHN_RATE_1600) while ((allowed - tick) % 4 != 0) allowed++;
+    guard_freeze_end = allowed / 2 - 1;
+  endfunction
+
+  // Debt at which refresh turns urgent under an MR4 code, by the table of the Refresh section
+  function automatic int urgent_level(int code);
+    if (!guard_per_bank || (code & 7) <= 3) return guard_limit;
+    if ((code & 7) == 4) return guard_limit - 1;
+    return guard_limit - 2;
   endfunction
 
   // Whether a refresh command can be an urgent one, at either code in use around an MR4 read.
@@ -1301,9 +1343,13 @@ module chn_lpddr5_model
   // refresh counts as a sequencer command
   function automatic void mr4_refresh(longint tick, bit all_bank, bit maybe_urgent);
     // The read was dropped when the refresh turned urgent, which is no earlier than the phase of
-    // the controller's timer before the device's last tick or code change
+    // the controller's timer before the debt reached the urgent level, or before the device's
+    // last tick or code change
     if (mr4_state == MR4_PENDING && maybe_urgent) begin
-      if (mr4_late_at >= 0 && mr4_late_at < guard_raise_cycle - guard_tolerance) mr4_report_late(tick);
+      longint urgent_at;
+      urgent_at = guard_raise_cycle;
+      if (guard_urgent_from >= 0 && guard_urgent_from < urgent_at) urgent_at = guard_urgent_from;
+      if (mr4_late_at >= 0 && mr4_late_at < urgent_at - guard_tolerance) mr4_report_late(tick);
       mr4_request_at(tick, 1'b0);
     end
     mr4_exclude(tick, all_bank ? tp(cur_rate, CHN_TP_TRFCAB) : 0);
