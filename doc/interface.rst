@@ -2973,10 +2973,26 @@ bound for any relock.
        pulled the debt in to minus CREDIT again after a tick, so that the
        preparation can issue no REFAB and the empty active copies start no
        pull-in. Before each SRE every channel must get at least two REFPB
-       from the sequencer, no REFAB, and the device model's debt at the SRE
-       must be the threshold, give or take one. The device model must report
-       no credit beyond what `Frequency switch`_ allows and no debt above
-       DEBT_LIMIT.
+       from the sequencer once its active copy is empty, and no REFAB, and
+       the device model's debt at the SRE must be the threshold, give or
+       take one for the phase of the controller's interval timer. The device
+       model must report no credit beyond what `Frequency switch`_ allows
+       and no debt above DEBT_LIMIT.
+   * - ``top_sr_exit_due_pb``, ``top_sr_exit_due_ab``
+     - large
+     - CREDIT 0 and DEBT_LIMIT 1, power-down after 8 and self-refresh after
+       40 idle cycles, and an interval shorter than ceil(tXSR) + W but longer
+       than W: per-bank refresh every 90 cycles (``_pb``), or all-bank
+       refresh every 200 cycles with a tXSR of 600 ns in every profile
+       (``_ab``). In 32 rounds the channels park, and one read per port wakes
+       them. In even rounds the read is timed so that the device model's
+       next interval ends 0 to 15 cycles after the SRX, and in odd rounds so
+       that it ends on the walk into self-refresh, as in ``top_sr_walk_due``.
+       At least 16 intervals per channel must end after an SRX before tXSR
+       has passed, at least one of them within 16 cycles of the SRX, and an
+       interval must end on at least one walk. Each channel must enter
+       self-refresh at least 16 times, and the device model must count no
+       debt above DEBT_LIMIT.
 
 Cover points
 ~~~~~~~~~~~~

@@ -2207,6 +2207,7 @@ module tb_top #(
       "switch_debt_room": test_switch_debt_room();
       "sr_walk_due": test_sr_walk_due();
       "switch_refpb_threshold": test_switch_refpb_threshold();
+      "sr_exit_due": test_sr_exit_due();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");

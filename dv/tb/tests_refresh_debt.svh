@@ -454,7 +454,7 @@
     end
 
   // A walk starts with the PDX that the self-refresh timer calls for, WK_SR_IDLE cycles after
-  // the PDE, and ends at its SRE or at a REFAB that stops it. An interval that ends on the way
+  // the PDE, and ends at its SRE or at a refresh that stops it. An interval that ends on the way
   // shows as a change of the device model's count.
   always @(posedge clk)
     if (wk_on)
@@ -468,12 +468,13 @@
             wk_walk_start[c] = cycle;
             wk_owed_at_start[c] = dev_owed(c);
           end
-          if (cmd == CHN_CMD_REFAB && wk_walk_start[c] >= 0 && dev_owed(c) != wk_owed_at_start[c]) begin
+          if ((cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB) && wk_walk_start[c] >= 0 &&
+              dev_owed(c) != wk_owed_at_start[c]) begin
             wk_stopped[c]++;
-            $display("[%0t] sr_walk_due: ch%0d REFAB stopped the walk into self-refresh (PDX at cycle %0d), device debt %0d",
-                     $time, c, wk_walk_start[c], dev_debt(c));
+            $display("[%0t] sr_walk_due: ch%0d %s stopped the walk into self-refresh (PDX at cycle %0d), device debt %0d",
+                     $time, c, chn_dv_pkg::cmd_name(cmd), wk_walk_start[c], dev_debt(c));
           end
-          if (cmd == CHN_CMD_ACT || cmd == CHN_CMD_REFAB) wk_walk_start[c] = -1;
+          if (cmd == CHN_CMD_ACT || cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB) wk_walk_start[c] = -1;
           if (cmd == CHN_CMD_SRE && wk_walk_start[c] >= 0) begin
             if (dev_owed(c) != wk_owed_at_start[c]) begin
               wk_passed[c]++;
