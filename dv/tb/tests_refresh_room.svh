@@ -158,7 +158,7 @@
       report_error("switch_refpb_threshold: no sequencer REFPB before self-refresh entry, so the case was not reached");
   endtask
 
-  function automatic int dev_next_tick(int c);
+  function automatic int dev_cycles_to_tick(int c);
     if (c == 0) return g_ch[0].u_phy.u_device.guard_next_tick();
     return g_ch[NC-1].u_phy.u_device.guard_next_tick();
   endfunction
@@ -284,7 +284,7 @@
       sre_before = rd_sre[0];
 
       // Aim the SRX just before the tick in even rounds, and the walk onto it in odd ones
-      tick_at = cycle + dev_next_tick(0);
+      tick_at = cycle + dev_cycles_to_tick(0);
       if (i % 2 == 0) post_at = tick_at - srx_latency - (i / 2) % 16;
       else post_at = tick_at - SX_SR_IDLE - (i / 2) % 16 - pde_latency;
       while (post_at < cycle + 2) post_at += interval;
