@@ -2689,10 +2689,10 @@ The device model reports a debt above DEBT_LIMIT that lasts more than 16
 cycles (the phase of the controller's interval timer), and a credit beyond
 CREDIT plus one that lasts as long. It makes two exceptions, for which the
 testbench reads the sequencer's commands, and whether the channel's active
-copy is empty, from the sequencer's bound checker. After
-a REFAB with PER_BANK set that the sequencer requested, or one that issued
-where DEBT_LIMIT plus CREDIT is below 16, no credit is reported. After a
-refresh command that the sequencer requested while the channel's active copy
+copy is empty, from the sequencer's bound checker. After a REFAB with
+PER_BANK set that the sequencer requested, or one that issued where
+DEBT_LIMIT plus CREDIT is below 16, no credit is reported. After a refresh
+command that the sequencer requested while the channel's active copy
 was empty (a REFPB with PER_BANK set, a REFAB with it clear), the credit may
 reach the self-refresh threshold of `Frequency switch`_ where that lies below
 minus CREDIT, plus one. The model takes the lowest threshold of a switch to
@@ -2704,7 +2704,10 @@ waits at the self-refresh entry of a switch is taken as requested after the
 swap, like one that falls due then. A REF command counts as urgent when the
 table of `Refresh`_ makes that command urgent at the debt before it or one
 more, and the spacing of a command issued just before the request is left out
-as well.
+as well. A read that such a REF command drops is taken as dropped from the
+cycle in which the debt reached the urgent level, which for a REFAB with
+PER_BANK set can be an interval or more before the debt at which the REFAB
+issues.
 
 The blackout watch of the testbench measures every switch as
 `Frequency switch`_ defines it. It takes arming, the swap and the value that
