@@ -2704,26 +2704,40 @@ from the refresh commands it receives, with the settings the test wrote on the
 APB. It starts its first interval and applies each MR4 code when `Refresh`_
 says. It restarts the interval after a write of REF_CTRL or REF_INTERVAL when
 the register file takes the write, two to four cycles after the ``pclk`` edge
-that samples PENABLE high, and, as the controller does, it freezes the debt
-from the cycle before SRE shows on the DFI to the cycle of SRX, so an interval
-that ends in the cycle before an SRE adds nothing. Its ticks then stay within
-a few cycles of the controller's. This matters because an interval that ends
-in self-refresh on one side of an SR edge and outside it on the other changes
-the count for good. It reports a debt above DEBT_LIMIT that lasts more than 16
+that samples PENABLE high. As the controller does, it freezes the debt from
+the cycle before SRE shows on the DFI up to the cycle before the first command
+slot at or after tXSR from the SRX, in which a REFAB may show on the DFI, with
+tXSR and the slots of the timing set and rate in force at the SRE. An interval
+that ends in that span adds nothing. Its ticks then stay within a few cycles
+of the controller's. This matters because an interval that ends inside the
+span on one side and outside it on the other changes the count for good. Its
+interval timer runs on in self-refresh, and a faster MR4 code shifts
+REF_INTERVAL right, which drops a fraction of a cycle. With PER_BANK set it
+counts a REFAB as a whole round of REFPB, because it refreshes every bank.
+
+The device model reports a debt above DEBT_LIMIT that lasts more than 16
 cycles (the phase of the controller's interval timer), and a credit beyond
-CREDIT plus one that lasts as long, except after a REFAB with PER_BANK set
-that the sequencer requested (the testbench reads the sequencer's commands
-from its bound checker) or that issued where DEBT_LIMIT plus CREDIT is below
-16. Its interval timer runs on in self-refresh, where intervals that end add
-nothing to the debt, and a faster MR4 code shifts REF_INTERVAL right, which
-drops a fraction of a cycle. With PER_BANK set it counts a REFAB as a whole
-round of REFPB, because it refreshes every bank. It holds every MR4 read to
-the bound of `Refresh`_, counted from its request with T_MR4 at the rate of
-the request. A read that still waits at the self-refresh entry of a switch is
-taken as requested after the swap, like one that falls due then. A REF command
-counts as urgent when the table of `Refresh`_ makes that command urgent at the
-debt before it or one more, and the spacing of a command issued just before
-the request is left out as well.
+CREDIT plus one that lasts as long. It makes two exceptions, for which the
+testbench reads the sequencer's commands, and whether the channel's active
+copy is empty, from the sequencer's bound checker. After a REFAB with
+PER_BANK set that the sequencer requested, or one that issued where
+DEBT_LIMIT plus CREDIT is below 16, no credit is reported. After a refresh
+command that the sequencer requested while the channel's active copy
+was empty (a REFPB with PER_BANK set, a REFAB with it clear), the credit may
+reach the self-refresh threshold of `Frequency switch`_ where that lies below
+minus CREDIT, plus one. The model takes the lowest threshold of a switch to
+either rate other than the active one, because it does not know the target.
+
+The device model holds every MR4 read to the bound of `Refresh`_, counted
+from its request with T_MR4 at the rate of the request. A read that still
+waits at the self-refresh entry of a switch is taken as requested after the
+swap, like one that falls due then. A REF command counts as urgent when the
+table of `Refresh`_ makes that command urgent at the debt before it or one
+more, and the spacing of a command issued just before the request is left out
+as well. A read that such a REF command drops is taken as dropped from the
+cycle in which the debt reached the urgent level, which for a REFAB with
+PER_BANK set can be an interval or more before the debt at which the REFAB
+issues.
 
 The blackout watch of the testbench measures every switch as
 `Frequency switch`_ defines it. It takes arming, the swap and the value that
@@ -3012,6 +3026,36 @@ bound for any relock.
        walk starts. An interval must end on at least one walk, the walk must
        stop for the urgent refresh, and the device model must count no debt
        above DEBT_LIMIT.
+   * - ``top_switch_refpb_threshold``
+     - large
+     - Per-bank refresh every 84 cycles with MR4 reads on and device MR4
+       code 3, DEBT_LIMIT 1 and CREDIT 4, so that the room is 7 quarter
+       intervals at every rate and the self-refresh threshold, -6, lies more
+       than one below minus CREDIT. Six switches through every ordered pair
+       of rates are requested at rest, just after the idle channels have
+       pulled the debt in to minus CREDIT again after a tick, so that the
+       preparation can issue no REFAB and the empty active copies start no
+       pull-in. Before each SRE every channel must get at least two REFPB
+       from the sequencer once its active copy is empty, and no REFAB, and
+       the device model's debt at the SRE must be the threshold, give or
+       take one for the phase of the controller's interval timer. The device
+       model must report no credit beyond what `Frequency switch`_ allows
+       and no debt above DEBT_LIMIT.
+   * - ``top_sr_exit_due_pb``, ``top_sr_exit_due_ab``
+     - large
+     - CREDIT 0 and DEBT_LIMIT 1, power-down after 8 and self-refresh after
+       40 idle cycles, and an interval shorter than ceil(tXSR) + W but longer
+       than W: per-bank refresh every 90 cycles (``_pb``), or all-bank
+       refresh every 200 cycles with a tXSR of 600 ns in every profile
+       (``_ab``). In 32 rounds the channels park, and one read per port wakes
+       them. In even rounds the read is timed so that the device model's
+       next interval ends 0 to 15 cycles after the SRX, and in odd rounds so
+       that it ends on the walk into self-refresh, as in ``top_sr_walk_due``.
+       At least 16 intervals per channel must end after an SRX before tXSR
+       has passed, at least one of them within 16 cycles of the SRX, and an
+       interval must end on at least one walk. Each channel must enter
+       self-refresh at least 16 times, and the device model must count no
+       debt above DEBT_LIMIT.
 
 Cover points
 ~~~~~~~~~~~~

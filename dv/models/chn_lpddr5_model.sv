@@ -172,8 +172,18 @@ module chn_lpddr5_model
   bit guard_credit_exempt;
   bit seq_source_known;
   bit seq_refab_seen;
+  bit seq_refab_drained;
+  int seq_refpb_bank;
+  bit guard_seq_entry;
+  int guard_seq_entry_count;
   longint guard_tick_at;
   bit guard_tick_counted;
+
+  // Debt frozen from SRE until the last cycle before a REFAB may follow the SRX, with tXSR of
+  // the set in force at the SRE
+  longint guard_freeze_end;
+  int guard_sre_rate;
+  int guard_exit_ticks;
 
   // Refresh commands with the debt before each, for the testbench's blackout watch
   typedef struct {
@@ -200,6 +210,7 @@ module chn_lpddr5_model
   longint mr4_command_cycle;
   longint mr4_late_at;
   longint guard_raise_cycle;
+  longint guard_urgent_from;
   int mr4_reads_checked;
   int mr4_late_reads;
   int mr4_late_max;
@@ -617,7 +628,7 @@ module chn_lpddr5_model
           t_refpb = tick;
           t_refpb_bank[b] = tick;
           debt16 -= 1;
-          guard_refresh(tick, 1'b0);
+          guard_refresh(tick, 1'b0, b);
         end else t_rfm_bank[b] = tick;
       end
 
@@ -699,6 +710,7 @@ module chn_lpddr5_model
         t_fsp_change = NEVER;
         pstate = CHN_PST_ACTIVE;
         t_srx = tick;
+        guard_srx_edge(tick);
       end
 
       CHN_CMD_DSE: begin
@@ -864,6 +876,7 @@ module chn_lpddr5_model
       guard_credit_over = 1'b0;
       guard_under_since = -1;
       guard_credit_exempt = 1'b0;
+      guard_seq_entry = 1'b0;
     end
   endfunction
 
@@ -877,10 +890,50 @@ module chn_lpddr5_model
     readback_check = enable;
   endfunction
 
-  // The testbench reports each REFAB that the sequencer requests, ahead of the command
-  function automatic void sequencer_refab();
+  // The testbench reports each REFAB that the sequencer requests, ahead of the command, and
+  // whether the channel's active copy was empty then, as it is for the refresh commands of the
+  // self-refresh entry of a switch
+  function automatic void sequencer_refab(bit drained = 1'b0);
     seq_source_known = 1'b1;
     seq_refab_seen = 1'b1;
+    seq_refab_drained = drained;
+  endfunction
+
+  // The testbench reports each REFPB that the sequencer requests once the channel's active copy
+  // is empty, ahead of the command
+  function automatic void sequencer_refpb(int bank);
+    seq_source_known = 1'b1;
+    seq_refpb_bank = bank;
+  endfunction
+
+  // Lowest self-refresh threshold of a switch to a rate other than the active one. The room
+  // counts the intervals in tXSR plus tZQLAT of the new profile plus 16 cycles, rounded up, at
+  // least one and at most 15, at REF_INTERVAL, or at REF_INTERVAL / 4 with MR4 reads on.
+  function automatic int sr_threshold();
+    int lowest;
+    int period;
+    lowest = guard_limit;
+    period = guard_mr4_en ? guard_interval / 4 : guard_interval;
+    if (period <= 0) return lowest;
+    for (int r = 0; r < 3; r++) begin
+      int span;
+      int room;
+      if (r == cur_rate) continue;
+      span = (tp(r, CHN_TP_TXSR) * ticks_per_ck(r) + 1) / 2;
+      span += (tp(r, CHN_TP_TZQLAT) * ticks_per_ck(r) + 1) / 2 + 16;
+      room = (span + period - 1) / period;
+      if (room < 1) room = 1;
+      if (room > 15) room = 15;
+      if (guard_limit - room < lowest) lowest = guard_limit - room;
+    end
+    return lowest;
+  endfunction
+
+  // Refreshes that may be pulled in: CREDIT, or down to the self-refresh threshold after a refresh
+  // command of the sequencer's self-refresh entry
+  function automatic int guard_credit_allowed();
+    if (guard_seq_entry && -sr_threshold() > guard_credit) return -sr_threshold();
+    return guard_credit;
   endfunction
 
   function automatic void set_sequencer_known(bit known);
@@ -935,14 +988,19 @@ module chn_lpddr5_model
     guard_under_since = -1;
     guard_credit_exempt = 1'b0;
     seq_refab_seen = 1'b0;
+    seq_refpb_bank = -1;
+    guard_seq_entry = 1'b0;
     guard_tick_at = -1;
     guard_tick_counted = 1'b0;
+    guard_freeze_end = -1;
+    guard_exit_ticks = 0;
     osc_started = NEVER;
     ref_log.delete();
     mr4_state = MR4_IDLE;
     mr4_prev = -1;
     mr4_late_at = -1;
     guard_raise_cycle = -1;
+    guard_urgent_from = -1;
     mr4_excluded_tick = -1;
     mr4_command_cycle = -1;
     sw_running = 1'b0;
@@ -1027,19 +1085,31 @@ module chn_lpddr5_model
     end
 
     // The interval timer runs on in self-refresh, but the debt is frozen while the device
-    // refreshes itself, so the intervals that end there add nothing
+    // refreshes itself and up to the last cycle before a REFAB may follow the SRX, so the
+    // intervals that end then add nothing
     if (pstate == CHN_PST_RESET) return;
     guard_acc += GUARD_UNIT;
     while (guard_acc >= guard_cost(guard_code)) begin
+      bit after_exit;
       guard_acc -= guard_cost(guard_code);
       guard_tick_at = now;
-      guard_tick_counted = pstate != CHN_PST_SR && pstate != CHN_PST_SRPD && pstate != CHN_PST_DS;
+      after_exit = guard_freeze_end >= 0 && now <= guard_freeze_end;
+      guard_tick_counted = pstate != CHN_PST_SR && pstate != CHN_PST_SRPD && pstate != CHN_PST_DS && !after_exit;
+      if (after_exit) guard_exit_ticks++;
       if (guard_tick_counted) begin
         guard_owed++;
         guard_raise_cycle = now;
         if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval, debt %0d", CH, now, guard_owed - guard_done);
-      end else if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval in self-refresh", CH, now);
+      end else if (guard_trace)
+        $display("lpddr5 ch%0d cycle %0d: interval in self-refresh%s", CH, now, after_exit ? ", before tXSR after SRX" : "");
     end
+    if (guard_freeze_end >= 0 && now > guard_freeze_end) guard_freeze_end = -1;
+
+    // Urgent from the cycle the debt reached the urgent level at either code in use, which for a
+    // per-bank fallback REFAB can be some intervals before the debt at which it issues
+    if (guard_owed - guard_done < urgent_level(guard_code) && guard_owed - guard_done < urgent_level(guard_next_code))
+      guard_urgent_from = -1;
+    else if (guard_urgent_from < 0) guard_urgent_from = now;
     debt = guard_owed - guard_done;
     if (debt > guard_debt_max) guard_debt_max = debt;
     if (-debt > guard_credit_max) guard_credit_max = -debt;
@@ -1056,35 +1126,58 @@ module chn_lpddr5_model
       end
     end else guard_over_since = -1;
 
-    // Pull-in stops at CREDIT, and only a REFAB with per-bank refresh goes further. One interval
-    // more covers an MR4 code that the two sides apply some cycles apart.
-    if (-debt > guard_credit + 1 && !guard_credit_exempt) begin
+    // Pull-in stops at CREDIT. A REFAB with per-bank refresh goes further, and the REFPB of a
+    // switch's self-refresh entry go on to its threshold. One interval more covers an MR4 code
+    // that the two sides apply some cycles apart.
+    if (-debt > guard_credit_allowed() + 1 && !guard_credit_exempt) begin
       if (guard_under_since < 0) guard_under_since = now;
       if (now - guard_under_since == guard_tolerance + 1)
         fail(tick, $sformatf(
-             "refresh pulled in past the credit: %0d refreshes ahead, CREDIT %0d, for %0d cycles",
+             "refresh pulled in past the credit: %0d refreshes ahead, CREDIT %0d, %0d allowed%s, for %0d cycles",
              -debt,
              guard_credit,
+             guard_credit_allowed(),
+             guard_seq_entry ? " after the sequencer's refresh before self-refresh entry" : "",
              now - guard_under_since
              ));
     end else guard_under_since = -1;
-    if (-debt > guard_credit + 2) begin
+    if (-debt > guard_credit_allowed() + 2) begin
       if (!guard_credit_over && guard_credit_check)
         fail(tick, $sformatf(
-             "refresh pulled in past the credit: %0d refreshes ahead, CREDIT %0d", -debt, guard_credit
+             "refresh pulled in past the credit: %0d refreshes ahead, CREDIT %0d, %0d allowed", -debt, guard_credit,
+             guard_credit_allowed()
              ));
       guard_credit_over = 1'b1;
     end else guard_credit_over = 1'b0;
   endfunction
 
   // The controller freezes the debt from the cycle before SRE shows on the DFI, so an interval
-  // that ended in that cycle adds nothing. Its freeze lasts to the cycle of SRX on the DFI, as
-  // the model's own does.
+  // that ended in that cycle adds nothing. Its freeze lasts past the SRX, as the model's own does.
   function automatic void guard_sre_edge(longint tick);
+    guard_sre_rate = cur_rate;
+    guard_freeze_end = -1;
     if (!guard_on || !guard_run || guard_tick_at != tick / 2 - 1 || !guard_tick_counted) return;
     guard_owed--;
     guard_tick_counted = 1'b0;
     if (guard_trace) $display("lpddr5 ch%0d cycle %0d: interval before SRE taken back", CH, tick / 2);
+  endfunction
+
+  // The freeze ends with the cycle before the first command slot at or after tXSR from the SRX,
+  // with tXSR and the slots of the set and rate in force at the SRE, which for a switch are those
+  // before the swap. At 1600 MT/s the slots fall on every other cycle, as the SRX did.
+  function automatic void guard_srx_edge(longint tick);
+    longint allowed;
+    allowed = tick + longint'(tp(guard_sre_rate, CHN_TP_TXSR)) * ticks_per_ck(guard_sre_rate);
+    if (guard_sre_rate == CHN_RATE_3200 && allowed % 2 != 0) allowed++;
+    if (guard_sre_rate == CHN_RATE_1600) while ((allowed - tick) % 4 != 0) allowed++;
+    guard_freeze_end = allowed / 2 - 1;
+  endfunction
+
+  // Debt at which refresh turns urgent under an MR4 code, by the table of the Refresh section
+  function automatic int urgent_level(int code);
+    if (!guard_per_bank || (code & 7) <= 3) return guard_limit;
+    if ((code & 7) == 4) return guard_limit - 1;
+    return guard_limit - 2;
   endfunction
 
   // Whether a refresh command can be an urgent one, at either code in use around an MR4 read.
@@ -1108,7 +1201,7 @@ module chn_lpddr5_model
   endfunction
 
   // A REFAB refreshes every bank, so with per-bank refresh it is worth a whole round of REFPB
-  function automatic void guard_refresh(longint tick, bit all_bank);
+  function automatic void guard_refresh(longint tick, bit all_bank, int bank = -1);
     ref_entry_t e;
     e.cycle = tick / 2;
     e.all_bank = all_bank;
@@ -1125,7 +1218,12 @@ module chn_lpddr5_model
     // debt below minus CREDIT. Without word of the sequencer's commands every REFAB may.
     guard_credit_exempt = guard_per_bank && all_bank &&
         (!seq_source_known || seq_refab_seen || guard_limit + guard_credit < 16);
+    // The sequencer's refresh before self-refresh entry goes on to the threshold
+    if (guard_per_bank) guard_seq_entry = !all_bank && bank == seq_refpb_bank;
+    else guard_seq_entry = all_bank && seq_refab_seen && seq_refab_drained;
+    if (guard_seq_entry) guard_seq_entry_count++;
     if (all_bank) seq_refab_seen = 1'b0;
+    if (!all_bank) seq_refpb_bank = -1;
     if (guard_per_bank && all_bank) guard_refab_per_bank++;
     if (guard_per_bank) guard_done16 += all_bank ? 256 : 16;
     else guard_done16 += all_bank ? 16 : 1;
@@ -1245,9 +1343,13 @@ module chn_lpddr5_model
   // refresh counts as a sequencer command
   function automatic void mr4_refresh(longint tick, bit all_bank, bit maybe_urgent);
     // The read was dropped when the refresh turned urgent, which is no earlier than the phase of
-    // the controller's timer before the device's last tick or code change
+    // the controller's timer before the debt reached the urgent level, or before the device's
+    // last tick or code change
     if (mr4_state == MR4_PENDING && maybe_urgent) begin
-      if (mr4_late_at >= 0 && mr4_late_at < guard_raise_cycle - guard_tolerance) mr4_report_late(tick);
+      longint urgent_at;
+      urgent_at = guard_raise_cycle;
+      if (guard_urgent_from >= 0 && guard_urgent_from < urgent_at) urgent_at = guard_urgent_from;
+      if (mr4_late_at >= 0 && mr4_late_at < urgent_at - guard_tolerance) mr4_report_late(tick);
       mr4_request_at(tick, 1'b0);
     end
     mr4_exclude(tick, all_bank ? tp(cur_rate, CHN_TP_TRFCAB) : 0);
@@ -1367,6 +1469,9 @@ module chn_lpddr5_model
     guard_credit_check = 1'b0;
     guard_refab_per_bank = 0;
     seq_refab_seen = 1'b0;
+    seq_refpb_bank = -1;
+    guard_seq_entry = 1'b0;
+    guard_seq_entry_count = 0;
     guard_tolerance = 16;
     guard_grace = 40;
     guard_mr4_wait = 256;

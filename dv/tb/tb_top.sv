@@ -2150,6 +2150,7 @@ module tb_top #(
   `include "tests_corner.svh"
   `include "tests_refresh_debt.svh"
   `include "tests_switch_arm.svh"
+  `include "tests_refresh_room.svh"
 
   // Test selection
   initial begin
@@ -2208,6 +2209,8 @@ module tb_top #(
       "sr_walk_due": test_sr_walk_due();
       "switch_arm_mandatory": test_switch_arm_mandatory(0);
       "switch_sre_tick": test_switch_arm_mandatory(1);
+      "switch_refpb_threshold": test_switch_refpb_threshold();
+      "sr_exit_due": test_sr_exit_due();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
