@@ -89,7 +89,6 @@ module chn_sched_global #(
   localparam integer WQ_IDX_W = $clog2(WQ_DEPTH);
   localparam integer BUCKET_W = 4;
   localparam integer RANK_W = 3 + BUCKET_W;
-  localparam integer PKEY_W = RANK_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -161,11 +160,10 @@ module chn_sched_global #(
   output wire c_issue;
   output wire [CHN_BG_W-1:0] c_bg;
   output reg [NB-1:0] col_elig;
-  output reg [NB-1:0] row_none;
+  output wire [NB-1:0] row_none;
   output wire spill_new;
 
   integer b;
-  integer p;
 
   // Command slots of this cycle
   wire two_phase = tm_phase_mask[1];
@@ -251,22 +249,26 @@ module chn_sched_global #(
   // fields and the issue outputs.
   wire col_wr = batch_wr_q;
   wire [NB-1:0] col_v = s1_col_rd_hit | s1_col_wr_hit | s1_col_miss;
-  wire [NB-1:0] col_miss = s1_col_miss & {NB{s1_fresh}} & ~touched_q;
+  wire [NB-1:0] col_miss = s1_col_miss & ~touched_q;
+  reg [NB-1:0] pick_elig;
   reg [NB-1:0] col_ready;
   reg [NB-1:0] col_ok0;
   reg [NB-1:0] col_ok1;
   reg [NB-1:0] bg_other;
   reg base_ok;
 
+  // The picks run without the freshness term, which reaches every bank, and the fire signals
+  // take it at their end instead. The picked fields are don't-care while nothing fires.
   always @(*) begin
     base_ok = 1'b0;
     for (b = 0; b < NB; b = b + 1) begin
-      base_ok = ((s1_col_rd_hit[b] & rrb_avail) | s1_col_wr_hit[b]) & s1_fresh & ~touched_q[b] &
+      base_ok = ((s1_col_rd_hit[b] & rrb_avail) | s1_col_wr_hit[b]) & ~touched_q[b] &
           ~ref_block_col[b];
       col_ok0[b] = free[0] & ((s1_col_rd_hit[b] & tm_rd_ok[b]) | (s1_col_wr_hit[b] & tm_wr_ok[b]));
       col_ok1[b] = free[1] &
           ((s1_col_rd_hit[b] & tm_rd_ok[NB+b]) | (s1_col_wr_hit[b] & tm_wr_ok[NB+b]));
-      col_elig[b] = base_ok & (~tm_wck_synced | col_ok0[b] | col_ok1[b]);
+      pick_elig[b] = base_ok & (~tm_wck_synced | col_ok0[b] | col_ok1[b]);
+      col_elig[b] = pick_elig[b] & s1_fresh;
       col_ready[b] = base_ok & ((s1_col_rd_hit[b] & (tm_rd_ok[b] | tm_rd_ok[NB+b])) |
           (s1_col_wr_hit[b] & (tm_wr_ok[b] | tm_wr_ok[NB+b])));
       bg_other[b] = bg_interleave & last_bg_v_q & (bank_bg[b*CHN_BG_W+:CHN_BG_W] != last_bg_q);
@@ -293,28 +295,28 @@ module chn_sched_global #(
     end
   end
 
-  // Order the banks pairwise for the column and the row command. Ties go to the lower bank.
+  // Order the banks pairwise for the column and the row command. Ties go to the lower bank. A
+  // row miss ranks above an idle open bank. The rank compares are made on the stage-1 registers
+  // alone, so that the bank-group preference and the miss flags join the order only at its end.
   wire [NB*NB-1:0] col_beats;
   wire [NB*NB-1:0] row_beats;
-  wire [NB*PKEY_W-1:0] col_key;
-  wire [NB*PKEY_W-1:0] row_key;
 
   genvar i;
   genvar j;
   generate
-    for (i = 0; i < NB; i = i + 1) begin : g_key
-      wire [RANK_W-1:0] rank = s1_col_rank[i*RANK_W+:RANK_W];
-      assign col_key[i*PKEY_W+:PKEY_W] = {rank[RANK_W-1-:3], bg_other[i], rank[BUCKET_W-1:0]};
-      assign row_key[i*PKEY_W+:PKEY_W] = col_miss[i] ?
-          {rank[RANK_W-1-:3], 1'b1, rank[BUCKET_W-1:0]} : {PKEY_W{1'b0}};
-    end
-
     for (i = 0; i < NB; i = i + 1) begin : g_order
       assign col_beats[i*NB+i] = 1'b1;
       assign row_beats[i*NB+i] = 1'b1;
       for (j = i + 1; j < NB; j = j + 1) begin : g_pair
-        wire col_first = col_key[i*PKEY_W+:PKEY_W] >= col_key[j*PKEY_W+:PKEY_W];
-        wire row_first = row_key[i*PKEY_W+:PKEY_W] >= row_key[j*PKEY_W+:PKEY_W];
+        wire [RANK_W-1:0] rank_i = s1_col_rank[i*RANK_W+:RANK_W];
+        wire [RANK_W-1:0] rank_j = s1_col_rank[j*RANK_W+:RANK_W];
+        wire high_above = rank_i[RANK_W-1-:3] > rank_j[RANK_W-1-:3];
+        wire high_same = rank_i[RANK_W-1-:3] == rank_j[RANK_W-1-:3];
+        wire low_first = rank_i[BUCKET_W-1:0] >= rank_j[BUCKET_W-1:0];
+        wire rank_first = high_above | (high_same & low_first);
+        wire col_first = high_above | (high_same & ((bg_other[i] & ~bg_other[j]) |
+            (~(bg_other[i] ^ bg_other[j]) & low_first)));
+        wire row_first = col_miss[i] ? (rank_first | ~col_miss[j]) : ~col_miss[j];
         assign col_beats[i*NB+j] = col_first;
         assign col_beats[j*NB+i] = ~col_first;
         assign row_beats[i*NB+j] = row_first;
@@ -326,11 +328,10 @@ module chn_sched_global #(
   // Pick the column command's bank
   wire [NB-1:0] c_oh;
   reg [NB_IDX_W-1:0] c_bank;
-  wire c_found = |col_elig;
 
   generate
     for (i = 0; i < NB; i = i + 1) begin : g_col_win
-      assign c_oh[i] = col_elig[i] & (&(col_beats[i*NB+:NB] | ~col_elig));
+      assign c_oh[i] = pick_elig[i] & (&(col_beats[i*NB+:NB] | ~pick_elig));
     end
   endgenerate
 
@@ -342,8 +343,6 @@ module chn_sched_global #(
   end
 
   // Read the picked bank's fields through one-hot selects
-  reg [1:0] c_ok_bank;
-  reg c_m_bank;
   reg [CHN_ROW_W-1:0] c_row;
   reg [CHN_COL_W-1:0] c_col;
   reg c_bl16;
@@ -355,8 +354,6 @@ module chn_sched_global #(
   reg [CHN_ROB_SLOT_W-1:0] c_rd_tag;
 
   always @(*) begin
-    c_ok_bank = 2'b00;
-    c_m_bank = 1'b0;
     c_row = {CHN_ROW_W{1'b0}};
     c_col = {CHN_COL_W{1'b0}};
     c_bl16 = 1'b0;
@@ -367,8 +364,6 @@ module chn_sched_global #(
     c_rd_slot = {RQ_IDX_W{1'b0}};
     c_rd_tag = {CHN_ROB_SLOT_W{1'b0}};
     for (b = 0; b < NB; b = b + 1) begin
-      c_ok_bank = c_ok_bank | ({2{c_oh[b]}} & {col_ok1[b], col_ok0[b]});
-      c_m_bank = c_m_bank | (c_oh[b] & (m_bank == b[NB_IDX_W-1:0]));
       c_row = c_row | ({CHN_ROW_W{c_oh[b]}} & (col_wr ? s1_wr_row[b*CHN_ROW_W+:CHN_ROW_W] :
           s1_rd_row[b*CHN_ROW_W+:CHN_ROW_W]));
       c_col = c_col | ({CHN_COL_W{c_oh[b]}} & (col_wr ? s1_wr_col[b*CHN_COL_W+:CHN_COL_W] :
@@ -407,16 +402,6 @@ module chn_sched_global #(
     end
   end
 
-  // The pick gives way to a maintenance command on its bank, or one that needs the cycle
-  wire m_conflict = m_fire & (~m_bank_type | c_m_bank);
-  wire [1:0] casws_ok = free & {cmd_ok1[CHN_CMD_CASWS], cmd_ok0[CHN_CMD_CASWS]};
-  wire c_cas = ~tm_wck_synced;
-  wire [1:0] c_ok = (c_cas ? casws_ok : c_ok_bank) & ~m_phase_oh;
-  wire act_first;
-  wire c_fire = go & c_found & ~m_conflict & (|c_ok) & ~act_first & ~osc_col_hold;
-  wire c_phase = ~c_ok[0];
-  assign c_issue = c_fire & ~c_cas;
-
   // Row candidates of the batch direction, and idle open banks
   reg [NB-1:0] want_act;
   reg [NB-1:0] want_pre;
@@ -424,23 +409,26 @@ module chn_sched_global #(
   reg [NB-1:0] row_c0;
   reg [NB-1:0] row_c1;
   reg [NB-1:0] row_ph1;
+  reg [NB-1:0] row_any;
 
   always @(*) begin
     for (b = 0; b < NB; b = b + 1) begin
       want_act[b] = col_miss[b] & ~s1_col_open[b] & ~ref_block_act[b];
       want_pre[b] = (col_miss[b] & s1_col_open[b]) |
-          (close_policy & tm_bank_open[b] & ~s1_bank_busy[b] & s1_fresh & ~touched_q[b]);
+          (close_policy & tm_bank_open[b] & ~s1_bank_busy[b] & ~touched_q[b]);
       act0[b] = want_act[b] & tm_act_ok[b] & free[0];
       row_c0[b] = free[1] & ((want_act[b] & tm_act_ok[NB+b] & ~pair_next) |
           (want_pre[b] & tm_pre_ok[NB+b]));
       row_c1[b] = free[0] & want_pre[b] & tm_pre_ok[b];
-      row_none[b] = act0[b] | row_c0[b] | row_c1[b];
+      row_any[b] = act0[b] | row_c0[b] | row_c1[b];
       row_ph1[b] = ~(act0[b] | row_c1[b]);
     end
   end
 
+  assign row_none = row_any & {NB{s1_fresh}};
+
   // Pick the row command's bank, once per placement of the column command
-  wire rn_found = |row_none;
+  wire rn_found = |row_any;
   wire r0_found = |row_c0;
   wire r1_found = |row_c1;
   wire [NB-1:0] rn_oh;
@@ -449,27 +437,51 @@ module chn_sched_global #(
 
   generate
     for (i = 0; i < NB; i = i + 1) begin : g_row_win
-      assign rn_oh[i] = row_none[i] & (&(row_beats[i*NB+:NB] | ~row_none));
+      assign rn_oh[i] = row_any[i] & (&(row_beats[i*NB+:NB] | ~row_any));
       assign r0_oh[i] = row_c0[i] & (&(row_beats[i*NB+:NB] | ~row_c0));
       assign r1_oh[i] = row_c1[i] & (&(row_beats[i*NB+:NB] | ~row_c1));
     end
   endgenerate
 
-  // A column command that fits only on phase 1 gives way to an ACT on phase 0, because the
-  // ACT rate, not the column slots, bounds bank-spread traffic
-  assign act_first = two_phase & ~c_cas & (c_ok_bank == 2'b10) & ~m_fire & rn_found &
-      (|(rn_oh & act0)) & ~seq_req_valid;
+  // Find for each bank whether its column command fires and on which phase, were it the
+  // winner, beside the pick. The pick's one-hot then only selects these. A column command that
+  // fits only on phase 1 gives way to an ACT on phase 0, because the ACT rate, not the column
+  // slots, bounds bank-spread traffic. The pick gives way to a maintenance command on its bank,
+  // or one that needs the cycle.
+  wire [1:0] casws_ok = free & {cmd_ok1[CHN_CMD_CASWS], cmd_ok0[CHN_CMD_CASWS]};
+  wire c_cas = ~tm_wck_synced;
+  reg [NB-1:0] bank_ok0;
+  reg [NB-1:0] bank_ok1;
+  reg [NB-1:0] bank_fire;
+  reg [NB-1:0] bank_late;
+
+  always @(*) begin
+    for (b = 0; b < NB; b = b + 1) begin
+      bank_ok0[b] = (c_cas ? casws_ok[0] : col_ok0[b]) & ~m_phase_oh[0];
+      bank_ok1[b] = (c_cas ? casws_ok[1] : col_ok1[b]) & ~m_phase_oh[1];
+      bank_fire[b] = ~(m_fire & (~m_bank_type | (m_bank == b[NB_IDX_W-1:0]))) &
+          (bank_ok0[b] | bank_ok1[b]);
+      bank_late[b] = two_phase & ~c_cas & ~col_ok0[b] & col_ok1[b] & ~m_fire & ~seq_req_valid;
+    end
+  end
+
+  wire act_first = (|(c_oh & bank_late)) & (|(rn_oh & act0));
+  wire c_fire = go & s1_fresh & (|(c_oh & bank_fire)) & ~act_first & ~osc_col_hold;
+  wire c_phase = ~(|(c_oh & bank_ok0));
+  assign c_issue = c_fire & ~c_cas;
 
   // Find the row command for each placement of the column command ahead of the column
   // command's fire, which then only chooses among them. Hold new ACTs while the sequencer waits,
   // so that its PREA or MRW is not starved.
   wire m_idle = go & ~m_fire;
+  wire row_go = m_idle & s1_fresh;
   wire rn_act = |(rn_oh & want_act);
   wire r0_act = |(r0_oh & want_act);
   wire r1_act = |(r1_oh & want_act);
-  wire rn_fire = m_idle & rn_found & ~(rn_act & seq_req_valid);
-  wire r0_fire = m_idle & r0_found & ~(r0_act & seq_req_valid);
-  wire r1_fire = m_idle & r1_found & ~(r1_act & seq_req_valid);
+  wire rn_fire = row_go & rn_found & ~(rn_act & seq_req_valid);
+  wire r0_fire = row_go & r0_found & ~(r0_act & seq_req_valid);
+  wire r1_fire = row_go & r1_found & ~(r1_act & seq_req_valid);
+  wire rn_ph1 = |(rn_oh & row_ph1);
 
   // Open the row of the other direction's registered choice in a row slot that the batch
   // direction leaves empty. The bank must still be closed, untouched and without a candidate of
@@ -484,26 +496,39 @@ module chn_sched_global #(
   // Place the row command around the column command
   wire use_r0 = c_fire & ~c_phase;
   wire use_r1 = c_fire & c_phase;
-  wire [NB-1:0] r_oh = use_r0 ? r0_oh : use_r1 ? r1_oh : rn_oh;
   wire r_act = use_r0 ? r0_act : use_r1 ? r1_act : rn_act;
   wire r_fire = use_r0 ? r0_fire : use_r1 ? r1_fire : rn_fire;
-  wire r_phase = use_r0 | (~use_r1 & (|(rn_oh & row_ph1)));
+  wire r_phase = use_r0 | (~use_r1 & rn_ph1);
   wire prep_fire = use_r0 ? prep0_fire : (~use_r1 & prepn_fire);
   wire prep_phase = c_fire | ~prep_ok0;
   assign spill_new = (r_fire & r_act & (r_phase | ~two_phase)) |
       (prep_fire & (prep_phase | ~two_phase));
 
-  // Read the row command's bank and row
-  reg [ NB_IDX_W-1:0] r_bank;
-  reg [CHN_ROW_W-1:0] r_row;
+  // Read the bank and row of each placement's row command
+  reg [ NB_IDX_W-1:0] rn_bank;
+  reg [ NB_IDX_W-1:0] r0_bank;
+  reg [ NB_IDX_W-1:0] r1_bank;
+  reg [CHN_ROW_W-1:0] rn_row;
+  reg [CHN_ROW_W-1:0] r0_row;
+  reg [CHN_ROW_W-1:0] r1_row;
+  reg [CHN_ROW_W-1:0] row_b;
 
   always @(*) begin
-    r_bank = {NB_IDX_W{1'b0}};
-    r_row  = {CHN_ROW_W{1'b0}};
+    rn_bank = {NB_IDX_W{1'b0}};
+    r0_bank = {NB_IDX_W{1'b0}};
+    r1_bank = {NB_IDX_W{1'b0}};
+    rn_row  = {CHN_ROW_W{1'b0}};
+    r0_row  = {CHN_ROW_W{1'b0}};
+    r1_row  = {CHN_ROW_W{1'b0}};
+    row_b   = {CHN_ROW_W{1'b0}};
     for (b = 0; b < NB; b = b + 1) begin
-      r_bank = r_bank | ({NB_IDX_W{r_oh[b]}} & b[NB_IDX_W-1:0]);
-      r_row = r_row | ({CHN_ROW_W{r_oh[b]}} & (col_wr ? s1_wr_row[b*CHN_ROW_W+:CHN_ROW_W] :
-          s1_rd_row[b*CHN_ROW_W+:CHN_ROW_W]));
+      row_b   = col_wr ? s1_wr_row[b*CHN_ROW_W+:CHN_ROW_W] : s1_rd_row[b*CHN_ROW_W+:CHN_ROW_W];
+      rn_bank = rn_bank | ({NB_IDX_W{rn_oh[b]}} & b[NB_IDX_W-1:0]);
+      r0_bank = r0_bank | ({NB_IDX_W{r0_oh[b]}} & b[NB_IDX_W-1:0]);
+      r1_bank = r1_bank | ({NB_IDX_W{r1_oh[b]}} & b[NB_IDX_W-1:0]);
+      rn_row  = rn_row | ({CHN_ROW_W{rn_oh[b]}} & row_b);
+      r0_row  = r0_row | ({CHN_ROW_W{r0_oh[b]}} & row_b);
+      r1_row  = r1_row | ({CHN_ROW_W{r1_oh[b]}} & row_b);
     end
   end
 
@@ -516,16 +541,27 @@ module chn_sched_global #(
     end
   end
 
+  // Build a row command descriptor
+  function [CHN_CD_W-1:0] row_desc;
+    input is_act;
+    input [NB_IDX_W-1:0] bank;
+    input [CHN_ROW_W-1:0] row;
+    begin
+      row_desc = {CHN_CD_W{1'b0}};
+      row_desc[CHN_CD_V] = 1'b1;
+      row_desc[CHN_CD_CMD+:CHN_CMD_W] = is_act ? CHN_CMD_ACT : CHN_CMD_PRE;
+      row_desc[CHN_CD_BANK+:CHN_BANK_W] = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, bank};
+      row_desc[CHN_CD_ROW+:CHN_ROW_W] = row;
+    end
+  endfunction
+
   // Column command descriptor
   wire [CHN_BANK_W-1:0] c_bank_full = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, c_bank};
   assign c_bg = c_bank_full[CHN_BANK_W-1:CHN_BA_W];
-  wire [CHN_BANK_W-1:0] r_bank_full = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, r_bank};
   wire [CHN_TAG_W-1:0] c_tag = col_wr ?
       {{(CHN_TAG_W - WQ_IDX_W - 1) {1'b0}}, active_sel, c_wr_slot} :
       c_rd_tag;
   reg [CHN_CD_W-1:0] col_cd;
-  reg [CHN_CD_W-1:0] row_cd;
-  reg [CHN_CD_W-1:0] prep_cd;
 
   always @(*) begin
     col_cd = {CHN_CD_W{1'b0}};
@@ -544,42 +580,39 @@ module chn_sched_global #(
       col_cd[CHN_CD_PORT+:CHN_PORT_W] = c_port;
       col_cd[CHN_CD_TAG+:CHN_TAG_W] = c_tag;
     end
-    row_cd = {CHN_CD_W{1'b0}};
-    row_cd[CHN_CD_V] = 1'b1;
-    row_cd[CHN_CD_CMD+:CHN_CMD_W] = r_act ? CHN_CMD_ACT : CHN_CMD_PRE;
-    row_cd[CHN_CD_BANK+:CHN_BANK_W] = r_bank_full;
-    row_cd[CHN_CD_ROW+:CHN_ROW_W] = r_row;
-    prep_cd = {CHN_CD_W{1'b0}};
-    prep_cd[CHN_CD_V] = 1'b1;
-    prep_cd[CHN_CD_CMD+:CHN_CMD_W] = CHN_CMD_ACT;
-    prep_cd[CHN_CD_BANK+:CHN_BANK_W] = {{(CHN_BANK_W - NB_IDX_W) {1'b0}}, prep_bank};
-    prep_cd[CHN_CD_ROW+:CHN_ROW_W] = prep_row_q;
   end
+
+  // Row and preparation commands of each placement, by phase
+  wire [CHN_CD_W-1:0] prep_cd = row_desc(1'b1, prep_bank, prep_row_q);
+  wire [CHN_CD_W-1:0] rn_cd = row_desc(rn_act, rn_bank, rn_row);
+  wire [CHN_CD_W-1:0] r0_cd = row_desc(r0_act, r0_bank, r0_row);
+  wire [CHN_CD_W-1:0] r1_cd = row_desc(r1_act, r1_bank, r1_row);
+  wire [CHN_CD_W-1:0] none_cd0 = ({CHN_CD_W{rn_fire & ~rn_ph1}} & rn_cd) |
+      ({CHN_CD_W{prepn_fire & prep_ok0}} & prep_cd);
+  wire [CHN_CD_W-1:0] none_cd1 = ({CHN_CD_W{rn_fire & rn_ph1}} & rn_cd) |
+      ({CHN_CD_W{prepn_fire & ~prep_ok0}} & prep_cd);
+  wire [CHN_CD_W-1:0] first_cd1 = ({CHN_CD_W{r0_fire}} & r0_cd) |
+      ({CHN_CD_W{prep0_fire}} & prep_cd);
+  wire [CHN_CD_W-1:0] second_cd0 = {CHN_CD_W{r1_fire}} & r1_cd;
 
   // Merge the picks onto the phases. The placement rules above never put two picks on one
   // phase, so the merge is a plain OR of the selected descriptors rather than a priority chain.
-  reg [1:0] on_m;
-  reg [1:0] on_c;
-  reg [1:0] on_r;
-  reg [1:0] on_prep;
+  // The column command's fire and phase come last and choose among the placements.
+  wire [CHN_CD_W-1:0] m_cd_v = m_cd | {{(CHN_CD_W - 1) {1'b0}}, 1'b1};
+  wire [1:0] on_m = {m_fire & m_phase, m_fire & ~m_phase};
 
   always @(*) begin
-    for (p = 0; p < 2; p = p + 1) begin
-      on_m[p] = m_fire & (m_phase == p[0]);
-      on_c[p] = c_fire & (c_phase == p[0]);
-      on_r[p] = r_fire & (r_phase == p[0]);
-      on_prep[p] = prep_fire & (prep_phase == p[0]);
-      sch_cd[p*CHN_CD_W+:CHN_CD_W] = ({CHN_CD_W{on_m[p]}} &
-          (m_cd | {{(CHN_CD_W - 1) {1'b0}}, 1'b1})) | ({CHN_CD_W{on_c[p]}} & col_cd) |
-          ({CHN_CD_W{on_r[p]}} & row_cd) | ({CHN_CD_W{on_prep[p]}} & prep_cd);
-    end
+    sch_cd[0+:CHN_CD_W] = ({CHN_CD_W{on_m[0]}} & m_cd_v) | ({CHN_CD_W{use_r0}} & col_cd) |
+        ({CHN_CD_W{use_r1}} & second_cd0) | ({CHN_CD_W{~c_fire}} & none_cd0);
+    sch_cd[CHN_CD_W+:CHN_CD_W] = ({CHN_CD_W{on_m[1]}} & m_cd_v) | ({CHN_CD_W{use_r1}} & col_cd) |
+        ({CHN_CD_W{use_r0}} & first_cd1) | ({CHN_CD_W{~c_fire}} & none_cd1);
   end
 
   // Queue and regulator outputs
   assign iss_rd_en   = c_issue & ~col_wr;
   assign iss_wr_en   = c_issue & col_wr;
-  assign iss_rd_slot = c_rd_slot;
-  assign iss_wr_slot = c_wr_slot;
+  assign iss_rd_slot = c_rd_slot & {RQ_IDX_W{s1_fresh}};
+  assign iss_wr_slot = c_wr_slot & {WQ_IDX_W{s1_fresh}};
 
   generate
     for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_take
