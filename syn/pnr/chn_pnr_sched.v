@@ -293,6 +293,145 @@ module chn_pnr_sched #(
     end
   end
 
+  // Entry registers of the two queue copies, read through the active copy's select as the
+  // command queue reads them, so that stage 1's paths also start at a register here as they do
+  // there. Each copy loads while it is the active one.
+  localparam integer RD_ENTRY_W =
+      RQ * (11 + CHN_BANK_W + CHN_ROW_W + CHN_COL_W + CHN_PORT_W + CHN_ROB_SLOT_W + AGE_W);
+  localparam integer WR_ENTRY_W =
+      WQ * (11 + CHN_BANK_W + CHN_ROW_W + CHN_COL_W + CHN_PORT_W + AGE_W);
+  wire [RD_ENTRY_W-1:0] rd_entry_in = {
+    rd_valid,
+    rd_linked,
+    rd_follow,
+    rd_bank,
+    rd_row,
+    rd_col,
+    rd_bl16,
+    rd_half,
+    rd_port,
+    rd_tag,
+    rd_age,
+    rd_starve,
+    rd_urgent,
+    rd_tier,
+    rd_limited,
+    rd_open,
+    rd_hit
+  };
+  wire [WR_ENTRY_W-1:0] wr_entry_in = {
+    wr_valid,
+    wr_linked,
+    wr_follow,
+    wr_bank,
+    wr_row,
+    wr_col,
+    wr_bl16,
+    wr_half,
+    wr_port,
+    wr_age,
+    wr_starve,
+    wr_urgent,
+    wr_tier,
+    wr_limited,
+    wr_open,
+    wr_hit
+  };
+  reg [RD_ENTRY_W-1:0] rd_copy0_q;
+  reg [RD_ENTRY_W-1:0] rd_copy1_q;
+  reg [WR_ENTRY_W-1:0] wr_copy0_q;
+  reg [WR_ENTRY_W-1:0] wr_copy1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_copy0_q <= {RD_ENTRY_W{1'b0}};
+      rd_copy1_q <= {RD_ENTRY_W{1'b0}};
+      wr_copy0_q <= {WR_ENTRY_W{1'b0}};
+      wr_copy1_q <= {WR_ENTRY_W{1'b0}};
+    end else if (active_sel) begin
+      rd_copy1_q <= rd_entry_in;
+      wr_copy1_q <= wr_entry_in;
+    end else begin
+      rd_copy0_q <= rd_entry_in;
+      wr_copy0_q <= wr_entry_in;
+    end
+  end
+
+  wire [RD_ENTRY_W-1:0] rd_entry = active_sel_q ? rd_copy1_q : rd_copy0_q;
+  wire [WR_ENTRY_W-1:0] wr_entry = active_sel_q ? wr_copy1_q : wr_copy0_q;
+
+  wire [RQ-1:0] rd_valid_q;
+  wire [RQ-1:0] rd_linked_q;
+  wire [RQ-1:0] rd_follow_q;
+  wire [RQ*CHN_BANK_W-1:0] rd_bank_q;
+  wire [RQ*CHN_ROW_W-1:0] rd_row_q;
+  wire [RQ*CHN_COL_W-1:0] rd_col_q;
+  wire [RQ-1:0] rd_bl16_q;
+  wire [RQ-1:0] rd_half_q;
+  wire [RQ*CHN_PORT_W-1:0] rd_port_q;
+  wire [RQ*CHN_ROB_SLOT_W-1:0] rd_tag_q;
+  wire [RQ*AGE_W-1:0] rd_age_q;
+  wire [RQ-1:0] rd_starve_q;
+  wire [RQ-1:0] rd_urgent_q;
+  wire [RQ-1:0] rd_tier_q;
+  wire [RQ-1:0] rd_limited_q;
+  wire [RQ-1:0] rd_open_q;
+  wire [RQ-1:0] rd_hit_q;
+  assign {
+    rd_valid_q,
+    rd_linked_q,
+    rd_follow_q,
+    rd_bank_q,
+    rd_row_q,
+    rd_col_q,
+    rd_bl16_q,
+    rd_half_q,
+    rd_port_q,
+    rd_tag_q,
+    rd_age_q,
+    rd_starve_q,
+    rd_urgent_q,
+    rd_tier_q,
+    rd_limited_q,
+    rd_open_q,
+    rd_hit_q
+  } = rd_entry;
+
+  wire [WQ-1:0] wr_valid_q;
+  wire [WQ-1:0] wr_linked_q;
+  wire [WQ-1:0] wr_follow_q;
+  wire [WQ*CHN_BANK_W-1:0] wr_bank_q;
+  wire [WQ*CHN_ROW_W-1:0] wr_row_q;
+  wire [WQ*CHN_COL_W-1:0] wr_col_q;
+  wire [WQ-1:0] wr_bl16_q;
+  wire [WQ-1:0] wr_half_q;
+  wire [WQ*CHN_PORT_W-1:0] wr_port_q;
+  wire [WQ*AGE_W-1:0] wr_age_q;
+  wire [WQ-1:0] wr_starve_q;
+  wire [WQ-1:0] wr_urgent_q;
+  wire [WQ-1:0] wr_tier_q;
+  wire [WQ-1:0] wr_limited_q;
+  wire [WQ-1:0] wr_open_q;
+  wire [WQ-1:0] wr_hit_q;
+  assign {
+    wr_valid_q,
+    wr_linked_q,
+    wr_follow_q,
+    wr_bank_q,
+    wr_row_q,
+    wr_col_q,
+    wr_bl16_q,
+    wr_half_q,
+    wr_port_q,
+    wr_age_q,
+    wr_starve_q,
+    wr_urgent_q,
+    wr_tier_q,
+    wr_limited_q,
+    wr_open_q,
+    wr_hit_q
+  } = wr_entry;
+
   // Issued command, as the channel merges it
   wire [2*CHN_CD_W-1:0] iss_cd = {sch_cd[CHN_CD_W+:CHN_CD_W], sch_cd[0+:CHN_CD_W] | pwr_cd_q};
 
@@ -306,39 +445,39 @@ module chn_pnr_sched #(
       .rst_n(rst_n),
       .sw_armed(sw_armed_q),
       .batch_wr_next(batch_wr_next),
-      .rd_valid(rd_valid),
-      .rd_linked(rd_linked),
-      .rd_follow(rd_follow),
-      .rd_bank(rd_bank),
-      .rd_row(rd_row),
-      .rd_col(rd_col),
-      .rd_bl16(rd_bl16),
-      .rd_half(rd_half),
-      .rd_port(rd_port),
-      .rd_tag(rd_tag),
-      .rd_age(rd_age),
-      .rd_starve(rd_starve),
-      .rd_urgent(rd_urgent),
-      .rd_tier(rd_tier),
-      .rd_limited(rd_limited),
-      .rd_open(rd_open),
-      .rd_hit(rd_hit),
-      .wr_valid(wr_valid),
-      .wr_linked(wr_linked),
-      .wr_follow(wr_follow),
-      .wr_bank(wr_bank),
-      .wr_row(wr_row),
-      .wr_col(wr_col),
-      .wr_bl16(wr_bl16),
-      .wr_half(wr_half),
-      .wr_port(wr_port),
-      .wr_age(wr_age),
-      .wr_starve(wr_starve),
-      .wr_urgent(wr_urgent),
-      .wr_tier(wr_tier),
-      .wr_limited(wr_limited),
-      .wr_open(wr_open),
-      .wr_hit(wr_hit),
+      .rd_valid(rd_valid_q),
+      .rd_linked(rd_linked_q),
+      .rd_follow(rd_follow_q),
+      .rd_bank(rd_bank_q),
+      .rd_row(rd_row_q),
+      .rd_col(rd_col_q),
+      .rd_bl16(rd_bl16_q),
+      .rd_half(rd_half_q),
+      .rd_port(rd_port_q),
+      .rd_tag(rd_tag_q),
+      .rd_age(rd_age_q),
+      .rd_starve(rd_starve_q),
+      .rd_urgent(rd_urgent_q),
+      .rd_tier(rd_tier_q),
+      .rd_limited(rd_limited_q),
+      .rd_open(rd_open_q),
+      .rd_hit(rd_hit_q),
+      .wr_valid(wr_valid_q),
+      .wr_linked(wr_linked_q),
+      .wr_follow(wr_follow_q),
+      .wr_bank(wr_bank_q),
+      .wr_row(wr_row_q),
+      .wr_col(wr_col_q),
+      .wr_bl16(wr_bl16_q),
+      .wr_half(wr_half_q),
+      .wr_port(wr_port_q),
+      .wr_age(wr_age_q),
+      .wr_starve(wr_starve_q),
+      .wr_urgent(wr_urgent_q),
+      .wr_tier(wr_tier_q),
+      .wr_limited(wr_limited_q),
+      .wr_open(wr_open_q),
+      .wr_hit(wr_hit_q),
       .s1_rd_v(s1_rd_v),
       .s1_rd_slot(s1_rd_slot),
       .s1_rd_key(s1_rd_key),
