@@ -2274,11 +2274,21 @@ the active copy has emptied.
 The blackout runs from the later of the end of the last data transfer at the
 old rate and the end of any refresh that was mandatory at arming, to the swap.
 Both channels switch together, so the last data transfer is the last one on
-the device data bus of either channel, and a refresh ends tRFCab (tRFCpb with
-PER_BANK set) of the old timing set after its command. When the active copies
-are empty at arming it starts at arming. CNT_BLACKOUT_MAX counts the cycles
-from the end of that transfer or refresh up to and including the swap. At
-1600 MT/s a transfer ends with the second cycle of its last CK.
+the device data bus of either channel. When the active copies are empty at
+arming it starts at arming. CNT_BLACKOUT_MAX counts the cycles from the end of
+that transfer or refresh up to and including the swap. At 1600 MT/s a
+transfer ends with the second cycle of its last CK.
+
+Arming is the first cycle in which admission goes to the shadow copies. A
+refresh is mandatory at arming on a channel whose debt in that cycle is at
+least the urgent threshold of the table in `Refresh`_. That refresh is the
+first REFAB or REFPB issued on the channel from the cycle of arming on, and it
+ends with the last CK of tRFCab after a REFAB, or of tRFCpb after a REFPB, of
+the old timing set, counted from the CK of the command. At 6400 MT/s a
+refresh on phase 1 with an even tRFC therefore ends one cycle later than one
+on phase 0. If the refresh manager drops the refresh without a command,
+after a write that changes PER_BANK or REF_INTERVAL or clears ENABLE, the
+blackout starts from the data alone.
 
 A testbench that sees only the DFI can measure the blackout from the last
 ``dfi_rddata_en`` or ``dfi_wrdata_en`` on either channel to the first queue

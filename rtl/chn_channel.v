@@ -54,6 +54,7 @@ module chn_channel #(
     phy_idle,
     refab_issued,
     refpb_issued,
+    ref_late,
     mrr_seq_valid,
     mrr_seq_data,
     busy,
@@ -153,6 +154,7 @@ module chn_channel #(
   output wire phy_idle;
   output wire refab_issued;
   output wire refpb_issued;
+  output wire ref_late;
   output wire mrr_seq_valid;
   output wire [CHN_OP_W-1:0] mrr_seq_data;
 
@@ -534,6 +536,9 @@ module chn_channel #(
   assign mrr_seq_data = mrr_data;
   assign banks_open = |tm_bank_open;
   assign data_busy = |tm_data_slots;
+  assign ref_late = iss_cd[CHN_CD_W+CHN_CD_V] &
+      ((iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB) |
+       (iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFPB));
   assign bus_slots = tm_data_slots;
   assign busy = q_busy | ~tm_bus_idle;
   assign queue_occ = q_count;

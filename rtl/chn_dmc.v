@@ -324,6 +324,7 @@ module chn_dmc #(
   wire [NC-1:0] seq_hold;
   wire [NC-1:0] ch_refab_issued;
   wire [NC-1:0] ch_refpb_issued;
+  wire [NC-1:0] ch_ref_late;
   wire [NC-1:0] ch_mrr_valid;
   wire [NC*CHN_OP_W-1:0] ch_mrr_data;
 
@@ -584,6 +585,7 @@ module chn_dmc #(
           .phy_idle(ch_phy_idle[c]),
           .refab_issued(ch_refab_issued[c]),
           .refpb_issued(ch_refpb_issued[c]),
+          .ref_late(ch_ref_late[c]),
           .mrr_seq_valid(ch_mrr_valid[c]),
           .mrr_seq_data(ch_mrr_data[c*CHN_OP_W+:CHN_OP_W]),
           .busy(ch_busy[c]),
@@ -680,6 +682,7 @@ module chn_dmc #(
       .ch_phy_idle(ch_phy_idle),
       .ch_refab_issued(ch_refab_issued),
       .ch_refpb_issued(ch_refpb_issued),
+      .ch_ref_late(ch_ref_late),
       .ch_mrr_valid(ch_mrr_valid),
       .ch_mrr_data(ch_mrr_data),
       .init_done(init_done),

@@ -38,6 +38,7 @@ module chn_switch #(
     ch_phy_idle,
     ch_refab_issued,
     ch_refpb_issued,
+    ch_ref_late,
     ch_mrr_valid,
     ch_mrr_data,
     init_done,
@@ -100,6 +101,7 @@ module chn_switch #(
   input wire [NUM_CH-1:0] ch_phy_idle;
   input wire [NUM_CH-1:0] ch_refab_issued;
   input wire [NUM_CH-1:0] ch_refpb_issued;
+  input wire [NUM_CH-1:0] ch_ref_late;
   // MRR views are not needed by this sequence
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NUM_CH-1:0] ch_mrr_valid;
@@ -286,7 +288,8 @@ module chn_switch #(
   wire [CYC_W-1:0] exit_window;
   wire [CYC_W-1:0] rfcab_cycles;
   wire [CYC_W-1:0] rfcpb_cycles;
-  wire [CYC_W-1:0] rfc_cycles = cfg_per_bank ? rfcpb_cycles : rfcab_cycles;
+  wire rfcab_late;
+  wire rfcpb_late;
 
   chn_switch_times #(
       .NUM_CH(NC)
@@ -306,6 +309,8 @@ module chn_switch #(
       .exit_window(exit_window),
       .rfcab_cycles(rfcab_cycles),
       .rfcpb_cycles(rfcpb_cycles),
+      .rfcab_late(rfcab_late),
+      .rfcpb_late(rfcpb_late),
       .hs_limit(cfg_phy[CHN_CY_HS_TIMEOUT+:16]),
       .hs_wait(hs_wait),
       .hs_start(init_start_q),
@@ -668,7 +673,8 @@ module chn_switch #(
       .pay_thr(pay_thr_q),
       .rfcab_cycles(rfcab_cycles),
       .rfcpb_cycles(rfcpb_cycles),
-      .rfc_cycles(rfc_cycles),
+      .rfcab_late(rfcab_late),
+      .rfcpb_late(rfcpb_late),
       .seq_cmd_valid(seq_cmd_valid),
       .seq_cmd_cd(seq_cmd_cd),
       .seq_cmd_ready(seq_cmd_ready),
@@ -684,6 +690,7 @@ module chn_switch #(
       .slot_pairs(old_slot_pairs),
       .ch_refab_issued(ch_refab_issued),
       .ch_refpb_issued(ch_refpb_issued),
+      .ch_ref_late(ch_ref_late),
       .all_active(all_active),
       .step_done(step_done),
       .pay_done(pay_done),

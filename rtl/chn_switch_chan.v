@@ -18,7 +18,8 @@ module chn_switch_chan #(
     pay_thr,
     rfcab_cycles,
     rfcpb_cycles,
-    rfc_cycles,
+    rfcab_late,
+    rfcpb_late,
     seq_cmd_valid,
     seq_cmd_cd,
     seq_cmd_ready,
@@ -34,6 +35,7 @@ module chn_switch_chan #(
     slot_pairs,
     ch_refab_issued,
     ch_refpb_issued,
+    ch_ref_late,
     all_active,
     step_done,
     pay_done,
@@ -65,7 +67,8 @@ module chn_switch_chan #(
   input wire [LEVEL_W-1:0] pay_thr;
   input wire [CYC_W-1:0] rfcab_cycles;
   input wire [CYC_W-1:0] rfcpb_cycles;
-  input wire [CYC_W-1:0] rfc_cycles;
+  input wire rfcab_late;
+  input wire rfcpb_late;
   output wire [NC-1:0] seq_cmd_valid;
   output wire [NC*CHN_CD_W-1:0] seq_cmd_cd;
   input wire [NC-1:0] seq_cmd_ready;
@@ -81,6 +84,7 @@ module chn_switch_chan #(
   input wire slot_pairs;
   input wire [NC-1:0] ch_refab_issued;
   input wire [NC-1:0] ch_refpb_issued;
+  input wire [NC-1:0] ch_ref_late;
   output wire all_active;
   output wire step_done;
   output wire pay_done;
@@ -98,6 +102,7 @@ module chn_switch_chan #(
 
   // Blackout meter
   reg bo_run_q;
+  reg bo_first_q;
   reg [15:0] bo_count_q;
   reg [NC-1:0] bo_mand_q;
   reg [NC*CYC_W-1:0] bo_rfc_q;
@@ -347,14 +352,26 @@ module chn_switch_chan #(
   end
 
   // Measure the blackout from the last old-rate transfer, or from the end of a refresh that was
-  // mandatory at arming, to the swap. The refresh ends tRFC of the active set after its command,
-  // which is the cycle the channel stops reporting it mandatory.
+  // mandatory at arming, to the swap. Arming is the first cycle of sw_armed, when admission has
+  // moved. That refresh is the channel's first REFAB or REFPB from arming on, and it ends tRFC of
+  // the active set after its command, counted in CK from the command's phase.
   reg [NC-1:0] bo_rfc_run;
+  reg [NC*CYC_W-1:0] bo_rfc_len;
   integer r;
   integer t;
+  wire [NC-1:0] bo_mand = bo_first_q ? ~ch_ref_clear : bo_mand_q;
+  wire [NC-1:0] bo_ref_fire = bo_mand & (ch_refab_issued | ch_refpb_issued);
+
   always @(*) begin
     for (r = 0; r < NC; r = r + 1) begin
       bo_rfc_run[r] = (bo_rfc_q[r*CYC_W+:CYC_W] != {CYC_W{1'b0}});
+      if (ch_refab_issued[r]) begin
+        bo_rfc_len[r*CYC_W+:CYC_W] = rfcab_cycles +
+            {{(CYC_W - 1) {1'b0}}, ch_ref_late[r] & rfcab_late};
+      end else begin
+        bo_rfc_len[r*CYC_W+:CYC_W] = rfcpb_cycles +
+            {{(CYC_W - 1) {1'b0}}, ch_ref_late[r] & rfcpb_late};
+      end
     end
   end
 
@@ -373,27 +390,32 @@ module chn_switch_chan #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bo_run_q   <= 1'b0;
+      bo_first_q <= 1'b0;
       bo_count_q <= 16'd0;
       bo_mand_q  <= {NC{1'b0}};
       bo_rfc_q   <= {NC * CYC_W{1'b0}};
     end else begin
-      // Time the refresh that was mandatory at arming
+      // Time the refresh that was mandatory at arming, holding the count up to its last cycle
       for (t = 0; t < NC; t = t + 1) begin
-        if (bo_run_q && bo_mand_q[t] && ch_ref_clear[t]) begin
-          bo_rfc_q[t*CYC_W+:CYC_W] <= rfc_cycles;
+        if (bo_run_q && bo_ref_fire[t]) begin
+          bo_rfc_q[t*CYC_W+:CYC_W] <= (bo_rfc_len[t*CYC_W+:CYC_W] != {CYC_W{1'b0}}) ?
+              bo_rfc_len[t*CYC_W+:CYC_W] - 1'b1 : {CYC_W{1'b0}};
         end else if (bo_rfc_run[t]) begin
           bo_rfc_q[t*CYC_W+:CYC_W] <= bo_rfc_q[t*CYC_W+:CYC_W] - 1'b1;
         end
       end
+
+      bo_first_q <= (state == ST_ARM);
       if (state == ST_ARM) begin
         bo_run_q   <= 1'b1;
         bo_count_q <= 16'd0;
-        bo_mand_q  <= ~ch_ref_clear;
+        bo_mand_q  <= {NC{1'b0}};
       end else if (state == ST_SWAP) begin
         bo_run_q <= 1'b0;
       end else if (bo_run_q) begin
-        bo_mand_q <= bo_mand_q & ~ch_ref_clear;
-        if ((|bo_busy) || (|bo_mand_q) || (|bo_rfc_run)) begin
+        // Drop a mandatory refresh that the refresh manager gave up without a command
+        bo_mand_q <= bo_mand & ~bo_ref_fire & ~ch_ref_clear;
+        if ((|bo_busy) || (|bo_mand) || (|bo_rfc_run)) begin
           bo_count_q <= 16'd0;
         end else if (bo_count_q != 16'hFFFF) begin
           bo_count_q <= bo_count_q + 1'b1;

@@ -18,6 +18,8 @@ module chn_switch_times #(
     exit_window,
     rfcab_cycles,
     rfcpb_cycles,
+    rfcab_late,
+    rfcpb_late,
     hs_limit,
     hs_wait,
     hs_start,
@@ -47,6 +49,8 @@ module chn_switch_times #(
   output wire [CYC_W-1:0] exit_window;
   output wire [CYC_W-1:0] rfcab_cycles;
   output wire [CYC_W-1:0] rfcpb_cycles;
+  output wire rfcab_late;
+  output wire rfcpb_late;
   input wire [15:0] hs_limit;
   input wire hs_wait;
   input wire hs_start;
@@ -154,6 +158,10 @@ module chn_switch_times #(
   // Refresh times of the active set
   assign rfcab_cycles = ck_to_cycles(act_rfcab_q, rate);
   assign rfcpb_cycles = ck_to_cycles(act_rfcpb_q, rate);
+
+  // A refresh issued on phase 1 at 6400 ends one cycle later where its tRFC is an even CK count
+  assign rfcab_late = (rate == CHN_RATE_6400) & ~act_rfcab_q[0];
+  assign rfcpb_late = (rate == CHN_RATE_6400) & ~act_rfcpb_q[0];
 
   // Record each channel's handshake progress, which ends once complete has been low and rises
   // again

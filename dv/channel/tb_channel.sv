@@ -59,6 +59,7 @@ module tb_channel
   logic data_busy;
   logic refab_issued;
   logic refpb_issued;
+  logic ref_late;
   logic mrr_seq_valid;
   logic [CHN_OP_W-1:0] mrr_seq_data;
   logic busy;
@@ -156,6 +157,7 @@ module tb_channel
       .data_busy(data_busy),
       .refab_issued(refab_issued),
       .refpb_issued(refpb_issued),
+      .ref_late(ref_late),
       .mrr_seq_valid(mrr_seq_valid),
       .mrr_seq_data(mrr_seq_data),
       .busy(busy),

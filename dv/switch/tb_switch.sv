@@ -60,6 +60,7 @@ module tb_switch;
   wire [NC-1:0] ch_phy_idle;
   wire [NC-1:0] ch_refab_issued;
   wire [NC-1:0] ch_refpb_issued;
+  wire [NC-1:0] ch_ref_late;
   wire [NC-1:0] ch_mrr_valid = '0;
   wire [NC*CHN_OP_W-1:0] ch_mrr_data = '0;
   wire init_done;
@@ -117,6 +118,7 @@ module tb_switch;
       .ch_phy_idle(ch_phy_idle),
       .ch_refab_issued(ch_refab_issued),
       .ch_refpb_issued(ch_refpb_issued),
+      .ch_ref_late(ch_ref_late),
       .ch_mrr_valid(ch_mrr_valid),
       .ch_mrr_data(ch_mrr_data),
       .init_done(init_done),
@@ -314,6 +316,8 @@ module tb_switch;
   end
   assign ch_refab_issued = seq_refab;
   assign ch_refpb_issued = own_ref;
+  // The model issues every refresh on phase 0
+  assign ch_ref_late = '0;
 
   task automatic publish();
     for (int c = 0; c < NC; c++) begin
@@ -349,7 +353,6 @@ module tb_switch;
   integer arm_cyc = -1;
   integer last_busy = 0;
   reg [NC-1:0] mand_pend = '0;
-  reg [NC-1:0] clear_prev = '1;
   integer rfc_left[NC];
   integer exp_blackout = 0;
   integer swap_cyc = 0;
@@ -712,26 +715,29 @@ module tb_switch;
       if (sw_armed && arm_cyc < 0) begin
         arm_cyc   = cyc - 1;
         last_busy = arm_cyc;
-        mand_pend = ~clear_prev;
+        mand_pend = ~clear_seen;
         for (int c = 0; c < NC; c++) armed_fsp[c] = fsp_op[c];
       end
-      // A refresh that was mandatory at arming ends tRFCab of the old set after it clears
+      // A refresh that was mandatory in the first cycle of arming is the channel's first REFAB or
+      // REFPB from then on, and it lasts tRFCab or tRFCpb of the old set from its command
       if (arm_cyc >= 0 && !sw_swap) begin
         automatic bit rfc_busy = 0;
+        automatic bit [NC-1:0] ref_seen = ch_refab_issued | ch_refpb_issued;
         for (int c = 0; c < NC; c++) begin
           if (rfc_left[c] > 0) begin
             rfc_busy = 1;
             rfc_left[c] = rfc_left[c] - 1;
           end
-          if (mand_pend[c] && clear_seen[c])
-            rfc_left[c] = cycles(tset[tset_active][CHN_TP_TRFCAB], cur_rate);
+          if (mand_pend[c] && ref_seen[c])
+            rfc_left[c] = cycles(tset[tset_active][ch_refab_issued[c] ? CHN_TP_TRFCAB : CHN_TP_TRFCPB],
+                                 cur_rate) - 1;
         end
         if ((|mand_pend) || (|busy_seen) || rfc_busy) last_busy = cyc;
 
         // A data slot at 1600 ends with the second cycle of its CK
         if (cur_rate == CHN_RATE_1600 && (|busy_prev)) last_busy = cyc;
         busy_prev = busy_seen;
-        mand_pend = mand_pend & ~clear_seen;
+        mand_pend = mand_pend & ~ref_seen & ~clear_seen;
       end
       if (sw_swap && init_done) begin
         if (u_dut.target_q == CHN_RATE_1600 && ((cyc + 1) % 2) != 0) begin
@@ -757,7 +763,6 @@ module tb_switch;
         swap_cyc = cyc;
         arm_cyc  = -1;
       end
-      clear_prev <= clear_seen;
     end
     publish();
   end
