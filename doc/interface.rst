@@ -2320,6 +2320,29 @@ no refresh running at the last data, H is at most 40 cycles (a write last at
 this is the budget above. A PHY that relocks faster than tFC exceeds the
 budget by up to tFC minus R.
 
+Refresh commands of step 4 that fall inside the blackout, where the settings
+break the programming rule above or an interval ends after the last pull-in,
+add their time to H. A testbench finds them on the DFI as the REFAB and REFPB
+commands of a channel from the start of the blackout to its SRE, and the wait
+for SRE of that channel grows by the spacing that follows each of them, with
+ceil(t) as in `Refresh`_ and every parameter of the old timing set:
+
+* ceil(tRFCab) after a REFAB,
+* ceil(tpbR2pbR) from a REFPB to the next REFPB,
+* ceil(tRFCpb) from a REFPB to a REFAB or to SRE.
+
+H then takes the larger of the two channels' waits. The PREA of a bank that is
+still open and its tRPab are in H already, because SRE needs them too. Let K
+be the number of intervals that end on the channel from the start of the
+blackout to its SRE. The debt never exceeds DEBT_LIMIT, so with PER_BANK clear
+step 4 issues at most room + K REFAB. With PER_BANK set it issues at most one
+REFAB, because a REFAB lowers the debt by 16 and the room is at most 15, and
+at most max(0, room - DEBT_LIMIT - 3) + K REFPB, because it issues REFPB only
+at a debt of minus 3 or below. K is at most one more than the wait for SRE
+divided by P. The count is finite, because with PER_BANK clear the rule
+W_AB < P of `Refresh`_ keeps ceil(tRFCab) below P, and with PER_BANK set a
+debt that climbs back to minus 2 gets the REFAB.
+
 Rate governor
 ~~~~~~~~~~~~~
 
