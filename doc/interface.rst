@@ -2321,8 +2321,8 @@ this is the budget above. A PHY that relocks faster than tFC exceeds the
 budget by up to tFC minus R.
 
 Refresh commands of step 4 that fall inside the blackout, where the settings
-break the programming rule above or an interval ends after the last pull-in,
-add their time to H. A testbench finds them on the DFI as the REFAB and REFPB
+break the programming rules of `Refresh`_ or the pull-in cannot keep up, add
+their time to H. A testbench finds them on the DFI as the REFAB and REFPB
 commands of a channel from the start of the blackout to its SRE, and the wait
 for SRE of that channel grows by the spacing that follows each of them, with
 ceil(t) as in `Refresh`_ and every parameter of the old timing set:
