@@ -2183,9 +2183,12 @@ both channels from the start of the preparation to the swap.
    time. The target timing set is loaded into the free slot of each timing
    engine. MR16 selects the set point that is not in operation as FSP-WR, and
    the target profile's mode registers are written to it between traffic.
-   Refresh is pulled in until the debt of each channel is zero or below, and
-   at least two below the self-refresh threshold of step 4, and an urgent
-   refresh goes first. The sequencer pays the debt with a PREA, when a bank is
+   Refresh is pulled in until the debt of each channel is at or below the
+   floor of the preparation, and an urgent refresh goes first. The floor is
+   the lower of zero and two below the self-refresh threshold of step 4 with
+   PER_BANK clear, and the lower of minus 3 and two below that threshold with
+   PER_BANK set, so that a REFAB, which pays a whole round, leaves the drain
+   about 16 intervals clear of the threshold. The sequencer pays the debt with a PREA, when a bank is
    open, and then REFAB commands. Below zero it pulls in only while the debt
    stays at or above minus CREDIT with PER_BANK clear, and with PER_BANK set,
    where a REFAB pays a whole round, only from a debt of minus 2 or more. Once
@@ -2312,8 +2315,8 @@ of the blackout to the rise of ``dfi_init_start``. H is the wait for SRE
 under the old timing set (step 4), one cycle to the FSP-OP MRW (two at
 1600 MT/s) and two cycles to the handshake, which also waits for read data
 still in the PHY. A PHY-update window that holds the SRX or the ZQLATCH back
-adds its length, and a per-bank refresh that is still running at the last
-data holds SRE for the rest of its tRFCpb. With the README's timing sets and
+adds its length, and a refresh that is still running at the last data holds
+SRE for the rest of its tRFCab or tRFCpb. With the README's timing sets and
 no refresh running at the last data, H is at most 40 cycles (a write last at
 1600 MT/s) and tZQLAT is 12 cycles, so the blackout stays within
 64 + tXSR + max(R, tFC) cycles on the DFI as well. Where R is at least tFC

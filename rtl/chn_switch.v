@@ -325,6 +325,12 @@ module chn_switch #(
   wire signed [LEVEL_W-1:0] margin_level = $signed({{(LEVEL_W - MARGIN_W) {1'b0}}, margin_q});
   wire signed [LEVEL_W-1:0] sre_level = limit_level - margin_level;
   wire signed [LEVEL_W-1:0] pay_level = sre_level - 2;
+
+  // With PER_BANK set the preparation and the drain pay a whole round with a REFAB from minus 2,
+  // so that the drain starts about 16 intervals clear of the threshold. Two intervals of margin
+  // do not cover a drain at a fast MR4 rate, where REFPBs cannot keep up with the intervals.
+  localparam signed [LEVEL_W-1:0] ROUND_PAY = -3;
+  wire signed [LEVEL_W-1:0] pay_base = cfg_per_bank ? ROUND_PAY : {LEVEL_W{1'b0}};
   wire margin_full = (margin_q == {MARGIN_W{1'b1}});
   wire margin_end = (margin_rem_q == {CYC_W{1'b0}}) | margin_full;
 
@@ -558,7 +564,7 @@ module chn_switch #(
             end
           end else if (margin_end) begin
             sre_thr_q <= sre_level;
-            pay_thr_q <= (pay_level < 0) ? pay_level : {LEVEL_W{1'b0}};
+            pay_thr_q <= (pay_level < pay_base) ? pay_level : pay_base;
             if (!cfg_ref_enable) begin
               sre_thr_q <= LEVEL_MAX;
               pay_thr_q <= LEVEL_MAX;

@@ -109,10 +109,10 @@ module chn_switch_chan #(
   reg [NC-1:0] bo_busy_q;
 
   // Per-channel views. The preparation owes a refresh while the debt lies above its floor.
-  // The drain pulls refresh in between the last requests while the debt lies less than two
-  // ticks below the self-refresh threshold, because no refresh that is not mandatory starts once
-  // the active copy has emptied, and a refresh that turns urgent after the last data lands in
-  // the blackout. Below zero, a REFAB is pulled in only while the debt stays within CREDIT, and
+  // The drain pulls refresh in between the last requests while the debt lies above the
+  // preparation's floor, two ticks below the self-refresh threshold (minus 3 with PER_BANK set
+  // where that is lower), because no refresh that is not mandatory starts once the active copy
+  // has emptied, and a refresh that turns urgent after the last data lands in the blackout. Below zero, a REFAB is pulled in only while the debt stays within CREDIT, and
   // with PER_BANK set, where it pays a whole round, only from a debt of minus 2 or more.
   // Below minus 2 the drain pays with REFPB to the refresh manager's next bank instead, within
   // CREDIT while requests remain, so that no REFAB of the drain or of self-refresh entry takes
@@ -144,7 +144,7 @@ module chn_switch_chan #(
       assign ch_active[c] = (pst == CHN_PST_ACTIVE);
       assign ch_sr[c] = (pst == CHN_PST_SR);
       assign ch_pay_owed[c] = (level > pay_floor) && ((level > 0) || within_credit);
-      assign ch_pull_owed[c] = (level > sre_floor - 2) && (level <= 0) && (round_ok || credit_ok);
+      assign ch_pull_owed[c] = (level > pay_floor) && (level <= 0) && (round_ok || credit_ok);
       assign ch_debt_ok[c] = (level <= sre_floor);
       assign ch_ref_cmd[c*CHN_CMD_W+:CHN_CMD_W] = (per_bank && !round_ok) ? CHN_CMD_REFPB :
           CHN_CMD_REFAB;
