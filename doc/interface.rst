@@ -2188,15 +2188,16 @@ both channels from the start of the preparation to the swap.
    the lower of zero and two below the self-refresh threshold of step 4 with
    PER_BANK clear, and the lower of minus 3 and two below that threshold with
    PER_BANK set, so that a REFAB, which pays a whole round, leaves the drain
-   about 16 intervals clear of the threshold. The sequencer pays the debt with a PREA, when a bank is
-   open, and then REFAB commands. Below zero it pulls in only while the debt
-   stays at or above minus CREDIT with PER_BANK clear, and with PER_BANK set,
-   where a REFAB pays a whole round, only from a debt of minus 2 or more. Once
-   its PREA or REFAB has waited 8 cycles on a channel, the scheduler issues no
-   new column command or ACT there until that REFAB has issued, so the debt is
-   paid between the queued requests and not after the last of them. An
-   urgent refresh ends the hold, and once urgent refreshes have ended it three
-   times, no hold is taken on that channel before that REFAB. The
+   about 16 intervals clear of the threshold. The sequencer pays the debt with
+   a PREA, when a bank is open, and then REFAB commands. Below zero it pulls
+   in only while the debt stays at or above minus CREDIT with PER_BANK clear,
+   and with PER_BANK set, where a REFAB pays a whole round, only from a debt
+   of minus 2 or more. Once its PREA or REFAB has waited 8 cycles on a
+   channel, the scheduler issues no new column command or ACT there until
+   that REFAB has issued, so the debt is paid between the queued requests and
+   not after the last of them. An urgent refresh ends the hold, and once
+   urgent refreshes have ended it three times, no hold is taken on that
+   channel before that REFAB. The
    preparation ends once the last refresh issued on each channel, by the
    sequencer or by the refresh manager, is over, tRFCab of the active timing
    set after a REFAB and tRFCpb after a REFPB.
