@@ -2347,6 +2347,15 @@ divided by P. The count is finite, because with PER_BANK clear the rule
 W_AB < P of `Refresh`_ keeps ceil(tRFCab) below P, and with PER_BANK set a
 debt that climbs back to minus 2 gets the REFAB.
 
+Once a channel's active copy has emptied, the sequencer presents its PREA,
+REFAB, REFPB or SRE to that channel only in a cycle in which the timing
+parameters allow the command. It therefore never holds the command slot
+against a request of the refresh manager that is ready, such as an MR4 read,
+and each of these commands still issues in the first cycle that its timing
+allows, because the sequencer's request goes first when both are ready. The
+pull-in between the drain's requests keeps its request up while it waits,
+because its hold counts those cycles.
+
 Rate governor
 ~~~~~~~~~~~~~
 

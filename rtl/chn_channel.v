@@ -55,6 +55,7 @@ module chn_channel #(
     refab_issued,
     refpb_issued,
     ref_late,
+    seq_timing_ok,
     mrr_seq_valid,
     mrr_seq_data,
     busy,
@@ -155,6 +156,7 @@ module chn_channel #(
   output wire refab_issued;
   output wire refpb_issued;
   output wire ref_late;
+  output wire seq_timing_ok;
   output wire mrr_seq_valid;
   output wire [CHN_OP_W-1:0] mrr_seq_data;
 
@@ -536,6 +538,27 @@ module chn_channel #(
   assign mrr_seq_data = mrr_data;
   assign banks_open = |tm_bank_open;
   assign data_busy = |tm_data_slots;
+
+  // Timing readiness of the sequencer's command on a phase of this cycle
+  localparam integer CMD_SPAN = 1 << CHN_CMD_W;
+  localparam integer BANK_IDX_W = (NB > 1) ? $clog2(NB) : 1;
+  wire [CHN_CMD_W-1:0] seq_cmd = seq_cmd_cd[CHN_CD_CMD+:CHN_CMD_W];
+  wire [BANK_IDX_W-1:0] seq_bank = seq_cmd_cd[CHN_CD_BANK+:BANK_IDX_W];
+  wire [CMD_SPAN-1:0] seq_cmd_ok0 = {
+    {(CMD_SPAN - CHN_NUM_CMDS) {1'b0}}, tm_cmd_ok[0+:CHN_NUM_CMDS]
+  };
+  wire [CMD_SPAN-1:0] seq_cmd_ok1 = {
+    {(CMD_SPAN - CHN_NUM_CMDS) {1'b0}}, tm_cmd_ok[CHN_NUM_CMDS+:CHN_NUM_CMDS]
+  };
+  wire [NB-1:0] seq_pre_ok0 = tm_pre_ok[0+:NB];
+  wire [NB-1:0] seq_pre_ok1 = tm_pre_ok[NB+:NB];
+  wire [NB-1:0] seq_refpb_ok0 = tm_refpb_ok[0+:NB];
+  wire [NB-1:0] seq_refpb_ok1 = tm_refpb_ok[NB+:NB];
+  wire [1:0] seq_ok = (seq_cmd == CHN_CMD_PRE) ? {seq_pre_ok1[seq_bank], seq_pre_ok0[seq_bank]} :
+      (seq_cmd == CHN_CMD_REFPB) ? {seq_refpb_ok1[seq_bank], seq_refpb_ok0[seq_bank]} :
+      {seq_cmd_ok1[seq_cmd], seq_cmd_ok0[seq_cmd]};
+  assign seq_timing_ok = |(seq_ok & tm_phase_mask);
+
   assign ref_late = iss_cd[CHN_CD_W+CHN_CD_V] &
       ((iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB) |
        (iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFPB));

@@ -325,6 +325,7 @@ module chn_dmc #(
   wire [NC-1:0] ch_refab_issued;
   wire [NC-1:0] ch_refpb_issued;
   wire [NC-1:0] ch_ref_late;
+  wire [NC-1:0] ch_seq_timing_ok;
   wire [NC-1:0] ch_mrr_valid;
   wire [NC*CHN_OP_W-1:0] ch_mrr_data;
 
@@ -586,6 +587,7 @@ module chn_dmc #(
           .refab_issued(ch_refab_issued[c]),
           .refpb_issued(ch_refpb_issued[c]),
           .ref_late(ch_ref_late[c]),
+          .seq_timing_ok(ch_seq_timing_ok[c]),
           .mrr_seq_valid(ch_mrr_valid[c]),
           .mrr_seq_data(ch_mrr_data[c*CHN_OP_W+:CHN_OP_W]),
           .busy(ch_busy[c]),
@@ -683,6 +685,7 @@ module chn_dmc #(
       .ch_refab_issued(ch_refab_issued),
       .ch_refpb_issued(ch_refpb_issued),
       .ch_ref_late(ch_ref_late),
+      .ch_seq_timing_ok(ch_seq_timing_ok),
       .ch_mrr_valid(ch_mrr_valid),
       .ch_mrr_data(ch_mrr_data),
       .init_done(init_done),

@@ -39,6 +39,7 @@ module chn_switch #(
     ch_refab_issued,
     ch_refpb_issued,
     ch_ref_late,
+    ch_seq_timing_ok,
     ch_mrr_valid,
     ch_mrr_data,
     init_done,
@@ -102,6 +103,7 @@ module chn_switch #(
   input wire [NUM_CH-1:0] ch_refab_issued;
   input wire [NUM_CH-1:0] ch_refpb_issued;
   input wire [NUM_CH-1:0] ch_ref_late;
+  input wire [NUM_CH-1:0] ch_seq_timing_ok;
   // MRR views are not needed by this sequence
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NUM_CH-1:0] ch_mrr_valid;
@@ -697,6 +699,7 @@ module chn_switch #(
       .ch_refab_issued(ch_refab_issued),
       .ch_refpb_issued(ch_refpb_issued),
       .ch_ref_late(ch_ref_late),
+      .ch_seq_timing_ok(ch_seq_timing_ok),
       .all_active(all_active),
       .step_done(step_done),
       .pay_done(pay_done),

@@ -36,6 +36,7 @@ module chn_switch_chan #(
     ch_refab_issued,
     ch_refpb_issued,
     ch_ref_late,
+    ch_seq_timing_ok,
     all_active,
     step_done,
     pay_done,
@@ -85,6 +86,7 @@ module chn_switch_chan #(
   input wire [NC-1:0] ch_refab_issued;
   input wire [NC-1:0] ch_refpb_issued;
   input wire [NC-1:0] ch_ref_late;
+  input wire [NC-1:0] ch_seq_timing_ok;
   output wire all_active;
   output wire step_done;
   output wire pay_done;
@@ -188,6 +190,12 @@ module chn_switch_chan #(
           end
           if (step_cmd[i*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_SRE) begin
             step_need[i] = step_need[i] & ~ch_data_busy[i];
+          end
+          // Once the active copy has emptied, ask for the maintenance slot only when the timing
+          // allows the command, so that a ready MR4 read is not held behind it. The pull-in
+          // between requests keeps asking, because its hold counts the cycles it waits.
+          if (ch_active_empty[i]) begin
+            step_need[i] = step_need[i] & ch_seq_timing_ok[i];
           end
         end
         default: ;

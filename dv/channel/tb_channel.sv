@@ -60,6 +60,7 @@ module tb_channel
   logic refab_issued;
   logic refpb_issued;
   logic ref_late;
+  logic seq_timing_ok;
   logic mrr_seq_valid;
   logic [CHN_OP_W-1:0] mrr_seq_data;
   logic busy;
@@ -158,6 +159,7 @@ module tb_channel
       .refab_issued(refab_issued),
       .refpb_issued(refpb_issued),
       .ref_late(ref_late),
+      .seq_timing_ok(seq_timing_ok),
       .mrr_seq_valid(mrr_seq_valid),
       .mrr_seq_data(mrr_seq_data),
       .busy(busy),

@@ -61,6 +61,7 @@ module tb_switch;
   wire [NC-1:0] ch_refab_issued;
   wire [NC-1:0] ch_refpb_issued;
   wire [NC-1:0] ch_ref_late;
+  wire [NC-1:0] ch_seq_timing_ok;
   wire [NC-1:0] ch_mrr_valid = '0;
   wire [NC*CHN_OP_W-1:0] ch_mrr_data = '0;
   wire init_done;
@@ -119,6 +120,7 @@ module tb_switch;
       .ch_refab_issued(ch_refab_issued),
       .ch_refpb_issued(ch_refpb_issued),
       .ch_ref_late(ch_ref_late),
+      .ch_seq_timing_ok(ch_seq_timing_ok),
       .ch_mrr_valid(ch_mrr_valid),
       .ch_mrr_data(ch_mrr_data),
       .init_done(init_done),
@@ -318,6 +320,8 @@ module tb_switch;
   assign ch_refpb_issued = own_ref;
   // The model issues every refresh on phase 0
   assign ch_ref_late = '0;
+  // The model checks each command's timing when it takes it, so it reports every command ready
+  assign ch_seq_timing_ok = '1;
 
   task automatic publish();
     for (int c = 0; c < NC; c++) begin
