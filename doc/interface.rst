@@ -2203,17 +2203,21 @@ both channels from the start of the preparation to the swap.
    time. The target timing set is loaded into the free slot of each timing
    engine. MR16 selects the set point that is not in operation as FSP-WR, and
    the target profile's mode registers are written to it between traffic.
-   Refresh is pulled in until the debt of each channel is zero or below, and
-   at least two below the self-refresh threshold of step 4, and an urgent
-   refresh goes first. The sequencer pays the debt with a PREA, when a bank is
-   open, and then REFAB commands. Below zero it pulls in only while the debt
-   stays at or above minus CREDIT with PER_BANK clear, and with PER_BANK set,
-   where a REFAB pays a whole round, only from a debt of minus 2 or more. Once
-   its PREA or REFAB has waited 8 cycles on a channel, the scheduler issues no
-   new column command or ACT there until that REFAB has issued, so the debt is
-   paid between the queued requests and not after the last of them. An
-   urgent refresh ends the hold, and once urgent refreshes have ended it three
-   times, no hold is taken on that channel before that REFAB. The
+   Refresh is pulled in until the debt of each channel is at or below the
+   floor of the preparation, and an urgent refresh goes first. The floor is
+   the lower of zero and two below the self-refresh threshold of step 4 with
+   PER_BANK clear, and the lower of minus 3 and two below that threshold with
+   PER_BANK set, so that a REFAB, which pays a whole round, leaves the drain
+   about 16 intervals clear of the threshold. The sequencer pays the debt with
+   a PREA, when a bank is open, and then REFAB commands. Below zero it pulls
+   in only while the debt stays at or above minus CREDIT with PER_BANK clear,
+   and with PER_BANK set, where a REFAB pays a whole round, only from a debt
+   of minus 2 or more. Once its PREA or REFAB has waited 8 cycles on a
+   channel, the scheduler issues no new column command or ACT there until
+   that REFAB has issued, so the debt is paid between the queued requests and
+   not after the last of them. An urgent refresh ends the hold, and once
+   urgent refreshes have ended it three times, no hold is taken on that
+   channel before that REFAB. The
    preparation ends once the last refresh issued on each channel, by the
    sequencer or by the refresh manager, is over, tRFCab of the active timing
    set after a REFAB and tRFCpb after a REFPB.
@@ -2304,11 +2308,21 @@ the active copy has emptied.
 The blackout runs from the later of the end of the last data transfer at the
 old rate and the end of any refresh that was mandatory at arming, to the swap.
 Both channels switch together, so the last data transfer is the last one on
-the device data bus of either channel, and a refresh ends tRFCab (tRFCpb with
-PER_BANK set) of the old timing set after its command. When the active copies
-are empty at arming it starts at arming. CNT_BLACKOUT_MAX counts the cycles
-from the end of that transfer or refresh up to and including the swap. At
-1600 MT/s a transfer ends with the second cycle of its last CK.
+the device data bus of either channel. When the active copies are empty at
+arming it starts at arming. CNT_BLACKOUT_MAX counts the cycles from the end of
+that transfer or refresh up to and including the swap. At 1600 MT/s a
+transfer ends with the second cycle of its last CK.
+
+Arming is the first cycle in which admission goes to the shadow copies. A
+refresh is mandatory at arming on a channel whose debt in that cycle is at
+least the urgent threshold of the table in `Refresh`_. That refresh is the
+first REFAB or REFPB issued on the channel from the cycle of arming on, and it
+ends with the last CK of tRFCab after a REFAB, or of tRFCpb after a REFPB, of
+the old timing set, counted from the CK of the command. At 6400 MT/s a
+refresh on phase 1 with an even tRFC therefore ends one cycle later than one
+on phase 0. If the refresh manager drops the refresh without a command,
+after a write that changes PER_BANK or REF_INTERVAL or clears ENABLE, the
+blackout starts from the data alone.
 
 A testbench that sees only the DFI can measure the blackout from the last
 ``dfi_rddata_en`` or ``dfi_wrdata_en`` on either channel to the first queue
@@ -2332,13 +2346,45 @@ of the blackout to the rise of ``dfi_init_start``. H is the wait for SRE
 under the old timing set (step 4), one cycle to the FSP-OP MRW (two at
 1600 MT/s) and two cycles to the handshake, which also waits for read data
 still in the PHY. A PHY-update window that holds the SRX or the ZQLATCH back
-adds its length, and a per-bank refresh that is still running at the last
-data holds SRE for the rest of its tRFCpb. With the README's timing sets and
+adds its length, and a refresh that is still running at the last data holds
+SRE for the rest of its tRFCab or tRFCpb. With the README's timing sets and
 no refresh running at the last data, H is at most 40 cycles (a write last at
 1600 MT/s) and tZQLAT is 12 cycles, so the blackout stays within
 64 + tXSR + max(R, tFC) cycles on the DFI as well. Where R is at least tFC
 this is the budget above. A PHY that relocks faster than tFC exceeds the
 budget by up to tFC minus R.
+
+Refresh commands of step 4 that fall inside the blackout, where the settings
+break the programming rules of `Refresh`_ or the pull-in cannot keep up, add
+their time to H. A testbench finds them on the DFI as the REFAB and REFPB
+commands of a channel from the start of the blackout to its SRE, and the wait
+for SRE of that channel grows by the spacing that follows each of them, with
+ceil(t) as in `Refresh`_ and every parameter of the old timing set:
+
+* ceil(tRFCab) after a REFAB,
+* ceil(tpbR2pbR) from a REFPB to the next REFPB,
+* ceil(tRFCpb) from a REFPB to a REFAB or to SRE.
+
+H then takes the larger of the two channels' waits. The PREA of a bank that is
+still open and its tRPab are in H already, because SRE needs them too. Let K
+be the number of intervals that end on the channel from the start of the
+blackout to its SRE. The debt never exceeds DEBT_LIMIT, so with PER_BANK clear
+step 4 issues at most room + K REFAB. With PER_BANK set it issues at most one
+REFAB, because a REFAB lowers the debt by 16 and the room is at most 15, and
+at most max(0, room - DEBT_LIMIT - 3) + K REFPB, because it issues REFPB only
+at a debt of minus 3 or below. K is at most one more than the wait for SRE
+divided by P. The count is finite, because with PER_BANK clear the rule
+W_AB < P of `Refresh`_ keeps ceil(tRFCab) below P, and with PER_BANK set a
+debt that climbs back to minus 2 gets the REFAB.
+
+Once a channel's active copy has emptied, the sequencer presents its PREA,
+REFAB, REFPB or SRE to that channel only in a cycle in which the timing
+parameters allow the command. It therefore never holds the command slot
+against a request of the refresh manager that is ready, such as an MR4 read,
+and each of these commands still issues in the first cycle that its timing
+allows, because the sequencer's request goes first when both are ready. The
+pull-in between the drain's requests keeps its request up while it waits,
+because its hold counts those cycles.
 
 Rate governor
 ~~~~~~~~~~~~~

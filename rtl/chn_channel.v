@@ -54,6 +54,8 @@ module chn_channel #(
     phy_idle,
     refab_issued,
     refpb_issued,
+    ref_late,
+    seq_timing_ok,
     mrr_seq_valid,
     mrr_seq_data,
     busy,
@@ -153,6 +155,8 @@ module chn_channel #(
   output wire phy_idle;
   output wire refab_issued;
   output wire refpb_issued;
+  output wire ref_late;
+  output wire seq_timing_ok;
   output wire mrr_seq_valid;
   output wire [CHN_OP_W-1:0] mrr_seq_data;
 
@@ -539,6 +543,30 @@ module chn_channel #(
   assign mrr_seq_data = mrr_data;
   assign banks_open = |tm_bank_open;
   assign data_busy = |tm_data_slots;
+
+  // Timing readiness of the sequencer's command on a phase of this cycle
+  localparam integer CMD_SPAN = 1 << CHN_CMD_W;
+  localparam integer BANK_IDX_W = (NB > 1) ? $clog2(NB) : 1;
+  wire [CHN_CMD_W-1:0] seq_cmd = seq_cmd_cd[CHN_CD_CMD+:CHN_CMD_W];
+  wire [BANK_IDX_W-1:0] seq_bank = seq_cmd_cd[CHN_CD_BANK+:BANK_IDX_W];
+  wire [CMD_SPAN-1:0] seq_cmd_ok0 = {
+    {(CMD_SPAN - CHN_NUM_CMDS) {1'b0}}, tm_cmd_ok[0+:CHN_NUM_CMDS]
+  };
+  wire [CMD_SPAN-1:0] seq_cmd_ok1 = {
+    {(CMD_SPAN - CHN_NUM_CMDS) {1'b0}}, tm_cmd_ok[CHN_NUM_CMDS+:CHN_NUM_CMDS]
+  };
+  wire [NB-1:0] seq_pre_ok0 = tm_pre_ok[0+:NB];
+  wire [NB-1:0] seq_pre_ok1 = tm_pre_ok[NB+:NB];
+  wire [NB-1:0] seq_refpb_ok0 = tm_refpb_ok[0+:NB];
+  wire [NB-1:0] seq_refpb_ok1 = tm_refpb_ok[NB+:NB];
+  wire [1:0] seq_ok = (seq_cmd == CHN_CMD_PRE) ? {seq_pre_ok1[seq_bank], seq_pre_ok0[seq_bank]} :
+      (seq_cmd == CHN_CMD_REFPB) ? {seq_refpb_ok1[seq_bank], seq_refpb_ok0[seq_bank]} :
+      {seq_cmd_ok1[seq_cmd], seq_cmd_ok0[seq_cmd]};
+  assign seq_timing_ok = |(seq_ok & tm_phase_mask);
+
+  assign ref_late = iss_cd[CHN_CD_W+CHN_CD_V] &
+      ((iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB) |
+       (iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFPB));
   assign bus_slots = tm_data_slots;
   assign busy = q_busy | ~tm_bus_idle;
   assign queue_occ = q_count;

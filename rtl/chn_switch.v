@@ -38,6 +38,8 @@ module chn_switch #(
     ch_phy_idle,
     ch_refab_issued,
     ch_refpb_issued,
+    ch_ref_late,
+    ch_seq_timing_ok,
     ch_mrr_valid,
     ch_mrr_data,
     init_done,
@@ -100,6 +102,8 @@ module chn_switch #(
   input wire [NUM_CH-1:0] ch_phy_idle;
   input wire [NUM_CH-1:0] ch_refab_issued;
   input wire [NUM_CH-1:0] ch_refpb_issued;
+  input wire [NUM_CH-1:0] ch_ref_late;
+  input wire [NUM_CH-1:0] ch_seq_timing_ok;
   // MRR views are not needed by this sequence
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NUM_CH-1:0] ch_mrr_valid;
@@ -286,7 +290,8 @@ module chn_switch #(
   wire [CYC_W-1:0] exit_window;
   wire [CYC_W-1:0] rfcab_cycles;
   wire [CYC_W-1:0] rfcpb_cycles;
-  wire [CYC_W-1:0] rfc_cycles = cfg_per_bank ? rfcpb_cycles : rfcab_cycles;
+  wire rfcab_late;
+  wire rfcpb_late;
 
   chn_switch_times #(
       .NUM_CH(NC)
@@ -306,6 +311,8 @@ module chn_switch #(
       .exit_window(exit_window),
       .rfcab_cycles(rfcab_cycles),
       .rfcpb_cycles(rfcpb_cycles),
+      .rfcab_late(rfcab_late),
+      .rfcpb_late(rfcpb_late),
       .hs_limit(cfg_phy[CHN_CY_HS_TIMEOUT+:16]),
       .hs_wait(hs_wait),
       .hs_start(init_start_q),
@@ -320,6 +327,12 @@ module chn_switch #(
   wire signed [LEVEL_W-1:0] margin_level = $signed({{(LEVEL_W - MARGIN_W) {1'b0}}, margin_q});
   wire signed [LEVEL_W-1:0] sre_level = limit_level - margin_level;
   wire signed [LEVEL_W-1:0] pay_level = sre_level - 2;
+
+  // With PER_BANK set the preparation and the drain pay a whole round with a REFAB from minus 2,
+  // so that the drain starts about 16 intervals clear of the threshold. Two intervals of margin
+  // do not cover a drain at a fast MR4 rate, where REFPBs cannot keep up with the intervals.
+  localparam signed [LEVEL_W-1:0] ROUND_PAY = -3;
+  wire signed [LEVEL_W-1:0] pay_base = cfg_per_bank ? ROUND_PAY : {LEVEL_W{1'b0}};
   wire margin_full = (margin_q == {MARGIN_W{1'b1}});
   wire margin_end = (margin_rem_q == {CYC_W{1'b0}}) | margin_full;
 
@@ -553,7 +566,7 @@ module chn_switch #(
             end
           end else if (margin_end) begin
             sre_thr_q <= sre_level;
-            pay_thr_q <= (pay_level < 0) ? pay_level : {LEVEL_W{1'b0}};
+            pay_thr_q <= (pay_level < pay_base) ? pay_level : pay_base;
             if (!cfg_ref_enable) begin
               sre_thr_q <= LEVEL_MAX;
               pay_thr_q <= LEVEL_MAX;
@@ -668,7 +681,8 @@ module chn_switch #(
       .pay_thr(pay_thr_q),
       .rfcab_cycles(rfcab_cycles),
       .rfcpb_cycles(rfcpb_cycles),
-      .rfc_cycles(rfc_cycles),
+      .rfcab_late(rfcab_late),
+      .rfcpb_late(rfcpb_late),
       .seq_cmd_valid(seq_cmd_valid),
       .seq_cmd_cd(seq_cmd_cd),
       .seq_cmd_ready(seq_cmd_ready),
@@ -684,6 +698,8 @@ module chn_switch #(
       .slot_pairs(old_slot_pairs),
       .ch_refab_issued(ch_refab_issued),
       .ch_refpb_issued(ch_refpb_issued),
+      .ch_ref_late(ch_ref_late),
+      .ch_seq_timing_ok(ch_seq_timing_ok),
       .all_active(all_active),
       .step_done(step_done),
       .pay_done(pay_done),

@@ -18,7 +18,8 @@ module chn_switch_chan #(
     pay_thr,
     rfcab_cycles,
     rfcpb_cycles,
-    rfc_cycles,
+    rfcab_late,
+    rfcpb_late,
     seq_cmd_valid,
     seq_cmd_cd,
     seq_cmd_ready,
@@ -34,6 +35,8 @@ module chn_switch_chan #(
     slot_pairs,
     ch_refab_issued,
     ch_refpb_issued,
+    ch_ref_late,
+    ch_seq_timing_ok,
     all_active,
     step_done,
     pay_done,
@@ -65,7 +68,8 @@ module chn_switch_chan #(
   input wire [LEVEL_W-1:0] pay_thr;
   input wire [CYC_W-1:0] rfcab_cycles;
   input wire [CYC_W-1:0] rfcpb_cycles;
-  input wire [CYC_W-1:0] rfc_cycles;
+  input wire rfcab_late;
+  input wire rfcpb_late;
   output wire [NC-1:0] seq_cmd_valid;
   output wire [NC*CHN_CD_W-1:0] seq_cmd_cd;
   input wire [NC-1:0] seq_cmd_ready;
@@ -81,6 +85,8 @@ module chn_switch_chan #(
   input wire slot_pairs;
   input wire [NC-1:0] ch_refab_issued;
   input wire [NC-1:0] ch_refpb_issued;
+  input wire [NC-1:0] ch_ref_late;
+  input wire [NC-1:0] ch_seq_timing_ok;
   output wire all_active;
   output wire step_done;
   output wire pay_done;
@@ -98,16 +104,17 @@ module chn_switch_chan #(
 
   // Blackout meter
   reg bo_run_q;
+  reg bo_first_q;
   reg [15:0] bo_count_q;
   reg [NC-1:0] bo_mand_q;
   reg [NC*CYC_W-1:0] bo_rfc_q;
   reg [NC-1:0] bo_busy_q;
 
   // Per-channel views. The preparation owes a refresh while the debt lies above its floor.
-  // The drain pulls refresh in between the last requests while the debt lies less than two
-  // ticks below the self-refresh threshold, because no refresh that is not mandatory starts once
-  // the active copy has emptied, and a refresh that turns urgent after the last data lands in
-  // the blackout. Below zero, a REFAB is pulled in only while the debt stays within CREDIT, and
+  // The drain pulls refresh in between the last requests while the debt lies above the
+  // preparation's floor, two ticks below the self-refresh threshold (minus 3 with PER_BANK set
+  // where that is lower), because no refresh that is not mandatory starts once the active copy
+  // has emptied, and a refresh that turns urgent after the last data lands in the blackout. Below zero, a REFAB is pulled in only while the debt stays within CREDIT, and
   // with PER_BANK set, where it pays a whole round, only from a debt of minus 2 or more.
   // Below minus 2 the drain pays with REFPB to the refresh manager's next bank instead, within
   // CREDIT while requests remain, so that no REFAB of the drain or of self-refresh entry takes
@@ -139,7 +146,7 @@ module chn_switch_chan #(
       assign ch_active[c] = (pst == CHN_PST_ACTIVE);
       assign ch_sr[c] = (pst == CHN_PST_SR);
       assign ch_pay_owed[c] = (level > pay_floor) && ((level > 0) || within_credit);
-      assign ch_pull_owed[c] = (level > sre_floor - 2) && (level <= 0) && (round_ok || credit_ok);
+      assign ch_pull_owed[c] = (level > pay_floor) && (level <= 0) && (round_ok || credit_ok);
       assign ch_debt_ok[c] = (level <= sre_floor);
       assign ch_ref_cmd[c*CHN_CMD_W+:CHN_CMD_W] = (per_bank && !round_ok) ? CHN_CMD_REFPB :
           CHN_CMD_REFAB;
@@ -183,6 +190,12 @@ module chn_switch_chan #(
           end
           if (step_cmd[i*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_SRE) begin
             step_need[i] = step_need[i] & ~ch_data_busy[i];
+          end
+          // Once the active copy has emptied, ask for the maintenance slot only when the timing
+          // allows the command, so that a ready MR4 read is not held behind it. The pull-in
+          // between requests keeps asking, because its hold counts the cycles it waits.
+          if (ch_active_empty[i]) begin
+            step_need[i] = step_need[i] & ch_seq_timing_ok[i];
           end
         end
         default: ;
@@ -347,14 +360,26 @@ module chn_switch_chan #(
   end
 
   // Measure the blackout from the last old-rate transfer, or from the end of a refresh that was
-  // mandatory at arming, to the swap. The refresh ends tRFC of the active set after its command,
-  // which is the cycle the channel stops reporting it mandatory.
+  // mandatory at arming, to the swap. Arming is the first cycle of sw_armed, when admission has
+  // moved. That refresh is the channel's first REFAB or REFPB from arming on, and it ends tRFC of
+  // the active set after its command, counted in CK from the command's phase.
   reg [NC-1:0] bo_rfc_run;
+  reg [NC*CYC_W-1:0] bo_rfc_len;
   integer r;
   integer t;
+  wire [NC-1:0] bo_mand = bo_first_q ? ~ch_ref_clear : bo_mand_q;
+  wire [NC-1:0] bo_ref_fire = bo_mand & (ch_refab_issued | ch_refpb_issued);
+
   always @(*) begin
     for (r = 0; r < NC; r = r + 1) begin
       bo_rfc_run[r] = (bo_rfc_q[r*CYC_W+:CYC_W] != {CYC_W{1'b0}});
+      if (ch_refab_issued[r]) begin
+        bo_rfc_len[r*CYC_W+:CYC_W] = rfcab_cycles +
+            {{(CYC_W - 1) {1'b0}}, ch_ref_late[r] & rfcab_late};
+      end else begin
+        bo_rfc_len[r*CYC_W+:CYC_W] = rfcpb_cycles +
+            {{(CYC_W - 1) {1'b0}}, ch_ref_late[r] & rfcpb_late};
+      end
     end
   end
 
@@ -373,27 +398,32 @@ module chn_switch_chan #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bo_run_q   <= 1'b0;
+      bo_first_q <= 1'b0;
       bo_count_q <= 16'd0;
       bo_mand_q  <= {NC{1'b0}};
       bo_rfc_q   <= {NC * CYC_W{1'b0}};
     end else begin
-      // Time the refresh that was mandatory at arming
+      // Time the refresh that was mandatory at arming, holding the count up to its last cycle
       for (t = 0; t < NC; t = t + 1) begin
-        if (bo_run_q && bo_mand_q[t] && ch_ref_clear[t]) begin
-          bo_rfc_q[t*CYC_W+:CYC_W] <= rfc_cycles;
+        if (bo_run_q && bo_ref_fire[t]) begin
+          bo_rfc_q[t*CYC_W+:CYC_W] <= (bo_rfc_len[t*CYC_W+:CYC_W] != {CYC_W{1'b0}}) ?
+              bo_rfc_len[t*CYC_W+:CYC_W] - 1'b1 : {CYC_W{1'b0}};
         end else if (bo_rfc_run[t]) begin
           bo_rfc_q[t*CYC_W+:CYC_W] <= bo_rfc_q[t*CYC_W+:CYC_W] - 1'b1;
         end
       end
+
+      bo_first_q <= (state == ST_ARM);
       if (state == ST_ARM) begin
         bo_run_q   <= 1'b1;
         bo_count_q <= 16'd0;
-        bo_mand_q  <= ~ch_ref_clear;
+        bo_mand_q  <= {NC{1'b0}};
       end else if (state == ST_SWAP) begin
         bo_run_q <= 1'b0;
       end else if (bo_run_q) begin
-        bo_mand_q <= bo_mand_q & ~ch_ref_clear;
-        if ((|bo_busy) || (|bo_mand_q) || (|bo_rfc_run)) begin
+        // Drop a mandatory refresh that the refresh manager gave up without a command
+        bo_mand_q <= bo_mand & ~bo_ref_fire & ~ch_ref_clear;
+        if ((|bo_busy) || (|bo_mand) || (|bo_rfc_run)) begin
           bo_count_q <= 16'd0;
         end else if (bo_count_q != 16'hFFFF) begin
           bo_count_q <= bo_count_q + 1'b1;
