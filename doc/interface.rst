@@ -3071,6 +3071,16 @@ booked.
      - 6400 MT/s
      - none
      - k-induction, 3 steps
+   * - ``timing_same_group_3200``
+     - 0 and 1
+     - 3200 MT/s
+     - none
+     - k-induction, 3 steps
+   * - ``timing_same_group_1600``
+     - 0 and 1
+     - 1600 MT/s
+     - none
+     - k-induction, 4 steps
    * - ``timing_swap``
      - 0 and 4
      - any, changed at each swap
@@ -3085,8 +3095,9 @@ booked.
 Bank addresses 0 and 4 lie in different bank groups, so those proofs check
 tCCD_L and tWTR_L between column commands to one bank and tCCD_S and tWTR_S
 between the two banks. Bank addresses 0 and 1 lie in one bank group, so
-``timing_same_group`` and ``timing_swap_group`` check tCCD_L and tWTR_L
-between the two banks, and tRRD between ACTs to two banks of one bank group.
+the three ``timing_same_group`` proofs and ``timing_swap_group`` check tCCD_L
+and tWTR_L between the two banks, and tRRD between ACTs to two banks of one
+bank group, at every rate.
 The timing engine takes the bank-address step between its banks as a
 parameter (``BANK_STEP``), which is 1 in both shipped builds. The engine, the harness and the bound checker each
 take the bank group of a command from its bank address. The cover runs reach
@@ -3094,7 +3105,10 @@ a RD at exactly tCCD_S after a RD, and at exactly tWTR_S after a WR, of the
 other bank group, the same at tCCD_L and tWTR_L between the two banks of one
 bank group, an ACT at exactly tRRD after an ACT to the other bank of its bank
 group, and an ACT after a swap from 6400 MT/s at exactly tRC of the old set,
-which is longer than that of the new one.
+which is longer than that of the new one. Two more cover runs reach the three
+covers of one bank group with the rate held at 3200 MT/s
+(``timing_cover_group_3200``, 12 cycles) and at 1600 MT/s
+(``timing_cover_group_1600``, 20 cycles).
 
 Every proof holds these settings:
 

@@ -875,10 +875,11 @@ module chn_timing_fv #(
     end
   endgenerate
 
-  // Reach commands at exactly their minimum distance, at each rate; the swap cover run reaches
-  // only the covers of one bank group and of a swap
+  // Reach commands at exactly their minimum distance, at each rate. The swap cover run reaches
+  // only the covers of one bank group and of a swap, and a cover run at one rate only those of
+  // one bank group.
   generate
-    if (SWAP == 0) begin : g_cover_rates
+    if (SWAP == 0 && RATE < 0) begin : g_cover_rates
       always @(posedge clk) begin
         if (rst_n) begin
           c_rd_at_trcd :
