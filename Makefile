@@ -124,3 +124,10 @@ mutant_proofs: | $(RESULTS)
 	  | tee $(BUILD)/mutant_proofs.log
 	@grep -E "^(PASS|FAIL|WAIVED|NOT-RERUN) " $(BUILD)/mutant_proofs.log | awk '{print $$1, $$2}' > $(RESULTS)/mutant_proofs.txt
 	@tail -1 $(BUILD)/mutant_proofs.log | grep -q " 0 failed"
+
+# Unit splits proved equal to the code before them, outside CI
+.PHONY: split_proofs
+split_proofs: | $(RESULTS)
+	@bash formal/eqv/splits.sh $(BUILD)/split_proofs | tee $(BUILD)/split_proofs.log
+	@grep -E "^(PASS|FAIL) " $(BUILD)/split_proofs.log > $(RESULTS)/split_proofs.txt
+	@tail -1 $(BUILD)/split_proofs.log | grep -q " 0 failed"
