@@ -3195,18 +3195,28 @@ k-induction in 3 steps.
      - Grant within
      - Wake within
      - Swap within
+     - Room
    * - ``refresh``
      - 1
      - 24 cycles
      - 4 cycles
      - 4 cycles
      - 16 cycles
+     - 1 interval
    * - ``refresh_limit2``
      - 2 to 15
      - 12 cycles
      - 2 cycles
      - 2 cycles
      - 4 cycles
+     - 1 interval
+   * - ``refresh_room2``
+     - 1 to 15
+     - 12 cycles
+     - 2 cycles
+     - 2 cycles
+     - 16 cycles
+     - 2 intervals
 
 The shortest interval is REF_INTERVAL / 4, the interval at the fastest MR4
 code, and the proof takes every REF_INTERVAL from four times the table's
@@ -3226,12 +3236,14 @@ The harness models its environment as follows:
   with no urgent refresh in the cycle before. It wakes the device from
   power-down within the table's wake bound once refresh is due.
 - The switch sequencer arms and swaps only with the device active. While a
-  switch is armed, it enters self-refresh once, with a reported debt of at
-  most DEBT_LIMIT - 1. No ACT issues from that entry to the swap. The device
-  stays active from the self-refresh exit to the swap, and the swap comes
-  within the table's swap bound of the exit. That bound is shorter than the
-  shortest interval, so at most one tick falls between the exit and the
-  swap. This is the sequencer's rule for a self-refresh room of one interval.
+  switch is armed, it enters self-refresh once, with a signed debt of at
+  most DEBT_LIMIT minus the table's room, which lies below zero where
+  DEBT_LIMIT is smaller than the room. No ACT issues from that entry to the
+  swap. The device stays active from the self-refresh exit to the swap, and
+  the swap comes within the table's swap bound of the exit. That bound is
+  shorter than the room times the shortest interval, so at most as many
+  ticks as the room holds fall between the exit and the swap. This is the
+  sequencer's rule for a self-refresh room of one interval and of two.
   The drain and preparation inputs (the switch holding the power state, the
   queues empty and the active copy empty) take any value in any cycle.
 
@@ -3242,24 +3254,26 @@ When each cycle is weighed by its MR4 code (1 for codes 000 and 001, then 2,
 4 and 8, up to 16 for codes 101 to 111), the weights since the previous tick
 add up to at least 16 times the shortest interval less one. The second bound
 holds because a faster code keeps the part of the interval that has passed
-and a slower code lengthens the rest. The tick proofs (``refresh_tick`` and
-``refresh_tick_limit2``) show both bounds on the real counter at each debt
-proof's settings, with invariants that relate the count to the cycles since
-the last tick, the weighed count to the weights added up, and the period to
-the interval and the code of the cycle before. The MR4 timer and the
+and a slower code lengthens the rest. The tick proofs (``refresh_tick``,
+``refresh_tick_limit2`` and ``refresh_tick_room2``) show both bounds on the
+real counter at each debt proof's settings, with invariants that relate the
+count to the cycles since the last tick, the weighed count to the weights
+added up, and the period to the interval and the code of the cycle before. The MR4 timer and the
 activation counters are also cut to free values, because they only decide
 when an MR4 read or an RFM is wanted and which banks an ACT may not open. A
 cut register can take every value that the real one takes, so the proofs
 hold for the refresh manager as built.
 
-The proofs cover a self-refresh room of one interval. A larger room, as in
+``refresh_room2`` takes a self-refresh room of two intervals, as in
 ``top_switch_debt_limit_pb`` (DEBT_LIMIT 1, with tXSR plus tZQLAT longer than
-REF_INTERVAL / 4, so a room of two intervals), lies outside these
-assumptions. Together they require the debt at self-refresh entry plus the
-ticks that can fall before the swap to stay within DEBT_LIMIT. The sequencer
-keeps to that rule at every DEBT_LIMIT by pulling refresh in below zero
-before self-refresh entry (`Frequency switch`_), and that test checks it in
-simulation, but no proof covers a room of more than one interval.
+REF_INTERVAL / 4). Its swap bound is longer than one shortest interval and
+shorter than two, so two ticks can fall between the exit and the swap, and
+the sequencer enters self-refresh at a debt of at most DEBT_LIMIT - 2. The
+harness issues no refresh of the sequencer's own, so at DEBT_LIMIT 1 the debt
+reaches the threshold of -1 only through the refresh manager's own pull-in.
+The sequencer's own pull-in below zero before self-refresh entry
+(`Frequency switch`_) is checked in simulation by that test. No proof covers
+a room of three or more intervals.
 The cover run, on the real counter at the settings of ``refresh_limit2``,
 reaches a debt at a limit above 2, and a switch that enters self-refresh at
 a debt of at most DEBT_LIMIT - 2 and finds a higher debt after the exit.

@@ -110,7 +110,8 @@ module chn_refresh_fv #(
   wire cfg_enable = cfg_ref[CHN_CR_ENABLE];
   wire [CHN_CR_INTERVAL_W-1:0] cfg_interval = cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W];
   wire [CHN_CR_DEBT_W-1:0] cfg_limit = cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W];
-  wire [CHN_CR_DEBT_W-1:0] switch_thr = (cfg_limit > MARGIN) ? cfg_limit - MARGIN : 0;
+  wire signed [6:0] debt = dut.debt_q;
+  wire signed [7:0] switch_thr = $signed({4'b0000, cfg_limit}) - MARGIN;
 
   // Hold the settings after reset, with the shortest MR4-scaled interval above the bound
   reg [CHN_CR_W-1:0] cfg_q;
@@ -217,8 +218,9 @@ module chn_refresh_fv #(
           CHN_PST_ACTIVE: begin
             assume (pstate == CHN_PST_ACTIVE || pstate == CHN_PST_PD || pstate == CHN_PST_SR);
             if (pstate == CHN_PST_SR) assume (bank_open_q == {NB{1'b0}});
-            // The sequencer enters self-refresh only below the limit less its margin
-            if (pstate == CHN_PST_SR && sw_armed) assume (ref_debt <= switch_thr);
+            // The sequencer enters self-refresh only at or below the limit less its room, from
+            // the signed debt, because the threshold lies below zero where the limit is smaller
+            if (pstate == CHN_PST_SR && sw_armed) assume (debt <= switch_thr);
             // The power manager enters power-down only with nothing due, and self-refresh with
             // no urgent refresh, because a walk into self-refresh goes on past a pull-in
             if (pstate == CHN_PST_PD) assume (!ref_due_q && !sw_armed);
@@ -316,8 +318,6 @@ module chn_refresh_fv #(
     end
   endgenerate
 
-  wire signed [6:0] debt = dut.debt_q;
-
   // Debt never passes its limit
   always @(posedge clk) begin
     if (rst_n && TICK_BOUND != 2) begin
@@ -331,7 +331,7 @@ module chn_refresh_fv #(
     if (rst_n) begin
       c_at_limit : cover (cfg_enable && debt == $signed({3'b000, cfg_limit}) && cfg_limit > 2);
       c_switch_exit :
-      cover (armed_exit_q && cfg_limit > MARGIN + 1 && debt > $signed({3'b000, switch_thr}));
+      cover (armed_exit_q && cfg_limit > MARGIN + 1 && debt > switch_thr);
     end
   end
 

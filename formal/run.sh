@@ -31,6 +31,8 @@ proofs=(
   "refresh chn_refresh.sby prove_limit1"
   "refresh_tick chn_refresh.sby tick_limit1"
   "refresh_tick_limit2 chn_refresh.sby tick_limit2"
+  "refresh_room2 chn_refresh.sby prove_room2"
+  "refresh_tick_room2 chn_refresh.sby tick_room2"
   "cmdq_cover chn_cmdq.sby cover"
   "regulator_small chn_regulator.sby prove_small"
   "regulator_large chn_regulator.sby prove_large"
