@@ -89,12 +89,13 @@ module chn_port_dec #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BYTES_W-1:0] total_bytes = beats << size_eff;
   wire [BYTES_W-1:0] incr_last_byte = {2'b00, addr_aligned} + span;
+  // The line count folds its increment into the same sum
   wire [OFF_W+LINES_W-1:0] incr_span_end = {{LINES_W{1'b0}}, addr_aligned[OFF_W-1:0]} +
-      span[OFF_W+LINES_W-1:0];
+      span[OFF_W+LINES_W-1:0] + {{(LINES_W - 1) {1'b0}}, 1'b1, {OFF_W{1'b0}}};
   /* verilator lint_on UNUSEDSIGNAL */
   wire incr_cross = |incr_last_byte[BYTES_W-1:PAGE_W];
   wire [PAGE_W-1:HALF_BIT] incr_last = incr_last_byte[PAGE_W-1:HALF_BIT];
-  wire [LINES_W-1:0] incr_lines = incr_span_end[OFF_W+LINES_W-1:OFF_W] + 1'b1;
+  wire [LINES_W-1:0] incr_lines = incr_span_end[OFF_W+LINES_W-1:OFF_W];
 
   // Bound a wrapping burst
   wire wrap_len_ok = (in_len == 8'd1) | (in_len == 8'd3) | (in_len == 8'd7) | (in_len == 8'd15);
@@ -151,9 +152,12 @@ module chn_port_dec #(
     endcase
   end
 
-  // Check the highest line against capacity
-  wire [CHN_LADDR_W-1:0] high_line = {in_addr[CHN_AXI_ADDR_W-1:PAGE_W], high_off_c};
-  wire decerr_c = ({1'b0, high_line} >= capacity);
+  // Check the highest line against capacity. The page compares straight from the address, so
+  // that only the line within the page follows the burst sums.
+  wire [CHN_CM_CAPACITY_W-IDX_W-1:0] page_w = {1'b0, in_addr[CHN_AXI_ADDR_W-1:PAGE_W]};
+  wire [CHN_CM_CAPACITY_W-IDX_W-1:0] cap_page = capacity[CHN_CM_CAPACITY_W-1:IDX_W];
+  wire decerr_c = (page_w > cap_page) |
+      ((page_w == cap_page) & (high_off_c >= capacity[IDX_W-1:0]));
   wire [1:0] resp_c = slverr_c ? CHN_RESP_SLVERR : decerr_c ? CHN_RESP_DECERR : CHN_RESP_OKAY;
 
   // Count the lines to reserve, one for an error burst

@@ -522,7 +522,8 @@ module chn_rob #(
 
   chn_port_fifo #(
       .WIDTH(OUT_W),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(OUT_DEPTH),
+      .OUT_REG(1)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
