@@ -258,27 +258,49 @@ module chn_timing #(
     end
   end
 
-  // Remaining CK from the start of the next cycle, per phase of issue
+  // Remaining CK from the start of the next cycle, per phase of issue. A step is at most 2 CK,
+  // so the ready flags test the low bits alone and stay off the carry chains.
+  wire [2:0] step_lo = {1'b0, step};
+  wire [2:0] step_hi = {1'b0, step} + 3'd1;
+
   generate
     for (g = 0; g < NV; g = g + 1) begin : g_adj
       wire [W-1:0] sum0 = {1'b0, tp[g]};
       wire [W-1:0] sum1 = {1'b0, tp[g]} + 1'b1;
       wire [W-1:0] step_w = {{(W - 2) {1'b0}}, step};
+      wire high_zero = (tp[g][CHN_TP_W-1:2] == {(CHN_TP_W - 2) {1'b0}});
+      wire [2:0] low = {1'b0, tp[g][1:0]};
       assign val0[g*W+:W] = (sum0 > step_w) ? (sum0 - step_w) : {W{1'b0}};
       assign val1[g*W+:W] = (sum1 > step_w) ? (sum1 - step_w) : {W{1'b0}};
-      assign le0[2*g+:2]  = {sum1 <= step_w, sum0 <= step_w};
-      assign le1[2*g+:2]  = {sum1 <= step_w + 1'b1, sum0 <= step_w + 1'b1};
+      assign le0[2*g+:2]  = {high_zero & (low < step_lo), high_zero & (low <= step_lo)};
+      assign le1[2*g+:2]  = {high_zero & (low <= step_lo), high_zero & (low <= step_hi)};
     end
   endgenerate
+
+  // Decide whether a PREA keeps a later tRPab than an internal precharge's tRPpb, by phase of
+  // each. Both remaining times are the parameter less the step, floored at zero, so the raw
+  // parameters compare instead, and a tRPpb that the step uses up loses to any tRPab.
+  wire [W-1:0] rpab0 = {1'b0, tp[CHN_TP_TRPAB]};
+  wire [W-1:0] rpab1 = {1'b0, tp[CHN_TP_TRPAB]} + 1'b1;
+  wire [W-1:0] rppb0 = {1'b0, tp[CHN_TP_TRPPB]};
+  wire [W-1:0] rppb1 = {1'b0, tp[CHN_TP_TRPPB]} + 1'b1;
+  wire [1:0] rppb_le = le0[2*CHN_TP_TRPPB+:2];
+  wire [3:0] prea_wins = {
+    (rpab1 >= rppb1) | rppb_le[1],
+    (rpab1 >= rppb0) | rppb_le[0],
+    (rpab0 >= rppb1) | rppb_le[1],
+    (rpab0 >= rppb0) | rppb_le[0]
+  };
 
   // Deep-sleep exit counts in units of 16 CK
   wire [WL_ANY-1:0] xdsm_sum0 = {1'b0, tp[CHN_TP_TXDSM], 4'b0000};
   wire [WL_ANY-1:0] xdsm_sum1 = {1'b0, tp[CHN_TP_TXDSM], 4'b0001};
   wire [WL_ANY-1:0] step_any = {{(WL_ANY - 2) {1'b0}}, step};
+  wire xdsm_zero = (tp[CHN_TP_TXDSM] == {CHN_TP_W{1'b0}});
   assign xdsm_val0 = (xdsm_sum0 > step_any) ? (xdsm_sum0 - step_any) : {WL_ANY{1'b0}};
   assign xdsm_val1 = (xdsm_sum1 > step_any) ? (xdsm_sum1 - step_any) : {WL_ANY{1'b0}};
-  assign xdsm_le0  = {xdsm_sum1 <= step_any, xdsm_sum0 <= step_any};
-  assign xdsm_le1  = {xdsm_sum1 <= step_any + 1'b1, xdsm_sum0 <= step_any + 1'b1};
+  assign xdsm_le0  = {xdsm_zero & (step != 2'd0), xdsm_zero};
+  assign xdsm_le1  = {xdsm_zero, xdsm_zero};
 
   // Decode the issued commands
   generate
@@ -493,6 +515,7 @@ module chn_timing #(
       .val1(val1),
       .le0(le0),
       .le1(le1),
+      .prea_wins(prea_wins),
       .hit_rd(hit_rd),
       .hit_wr(hit_wr),
       .hit_mrr(hit_mrr),

@@ -14,6 +14,7 @@ module chn_timing_banks #(
     val1,
     le0,
     le1,
+    prea_wins,
     hit_rd,
     hit_wr,
     hit_mrr,
@@ -55,6 +56,8 @@ module chn_timing_banks #(
   input wire [2*NV-1:0] le0;
   input wire [2*NV-1:0] le1;
   /* verilator lint_on UNUSEDSIGNAL */
+  // PREA against an internal precharge, by phase of each: {PREA phase, precharge phase}
+  input wire [3:0] prea_wins;
   input wire [1:0] hit_rd;
   input wire [1:0] hit_wr;
   input wire [1:0] hit_mrr;
@@ -193,14 +196,6 @@ module chn_timing_banks #(
     le1[2*CHN_TP_TRPPB+:2],
     le1[2*CHN_TP_TPBR2ACT+:2],
     le1[2*CHN_TP_TRC+:2]
-  };
-
-  // PREA against an internal precharge, by phase of each: {PREA phase, precharge phase}
-  wire [3:0] prea_wins = {
-    val1[CHN_TP_TRPAB*W+:W] >= val1[CHN_TP_TRPPB*W+:W],
-    val1[CHN_TP_TRPAB*W+:W] >= val0[CHN_TP_TRPPB*W+:W],
-    val0[CHN_TP_TRPAB*W+:W] >= val1[CHN_TP_TRPPB*W+:W],
-    val0[CHN_TP_TRPAB*W+:W] >= val0[CHN_TP_TRPPB*W+:W]
   };
 
   generate

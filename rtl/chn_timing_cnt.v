@@ -31,9 +31,12 @@ module chn_timing_cnt #(
   reg [W-1:0] remain_next;
   reg [W-1:0] dec;
   reg [W-1:0] hit_or;
-  reg [W-1:0] win_or;
-  reg [NSRC-1:0] hit_any;
-  reg [NSRC-1:0] hit_gt;
+  reg [W-1:0] one_or;
+  reg [NSRC*W-1:0] keep0;
+  reg [NSRC*W-1:0] keep1;
+  reg [NSRC-1:0] take0;
+  reg [NSRC-1:0] take1;
+  reg any_hit;
   reg block0;
   reg block1;
   reg multi;
@@ -49,25 +52,32 @@ module chn_timing_cnt #(
     end
   end
 
-  // Merge the sources hit this cycle
+  // Later deadline of each source and phase, ahead of the hits
+  always @(*) begin
+    for (i = 0; i < NSRC; i = i + 1) begin
+      keep0[i*W+:W] = (src_val0[i*W+:W] > dec) ? src_val0[i*W+:W] : dec;
+      keep1[i*W+:W] = (src_val1[i*W+:W] > dec) ? src_val1[i*W+:W] : dec;
+    end
+  end
+
+  // Merge the sources hit this cycle. The hits come last in the cycle, so they only select
+  // among values found above; phase 1 wins within a source.
   always @(*) begin
     hit_or = {W{1'b0}};
-    win_or = {W{1'b0}};
+    one_or = {W{1'b0}};
+    any_hit = 1'b0;
     multi = 1'b0;
     one_seen = 1'b0;
     block0 = 1'b0;
     block1 = 1'b0;
     for (i = 0; i < NSRC; i = i + 1) begin
-      hit_any[i] = src_hit0[i] | src_hit1[i];
-      hit_gt[i]  = src_hit1[i] ? (src_val1[i*W+:W] > dec) : src_hit0[i] & (src_val0[i*W+:W] > dec);
-      if (hit_any[i]) begin
-        multi = multi | one_seen;
-        one_seen = 1'b1;
-        hit_or = hit_or | (src_hit1[i] ? src_val1[i*W+:W] : src_val0[i*W+:W]);
-      end
-      if (hit_gt[i]) begin
-        win_or = win_or | (src_hit1[i] ? src_val1[i*W+:W] : src_val0[i*W+:W]);
-      end
+      take1[i] = src_hit1[i];
+      take0[i] = src_hit0[i] & ~src_hit1[i];
+      multi = multi | (one_seen & (take0[i] | take1[i]));
+      one_seen = one_seen | take0[i] | take1[i];
+      any_hit = any_hit | take0[i] | take1[i];
+      hit_or = hit_or | ({W{take1[i]}} & src_val1[i*W+:W]) | ({W{take0[i]}} & src_val0[i*W+:W]);
+      one_or = one_or | ({W{take1[i]}} & keep1[i*W+:W]) | ({W{take0[i]}} & keep0[i*W+:W]);
       block0 = block0 | (src_hit0[i] & ~src_le0[2*i]) | (src_hit1[i] & ~src_le0[2*i+1]);
       block1 = block1 | (src_hit0[i] & ~src_le1[2*i]) | (src_hit1[i] & ~src_le1[2*i+1]);
     end
@@ -77,10 +87,8 @@ module chn_timing_cnt #(
   always @(*) begin
     if (multi) begin
       remain_next = dec | hit_or;
-    end else if (|hit_gt) begin
-      remain_next = win_or;
     end else begin
-      remain_next = dec;
+      remain_next = one_or | ({W{~any_hit}} & dec);
     end
   end
 
@@ -92,8 +100,10 @@ module chn_timing_cnt #(
     end
   end
 
-  // Readiness of the next cycle's phases
-  assign rdy_next[0] = (remain_q <= {{(W - 2) {1'b0}}, step}) & ~block0;
-  assign rdy_next[1] = (remain_q <= {{(W - 2) {1'b0}}, step} + 1'b1) & ~block1;
+  // Readiness of the next cycle's phases. A step is at most 2 CK, so only the low bits compare.
+  wire high_zero = (remain_q[W-1:2] == {(W - 2) {1'b0}});
+  wire [2:0] low = {1'b0, remain_q[1:0]};
+  assign rdy_next[0] = high_zero & (low <= {1'b0, step}) & ~block0;
+  assign rdy_next[1] = high_zero & (low <= {1'b0, step} + 3'd1) & ~block1;
 
 endmodule
