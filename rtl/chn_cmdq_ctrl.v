@@ -102,26 +102,24 @@ module chn_cmdq_ctrl #(
       .gclk(sched_clk)
   );
 
-  // Stage-1 results are void for two cycles after a gated cycle or a swap
+  // Stage-1 results are void for two cycles after a gated cycle or a swap. The flag is
+  // registered from the cycle before, because it gates the whole global pick.
   reg sched_en_q;
-  reg sched_en_qq;
   reg swap_q;
-  reg swap_qq;
+  reg s1_fresh_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_en_q <= 1'b0;
-      sched_en_qq <= 1'b0;
       swap_q <= 1'b0;
-      swap_qq <= 1'b0;
+      s1_fresh_q <= 1'b0;
     end else begin
       sched_en_q <= sched_en;
-      sched_en_qq <= sched_en_q;
       swap_q <= sw_swap;
-      swap_qq <= swap_q;
+      s1_fresh_q <= sched_en & sched_en_q & ~sw_swap & ~swap_q;
     end
   end
 
-  assign s1_fresh = sched_en_q & sched_en_qq & ~swap_q & ~swap_qq;
+  assign s1_fresh = s1_fresh_q;
 
 endmodule
