@@ -14,6 +14,10 @@ foreach param $::env(SYN_PARAMS) {
 read_rtl {*}$read_args {*}$::env(SYN_FILES)
 set_design_rules -same_polarity
 read_sdc syn/chn_dmc.sdc
+
+# Aim at 96% of the period, so that 100 ps stay for layout. Otherwise the spare time is traded
+# for smaller cells and slower operators, and the estimate's slack stays at a few ps.
+set_layout_estimate -figures {aim 0.96}
 synthesize
 write_verilog $::env(SYN_OUT)/$::env(SYN_TOP).v
 report_estimate -path_count 4
