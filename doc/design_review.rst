@@ -749,3 +749,63 @@ run plants the failing case and must be caught.
      - Top-level test ``top_switch_debt_room`` (the refresh checker's debt
        floor of minus 18 and the device model's MR4 bound), unit tests
        ``switch_unit`` and ``refresh_unit``
+   * - DR56
+     - With DEBT_LIMIT 1, CREDIT 0 and an interval shorter than tXSR plus the
+       urgent-refresh bound, an interval that ended right after self-refresh
+       exit made refresh urgent while tXSR still held every command, and the
+       next one took the debt to 2.
+     - medium
+     - The debt stays frozen from self-refresh entry until the first cycle
+       after the exit in which a REFAB may issue. The interval timer runs on,
+       so no partial interval is dropped, and the self-refresh programming
+       rule that excluded such settings is gone.
+     - Unit tests ``refresh_unit`` and ``refresh_limit_unit``, refresh proofs,
+       top-level tests ``top_sr_exit_due_pb`` and ``top_sr_exit_due_ab``
+   * - DR57
+     - An interval that ended in the cycle a switch's SRE issued was added to
+       the debt after the sequencer had decided the entry on the debt before
+       it, so at DEBT_LIMIT 1 the debt entered self-refresh at 1 and reached 2
+       after the exit.
+     - high
+     - The refresh manager adds nothing for an interval that ends in the
+       cycle SRE issues, as the device model already counted.
+     - Top-level test ``top_switch_sre_tick``, unit test ``refresh_unit``
+   * - DR58
+     - An RFM job whose bank a refresh had just relieved still presented its
+       RFMPB for one cycle, so an RFMPB could issue below the threshold.
+     - low
+     - The request is withheld once the job's need is gone.
+     - Unit test ``refresh_unit`` (under Verilator, where its stream reaches
+       the case)
+   * - DR59
+     - With a refresh mandatory at arming, CNT_BLACKOUT_MAX sampled the
+       mandatory state one cycle before arming and timed tRFC from the cycle
+       the state cleared, so it counted two cycles short or from arming.
+     - medium
+     - The counter takes the state in the first armed cycle and counts from
+       the end of the channel's first refresh command from then on, with the
+       tRFC of its own kind and phase. The specification defines a refresh
+       mandatory at arming exactly.
+     - Top-level test ``top_switch_arm_mandatory``, unit test ``switch_unit``
+   * - DR60
+     - Where the settings left refresh to self-refresh entry (a threshold
+       below minus CREDIT, or DEBT_LIMIT plus CREDIT below the room plus 2),
+       the refresh commands fell inside the blackout, which then missed its
+       budget by 150 to 200 cycles with no bound stated. With the README's
+       settings the same could happen at a fast MR4 rate with PER_BANK set,
+       because the preparation paid only down to zero.
+     - medium
+     - The Refresh section states the switch rules under which the budget
+       holds, and Frequency switch the bound outside them, with each refresh
+       command of step 4 in H. With PER_BANK set the preparation and the drain
+       pull in down to minus 3, so a REFAB pays a whole round before arming.
+     - Top-level tests ``top_switch_refpb_threshold`` and
+       ``top_switch_sre_tick`` (the watch's bound with refresh)
+   * - DR61
+     - A sequencer SRE that waited for tRPpb and tCMDPD after the drain's last
+       auto-precharge held the maintenance slot, so an MR4 read that was
+       ready waited past T_MR4.
+     - medium
+     - After the drain the sequencer presents PREA, REFAB, REFPB and SRE only
+       once the timing engine allows them.
+     - Top-level test ``top_switch_debt_room`` (the device model's MR4 bound)
