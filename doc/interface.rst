@@ -2015,8 +2015,11 @@ switch`_ (step 4) must be at most 15, because the sequencer counts no more,
 so tXSR plus tZQLAT of every profile plus 16 cycles must fit in 15 intervals
 of P. With PER_BANK clear, DEBT_LIMIT + CREDIT must be at least the room plus
 2, so that the sequencer can pull the debt down to two below the
-self-refresh threshold within CREDIT before the blackout starts. Otherwise a
-refresh of step 4 falls inside the blackout, which then exceeds its budget.
+self-refresh threshold within CREDIT before the blackout starts. With
+PER_BANK set, DEBT_LIMIT must be at least the room minus 1, so that the
+threshold is at least minus 1 and a REFAB from a debt of minus 2 takes the
+debt two below it. Otherwise a refresh of step 4 falls inside the blackout,
+which then exceeds its budget.
 
 The README's timing sets keep every rule with power-down, self-refresh,
 update windows, oscillator runs and MR4 reads enabled. With per-bank refresh
@@ -2354,12 +2357,12 @@ no refresh running at the last data, H is at most 40 cycles (a write last at
 this is the budget above. A PHY that relocks faster than tFC exceeds the
 budget by up to tFC minus R.
 
-Refresh commands of step 4 that fall inside the blackout, where the settings
-break the programming rules of `Refresh`_ or the pull-in cannot keep up, add
-their time to H. A testbench finds them on the DFI as the REFAB and REFPB
-commands of a channel from the start of the blackout to its SRE, and the wait
-for SRE of that channel grows by the spacing that follows each of them, with
-ceil(t) as in `Refresh`_ and every parameter of the old timing set:
+Refresh commands of step 4 fall inside the blackout only where the settings
+break the switch rules of `Refresh`_, and there they add their time to H. A
+testbench finds them on the DFI as the REFAB and REFPB commands of a channel
+from the start of the blackout to its SRE, and the wait for SRE of that
+channel grows by the spacing that follows each of them, with ceil(t) as in
+`Refresh`_ and every parameter of the old timing set:
 
 * ceil(tRFCab) after a REFAB,
 * ceil(tpbR2pbR) from a REFPB to the next REFPB,
@@ -2811,10 +2814,13 @@ equal its own figure, and a read of CNT_BLACKOUT_MAX to equal the longest
 figure since the last clear. Every blackout must stay within the budget of
 the requirements, 64 cycles plus tXSR plus the relock, where the relock is at
 least tFC of the new timing set, and within the bound for any relock that
-`Frequency switch`_ gives where the relock is shorter. Where REFAB or REFPB
-commands of step 4 fall inside the blackout, the watch adds their time to
-both, as `Frequency switch`_ gives it from the commands of each channel
-between the start of the blackout and its SRE. The reading from the
+`Frequency switch`_ gives where the relock is shorter. Where the settings
+at arming break the switch rules of `Refresh`_ (judged with the device
+model's lowest self-refresh threshold over the other two rates) and REFAB or
+REFPB commands of step 4 fall inside the blackout, the watch adds their time
+to both, as `Frequency switch`_ gives it from the commands of each channel
+between the start of the blackout and its SRE. Where the settings keep the
+rules, such commands get no allowance. The reading from the
 DFI alone that `Frequency switch`_ describes is held to the same limits where
 the blackout starts at the end of the data and the first queue command comes
 within 8 cycles of the swap, which shows that the shadow copy held work then.

@@ -261,9 +261,23 @@
     return most;
   endfunction
 
+  // Whether the refresh settings keep the switch rules of the Refresh section, under which no
+  // refresh of step 4 may fall inside the blackout. The device model's threshold is the lowest
+  // over the switches to the other two rates, since the rules cover every profile.
+  bit sw_arm_rules_kept = 1'b1;
+
+  function automatic bit watch_switch_rules_kept();
+    int credit = int'(snoop_ref_limits[11:8]);
+    int threshold = g_ch[0].u_phy.u_device.sr_threshold();
+    if (!snoop_ref_ctrl[0]) return 1'b1;
+    if (snoop_ref_ctrl[1]) return threshold >= -1;
+    return threshold - 2 >= -credit;
+  endfunction
+
   // Note arming and the refresh debt of each channel then
   function automatic void watch_arm();
     sw_arm_at = cycle + PROBE_LEAD;
+    sw_arm_rules_kept = watch_switch_rules_kept();
     sw_arm_ref_on = snoop_ref_ctrl[0];
     for (int c = 0; c < NC; c++) begin
       automatic int u_cur = watch_urgent_debt(watch_code(c, 0));
@@ -354,7 +368,11 @@
     s.relock = s.t_relock - s.t_init;
     s.budget = 64 + txsr + s.relock;
     s.bound = watch_bound(s.to_rate, s.relock);
-    s.allow = s.step4;
+    // Refresh of step 4 adds its time only where the settings break the switch rules
+    s.allow = sw_arm_rules_kept ? 0 : s.step4;
+    if (s.step4 > 0 && sw_arm_rules_kept)
+      $display("[%0t] watch: switch %0d -> %0d has %0d cycles of refresh before self-refresh entry inside the blackout with the switch rules kept, so it is held to the plain limit",
+               $time, s.from_rate, s.to_rate, s.step4);
     s.limit = ((s.relock >= relock_floor || sw_mission_strict) ? s.budget : s.bound) + s.allow;
     if (s.allow > 0) sw_allowed++;
     s.dfi_reading = (s.t_first >= 0 && s.t_enable >= 0) ? s.t_first - s.t_enable : -1;
