@@ -43,6 +43,12 @@ lint_off -rule ZERODLY -file "*dv/*"
 // The read and write spans sit in the timing parameter array they are computed from, which
 // costs simulation speed only
 lint_off -rule UNOPTFLAT -file "*rtl/chn_timing.v"
+// The sequencer's request valid waits on the timing engine's check of the request's command,
+// which shares a vector and an always block with the valid bit, so the loop through the
+// channel's timing-ready signal exists at vector level only (the synthesis lint finds no
+// combinational loop) and costs simulation speed only
+lint_off -rule UNOPTFLAT -file "*rtl/chn_dmc.v"
+lint_off -rule UNOPTFLAT -file "*rtl/chn_switch_chan.v"
 """
 
 
