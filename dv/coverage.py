@@ -48,6 +48,7 @@ lint_off -rule UNOPTFLAT -file "*rtl/chn_timing.v"
 // channel's timing-ready signal exists at vector level only (the synthesis lint finds no
 // combinational loop) and costs simulation speed only
 lint_off -rule UNOPTFLAT -file "*rtl/chn_dmc.v"
+lint_off -rule UNOPTFLAT -file "*rtl/chn_channel.v"
 lint_off -rule UNOPTFLAT -file "*rtl/chn_switch_chan.v"
 """
 
