@@ -72,13 +72,6 @@ module chn_refresh_chk #(
     else lowered_q <= over_limit & (lowered_q | ~stable_cfg);
   end
 
-  a_debt_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (stable_cfg && over_limit) |-> (lowered_q && debt <= $past(
-      debt
-  )))
-  else $error("refresh: debt %0d above its limit %0d", debt, limit);
-
   // Urgent threshold: DEBT_LIMIT, or with PER_BANK set one interval lower for each doubling of
   // the rate by MR4, where a REFAB replaces the REFPB. Past DEBT_LIMIT, per-bank refresh also
   // falls back to a REFAB.
@@ -86,6 +79,32 @@ module chn_refresh_chk #(
   wire per_bank = cfg_ref[CHN_CR_PER_BANK];
   wire [2:0] code = cfg_ref[CHN_CR_MR4_EN] ? mr4_code_q : 3'b011;
   wire [1:0] shift = (code == 3'b100) ? 2'd1 : (code > 3'b100) ? 2'd2 : 2'd0;
+
+  // Allow one above the limit after the MR4 code turns faster, until a refresh command lowers
+  // the debt, as the Refresh section allows
+  reg [2:0] code_prev_q;
+  reg signed [6:0] debt_prev_q;
+  reg raised_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_prev_q <= 3'b011;
+      debt_prev_q <= 7'sd0;
+      raised_q <= 1'b0;
+    end else begin
+      code_prev_q <= code;
+      debt_prev_q <= debt;
+      if (code > code_prev_q) raised_q <= 1'b1;
+      else if (debt < debt_prev_q) raised_q <= 1'b0;
+    end
+  end
+  wire raised_ok = raised_q && (debt <= $signed({3'b000, limit}) + 7'sd1);
+
+  a_debt_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (stable_cfg && over_limit && !raised_ok) |-> (lowered_q && debt <= $past(
+      debt
+  )))
+  else $error("refresh: debt %0d above its limit %0d", debt, limit);
   wire signed [6:0] urgent_at = $signed(
       {3'b000, limit}
   ) - (per_bank ? $signed(
