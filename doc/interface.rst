@@ -3464,8 +3464,10 @@ of ``dv/checkers/``.
      - ``chn_regulator_formal_chk``
      - ``regulator_formal_chk`` and every top-level test
 
-The timing unit test does not bind the timing checker, because it issues
-illegal commands on purpose. Across a swap the timing checker keeps its
+The refresh checker allows the debt one above DEBT_LIMIT from an MR4 read
+that returns a faster code until a refresh command lowers the debt, as
+`Refresh`_ allows. The timing unit test does not bind the timing checker,
+because it issues illegal commands on purpose. Across a swap the timing checker keeps its
 history. It checks each rule against the last command of each kind under the
 timing set in force and under the set before it, with the parameters of the
 set in force at that command, so a command two sets back is not checked.
