@@ -81,19 +81,21 @@ module chn_refresh_chk #(
   wire [1:0] shift = (code == 3'b100) ? 2'd1 : (code > 3'b100) ? 2'd2 : 2'd0;
 
   // Allow one above the limit after the MR4 code turns faster, until a refresh command lowers
-  // the debt, as the Refresh section allows
-  reg [2:0] code_prev_q;
+  // the debt, as the Refresh section allows. The rate rank is the interval timer's, as in the
+  // formal checker: codes 000 and 001 alike, then one doubling per code up to 101 and above.
+  wire [2:0] rate_rank = (code <= 3'd1) ? 3'd0 : (code >= 3'd5) ? 3'd4 : code - 3'd1;
+  reg [2:0] rank_prev_q;
   reg signed [6:0] debt_prev_q;
   reg raised_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      code_prev_q <= 3'b011;
+      rank_prev_q <= 3'd2;
       debt_prev_q <= 7'sd0;
       raised_q <= 1'b0;
     end else begin
-      code_prev_q <= code;
+      rank_prev_q <= rate_rank;
       debt_prev_q <= debt;
-      if (code > code_prev_q) raised_q <= 1'b1;
+      if (rate_rank > rank_prev_q) raised_q <= 1'b1;
       else if (debt < debt_prev_q) raised_q <= 1'b0;
     end
   end
@@ -105,6 +107,7 @@ module chn_refresh_chk #(
       debt
   )))
   else $error("refresh: debt %0d above its limit %0d", debt, limit);
+
   wire signed [6:0] urgent_at = $signed(
       {3'b000, limit}
   ) - (per_bank ? $signed(

@@ -24,7 +24,6 @@ module chn_refresh_formal_chk #(
   always_ff @(posedge clk) cfg_prev <= cfg_ref;
   wire stable_cfg = (cfg_prev == cfg_ref);
 
-
   // Tick bounds that the debt proofs assume in place of the interval counter. Ticks come at
   // least REF_INTERVAL / 4 cycles apart, and 16 x (REF_INTERVAL / 4 - 1) apart when each cycle
   // is weighed by its MR4 rate, 1 for codes 000 and 001 up to 16 for codes 101 to 111. A new
@@ -60,6 +59,7 @@ module chn_refresh_formal_chk #(
     if (!rst_n) rank_prev <= 3'd2;
     else rank_prev <= rank;
   end
+
   // Allow one above the limit after the MR4 code turns faster, until a refresh command lowers
   // the debt, as the Refresh section allows
   logic signed [6:0] debt_prev;
