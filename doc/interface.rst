@@ -2815,13 +2815,16 @@ figure since the last clear. Every blackout must stay within the budget of
 the requirements, 64 cycles plus tXSR plus the relock, where the relock is at
 least tFC of the new timing set, and within the bound for any relock that
 `Frequency switch`_ gives where the relock is shorter. Where the settings
-at arming break the switch rules of `Refresh`_ (judged with the device
-model's lowest self-refresh threshold over the other two rates) and REFAB or
-REFPB commands of step 4 fall inside the blackout, the watch adds their time
-to both, as `Frequency switch`_ gives it from the commands of each channel
-between the start of the blackout and its SRE. Where the settings keep the
-rules, such commands get no allowance. The reading from the
-DFI alone that `Frequency switch`_ describes is held to the same limits where
+at arming break the switch rules of `Refresh`_ and REFAB or REFPB commands
+of step 4 fall inside the blackout, the watch adds their time to both, as
+`Frequency switch`_ gives it from the commands of each channel between the
+start of the blackout and its SRE. Where the settings keep the rules, such
+commands get no allowance. The watch judges the rules for a switch to each of
+the other two rates, because they cover every profile. It computes each room
+from REF_CTRL, REF_INTERVAL and the tXSR and tZQLAT that the test wrote to
+the profile, without the sequencer's limit of 15, so that a room above 15
+breaks the rules. At arming it also requires the lowest threshold with that
+limit to equal the device model's. The reading from the DFI alone that `Frequency switch`_ describes is held to the same limits where
 the blackout starts at the end of the data and the first queue command comes
 within 8 cycles of the swap, which shows that the shadow copy held work then.
 Every test reports each switch with its steps, its figure, its counter value,

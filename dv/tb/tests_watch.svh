@@ -6,11 +6,15 @@
     return g_ch[NC-1].u_phy.rate();
   endfunction
 
-  function automatic int watch_tp_cycles(int rate, int idx);
-    int ck_count = chn_dv_pkg::tp(rate, idx);
+  // Controller cycles of a count of CK at a rate, rounded up
+  function automatic int watch_ck_cycles(int rate, int ck_count);
     if (rate == CHN_RATE_6400) return (ck_count + 1) / 2;
     if (rate == CHN_RATE_3200) return ck_count;
     return 2 * ck_count;
+  endfunction
+
+  function automatic int watch_tp_cycles(int rate, int idx);
+    return watch_ck_cycles(rate, chn_dv_pkg::tp(rate, idx));
   endfunction
 
   // A deep-sleep exit of 2 us at every rate, in units of 16 CK, keeps runs short. It is a time,
@@ -261,24 +265,99 @@
     return most;
   endfunction
 
+  // tXSR and tZQLAT of each profile as written on the APB
+  int snoop_txsr[CHN_NUM_PROFILES];
+  int snoop_tzqlat[CHN_NUM_PROFILES];
+
+  always @(posedge pclk) begin
+    if (!rst_n) begin
+      for (int n = 0; n < CHN_NUM_PROFILES; n++) begin
+        snoop_txsr[n] = 0;
+        snoop_tzqlat[n] = 0;
+      end
+    end else if (psel && penable && pready && pwrite && !pslverr) begin
+      for (int n = 0; n < CHN_NUM_PROFILES; n++) begin
+        if (paddr == prof_reg(n, CHN_REG_PROF_TP + 16'(4 * CHN_TP_TXSR))) snoop_txsr[n] = int'(pwdata[15:0]);
+        if (paddr == prof_reg(n, CHN_REG_PROF_TP + 16'(4 * CHN_TP_TZQLAT))) snoop_tzqlat[n] = int'(pwdata[15:0]);
+      end
+    end
+  end
+
+  // Self-refresh room of a switch to a rate, from the programmed profile and refresh registers
+  // as step 4 of the Frequency switch section defines it, without the sequencer's cap of 15, so
+  // that a setting past the cap shows as a broken rule. A period of zero holds no interval, and
+  // the room is then taken as the whole span, which is above 15.
+  function automatic int watch_room(int rate);
+    int interval = int'(snoop_ref_interval[15:0]);
+    int period = snoop_ref_ctrl[2] ? interval / 4 : interval;
+    int span = watch_ck_cycles(rate, snoop_txsr[rate]) + watch_ck_cycles(rate, snoop_tzqlat[rate]) + 16;
+    int room;
+    if (period <= 0) return span;
+    room = (span + period - 1) / period;
+    return (room < 1) ? 1 : room;
+  endfunction
+
   // Whether the refresh settings keep the switch rules of the Refresh section, under which no
-  // refresh of step 4 may fall inside the blackout. The device model's threshold is the lowest
-  // over the switches to the other two rates, since the rules cover every profile.
+  // refresh of step 4 may fall inside the blackout: a room of at most 15, and DEBT_LIMIT +
+  // CREDIT of at least the room plus 2 with PER_BANK clear, or DEBT_LIMIT of at least the room
+  // minus 1 with PER_BANK set. The rules cover every profile, so both rates other than the
+  // active one must keep them.
   bit sw_arm_rules_kept = 1'b1;
 
-  function automatic bit watch_switch_rules_kept();
+  function automatic bit watch_switch_rules_kept(int rate);
+    int limit = int'(snoop_ref_limits[3:0]);
     int credit = int'(snoop_ref_limits[11:8]);
-    int threshold = g_ch[0].u_phy.u_device.sr_threshold();
+    bit kept = 1'b1;
     if (!snoop_ref_ctrl[0]) return 1'b1;
-    if (snoop_ref_ctrl[1]) return threshold >= -1;
-    return threshold - 2 >= -credit;
+    for (int r = 0; r < CHN_NUM_PROFILES; r++) begin
+      int room;
+      if (r == rate) continue;
+      room = watch_room(r);
+      if (room > 15) kept = 1'b0;
+      if (snoop_ref_ctrl[1] && limit < room - 1) kept = 1'b0;
+      if (!snoop_ref_ctrl[1] && limit + credit < room + 2) kept = 1'b0;
+    end
+    return kept;
+  endfunction
+
+  // Lowest self-refresh threshold over the other two rates with the sequencer's cap, which the
+  // device model must hold too
+  function automatic int watch_capped_threshold(int rate);
+    int limit = int'(snoop_ref_limits[3:0]);
+    int lowest = limit;
+    for (int r = 0; r < CHN_NUM_PROFILES; r++) begin
+      int room;
+      if (r == rate) continue;
+      room = watch_room(r);
+      if (room > 15) room = 15;
+      if (limit - room < lowest) lowest = limit - room;
+    end
+    return lowest;
   endfunction
 
   // Note arming and the refresh debt of each channel then
   function automatic void watch_arm();
+    automatic int rate0 = watch_rate(0);
     sw_arm_at = cycle + PROBE_LEAD;
-    sw_arm_rules_kept = watch_switch_rules_kept();
+    sw_arm_rules_kept = watch_switch_rules_kept(rate0);
     sw_arm_ref_on = snoop_ref_ctrl[0];
+    if (!sw_arm_rules_kept) begin
+      string rooms = "";
+      for (int r = 0; r < CHN_NUM_PROFILES; r++)
+        if (r != rate0) rooms = {rooms, $sformatf(" %0d to rate %0d", watch_room(r), r)};
+      $display("[%0t] watch: armed with settings that break the switch rules (room%s, DEBT_LIMIT %0d, CREDIT %0d, PER_BANK %0d)",
+               $time, rooms, snoop_ref_limits[3:0], snoop_ref_limits[11:8], snoop_ref_ctrl[1]);
+    end
+
+    // Check the room against the device model's, which takes the test's timing sets
+    if (snoop_ref_ctrl[0])
+      for (int c = 0; c < NC; c++) begin
+        automatic int model = (c == 0) ? g_ch[0].u_phy.u_device.sr_threshold() : g_ch[NC-1].u_phy.u_device.sr_threshold();
+        if (model != watch_capped_threshold(rate0))
+          report_error($sformatf("watch: the programmed registers give channel %0d a self-refresh threshold of %0d at arming, the device model %0d",
+                                 c, watch_capped_threshold(rate0), model));
+      end
+
     for (int c = 0; c < NC; c++) begin
       automatic int u_cur = watch_urgent_debt(watch_code(c, 0));
       automatic int u_next = watch_urgent_debt(watch_code(c, 1));
