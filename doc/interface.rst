@@ -2870,7 +2870,12 @@ bound for any relock.
        rate changes, RFM, power states from idle timers, bucket rewrites and
        profile rewrites under their commit bit. Each kind of event must
        happen at least once, and RD and WR commands of both BL16 and BL32
-       must be seen at each of the three rates. The ``_b`` runs program a
+       must be seen at each of the three rates. After the random epochs a
+       final epoch drives whatever they missed, each goal within a bound:
+       line and half-line reads and writes at each rate that lacks one (with
+       the governor off), an idle spell above the governor's floor until the
+       governor switches, and the missing burst kinds, power-down entry or
+       profile rewrite. The ``_b`` runs program a
        second hash, in which line address bit 0 alone selects the channel,
        so consecutive lines go to different channels. Every run first checks
        that eight consecutive lines reach the channel, bank group, bank and

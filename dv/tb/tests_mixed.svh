@@ -169,6 +169,127 @@
     $display("[%0t] mixed: profile %0d rewritten (%s set) and committed", $time, n, mx_variant[n] ? "slower" : "default");
   endtask
 
+  // Governor settings of the whole run
+  localparam bit [31:0] MX_GOV_CTRL = 32'(1 | (CHN_RATE_1600 << 1) | (CHN_RATE_6400 << 3) | (2 << 5));
+
+  // Bounds of the final epoch, in cycles and in rounds
+  localparam int MX_FINAL_ROUNDS = 4;
+  localparam int MX_GOV_WAIT = 20000;
+  localparam int MX_PD_WAIT = 4000;
+
+  function automatic bit mx_bl_missing(int rate);
+    for (int w = 0; w < 2; w++)
+      for (int b = 0; b < 2; b++) if (bl_count[rate][w][b] == 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Post a RD and a WR of a whole line and of one half on every port
+  task automatic mx_bl_bursts();
+    for (int p = 0; p < NP; p++)
+      for (int k = 0; k < 2; k++) begin
+        bit [35:0] line = region_base(p) + 36'($urandom_range(0, 255)) * 36'd64;
+        bit [35:0] half = line + 36'($urandom_range(0, 1)) * 36'd32;
+        post(make_txn(0, p, 8'($urandom_range(0, 3)), line, 8'd1, 3'd5, BURST_INCR));
+        post(make_txn(1, p, 8'($urandom_range(0, 3)), line, 8'd1, 3'd5, BURST_INCR));
+        post(make_txn(0, p, 8'($urandom_range(0, 3)), half, 8'd0, 3'd5, BURST_INCR));
+        post(make_txn(1, p, 8'($urandom_range(0, 3)), half, 8'd0, 3'd5, BURST_INCR));
+      end
+  endtask
+
+  // Post one burst of each kind that the random epochs missed
+  task automatic mx_burst_kinds();
+    bit [35:0] base = region_base(0) + 36'h0000_2000;
+    if (mx_wrap == 0) begin
+      post(make_txn(0, 0, 8'h1, base + 36'h20, 8'd3, 3'd5, BURST_WRAP));
+      mx_wrap++;
+    end
+    if (mx_fixed == 0) begin
+      post(make_txn(1, 0, 8'h1, base + 36'h80, 8'd1, 3'd5, BURST_FIXED));
+      mx_fixed++;
+    end
+    if (mx_narrow == 0) begin
+      post(make_txn(0, 0, 8'h1, base + 36'h100, 8'd3, 3'd2, BURST_INCR));
+      mx_narrow++;
+      mx_incr++;
+    end
+    if (mx_unaligned == 0) begin
+      post(make_txn(1, 0, 8'h1, base + 36'h184, 8'd1, 3'd5, BURST_INCR));
+      mx_unaligned++;
+      mx_incr++;
+    end
+    if (mx_incr == 0) begin
+      post(make_txn(0, 0, 8'h1, base + 36'h200, 8'd1, 3'd5, BURST_INCR));
+      mx_incr++;
+    end
+    wait_idle(20000, "bursts of the missing kinds");
+  endtask
+
+  // Drive what the random epochs left unseen, each step until its goal is seen or its bound
+  // ends. The governor is held off while the burst lengths are filled in at each rate, so that
+  // it does not move the rate under the bursts.
+  task automatic mx_final_epoch();
+    longint t0 = cycle;
+    int rounds = 0;
+    $display("[%0t] mixed: final epoch", $time);
+    mx_burst_kinds();
+
+    // Fill in burst lengths per rate
+    if (mx_bl_missing(CHN_RATE_6400) || mx_bl_missing(CHN_RATE_3200) || mx_bl_missing(CHN_RATE_1600)) begin
+      int order[3] = '{CHN_RATE_1600, CHN_RATE_3200, CHN_RATE_6400};
+      u_apb.wr(CHN_REG_GOV_CTRL, MX_GOV_CTRL & ~32'h1);
+      wait_switch_idle(40000, "a switch before the final epoch");
+      foreach (order[i]) begin
+        for (rounds = 0; rounds < MX_FINAL_ROUNDS && mx_bl_missing(order[i]); rounds++) begin
+          if (watch_rate(0) != order[i]) begin
+            mx_sw_requests++;
+            request_switch(order[i]);
+            wait_switch_idle(40000, "a switch of the final epoch");
+          end
+          mx_bl_bursts();
+          wait_idle(40000, "line and half-line bursts of the final epoch");
+        end
+        $display("[%0t] mixed: final epoch at rate %0d, %0d rounds of line and half-line bursts", $time, order[i],
+                 rounds);
+        if (mx_bl_missing(order[i]))
+          report_error($sformatf("mixed: the final epoch saw no RD and WR of both lengths at rate %0d after %0d rounds",
+                                 order[i], rounds));
+      end
+      u_apb.wr(CHN_REG_GOV_CTRL, MX_GOV_CTRL);
+    end
+
+    // Idle above the governor's floor until it steps the rate down
+    if (count_switches(0) == 0) begin
+      longint g0;
+      if (watch_rate(0) == CHN_RATE_1600) begin
+        mx_sw_requests++;
+        request_switch(CHN_RATE_3200);
+        wait_switch_idle(40000, "a switch above the governor's floor");
+      end
+      u_apb.wr(CHN_REG_GOV_CTRL, MX_GOV_CTRL);
+      g0 = cycle;
+      while (count_switches(0) == 0 && cycle - g0 < MX_GOV_WAIT) @(posedge clk);
+      $display("[%0t] mixed: final epoch idle for %0d cycles, %0d governor switches", $time, cycle - g0,
+               count_switches(0));
+      if (count_switches(0) == 0)
+        report_error($sformatf("mixed: the final epoch saw no governor switch in %0d idle cycles", MX_GOV_WAIT));
+      wait_switch_idle(40000, "the governor's switch");
+    end
+
+    // Power-down from the idle timer
+    if (pde_count == 0) begin
+      longint p0 = cycle;
+      while (pde_count == 0 && cycle - p0 < MX_PD_WAIT) @(posedge clk);
+      if (pde_count == 0) report_error($sformatf("mixed: the final epoch saw no PDE in %0d idle cycles", MX_PD_WAIT));
+    end
+
+    // A profile rewrite between switches
+    for (rounds = 0; rounds < MX_FINAL_ROUNDS && mx_profiles == 0; rounds++) begin
+      wait_switch_idle(40000, "a switch before a profile rewrite");
+      mx_rewrite_profile();
+    end
+    $display("[%0t] mixed: final epoch done in %0d cycles", $time, cycle - t0);
+  endtask
+
   task automatic test_mixed();
     bit per_bank = 1;
     longint t_start;
@@ -194,7 +315,7 @@
     u_apb.wr(CHN_REG_PWR_DS_IDLE, 32'd300);
     u_apb.wr(CHN_REG_GOV_WINDOW, 32'd1000);
     u_apb.wr(CHN_REG_GOV_THRESH, 32'(40 | (160 << 8) | (127 << 16)));
-    u_apb.wr(CHN_REG_GOV_CTRL, 32'(1 | (CHN_RATE_1600 << 1) | (CHN_RATE_6400 << 3) | (2 << 5)));
+    u_apb.wr(CHN_REG_GOV_CTRL, MX_GOV_CTRL);
     sw_watch_ready = 1;
     set_traffic_knobs(2, 80, 16);
     mx_check_hash();
@@ -268,6 +389,7 @@
     end
     wait_idle(800000, "the last epoch");
     wait_switch_idle(40000, "the last switch");
+    mx_final_epoch();
 
     // Each kind of event happened
     $display("[%0t] mixed: %0d cycles; bursts INCR %0d WRAP %0d FIXED %0d narrow %0d unaligned %0d; R holds %0d, B holds %0d",
