@@ -2815,13 +2815,16 @@ figure since the last clear. Every blackout must stay within the budget of
 the requirements, 64 cycles plus tXSR plus the relock, where the relock is at
 least tFC of the new timing set, and within the bound for any relock that
 `Frequency switch`_ gives where the relock is shorter. Where the settings
-at arming break the switch rules of `Refresh`_ (judged with the device
-model's lowest self-refresh threshold over the other two rates) and REFAB or
-REFPB commands of step 4 fall inside the blackout, the watch adds their time
-to both, as `Frequency switch`_ gives it from the commands of each channel
-between the start of the blackout and its SRE. Where the settings keep the
-rules, such commands get no allowance. The reading from the
-DFI alone that `Frequency switch`_ describes is held to the same limits where
+at arming break the switch rules of `Refresh`_ and REFAB or REFPB commands
+of step 4 fall inside the blackout, the watch adds their time to both, as
+`Frequency switch`_ gives it from the commands of each channel between the
+start of the blackout and its SRE. Where the settings keep the rules, such
+commands get no allowance. The watch judges the rules for a switch to each of
+the other two rates, because they cover every profile. It computes each room
+from REF_CTRL, REF_INTERVAL and the tXSR and tZQLAT that the test wrote to
+the profile, without the sequencer's limit of 15, so that a room above 15
+breaks the rules. At arming it also requires the lowest threshold with that
+limit to equal the device model's. The reading from the DFI alone that `Frequency switch`_ describes is held to the same limits where
 the blackout starts at the end of the data and the first queue command comes
 within 8 cycles of the swap, which shows that the shadow copy held work then.
 Every test reports each switch with its steps, its figure, its counter value,
@@ -2867,7 +2870,12 @@ bound for any relock.
        rate changes, RFM, power states from idle timers, bucket rewrites and
        profile rewrites under their commit bit. Each kind of event must
        happen at least once, and RD and WR commands of both BL16 and BL32
-       must be seen at each of the three rates. The ``_b`` runs program a
+       must be seen at each of the three rates. After the random epochs a
+       final epoch drives whatever they missed, each goal within a bound:
+       line and half-line reads and writes at each rate that lacks one (with
+       the governor off), an idle spell above the governor's floor until the
+       governor switches, and the missing burst kinds, power-down entry or
+       profile rewrite. The ``_b`` runs program a
        second hash, in which line address bit 0 alone selects the channel,
        so consecutive lines go to different channels. Every run first checks
        that eight consecutive lines reach the channel, bank group, bank and
