@@ -2151,6 +2151,7 @@ module tb_top #(
   `include "tests_refresh_debt.svh"
   `include "tests_switch_arm.svh"
   `include "tests_refresh_room.svh"
+  `include "tests_switch_mr4.svh"
 
   // Test selection
   initial begin
@@ -2211,6 +2212,8 @@ module tb_top #(
       "switch_sre_tick": test_switch_arm_mandatory(1);
       "switch_refpb_threshold": test_switch_refpb_threshold();
       "sr_exit_due": test_sr_exit_due();
+      "switch_fast_mr4": test_switch_fast_mr4();
+      "switch_long_drain": test_switch_long_drain();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
