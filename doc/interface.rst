@@ -3108,6 +3108,28 @@ bound for any relock.
        interval must end on at least one walk. Each channel must enter
        self-refresh at least 16 times, and the device model must count no
        debt above DEBT_LIMIT.
+   * - ``top_switch_fast_mr4_pb``, ``top_switch_fast_mr4_ab``,
+       ``top_switch_fast_mr4_small``
+     - large, small
+     - The README's refresh settings with MR4 reads every 1,000 cycles, per
+       bank (``_pb``, ``_small``) or all bank (``_ab``), and device MR4 code
+       101, the fastest refresh rate, which the controller must have read
+       before the first switch. Six switches run every ordered pair of the
+       three rates under steady traffic with three bursts open per port, and
+       the PHY relocks in no less than tFC. Every switch must drain requests
+       of its active copies, be held to the budget of the requirements with
+       no allowance, and have no REFAB or REFPB between the start of its
+       blackout and its SRE. The device model must count no debt above
+       DEBT_LIMIT, and CNT_BLACKOUT_MAX must match the watch.
+   * - ``top_switch_long_drain``
+     - large
+     - As ``top_switch_fast_mr4_pb``, with every port keeping 4 to 16
+       one-line reads open to rows of bank 0 that were written first, so
+       that nearly every read costs tRC. Twelve switches, two on every
+       ordered pair of rates, must all drain for at least 14 intervals of a
+       quarter of REF_INTERVAL, and each is held to the budget of the
+       requirements. The testbench reports, for each switch, the refresh
+       commands still running at the start of its blackout.
 
 Cover points
 ~~~~~~~~~~~~

@@ -195,7 +195,7 @@
   endtask
 
   // Open reads per port before each switch
-  int ld_depths[12] = '{2, 4, 5, 6, 8, 12, 3, 5, 7, 10, 14, 16};
+  int ld_depths[12] = '{4, 5, 6, 8, 12, 16, 4, 5, 7, 10, 14, 16};
 
   task automatic test_switch_long_drain();
     int first;
@@ -225,7 +225,7 @@
     rd_count_on = 0;
     $display("MEASURED switch_long_drain %0d of %0d switches drained for 14 intervals or more", long_drains,
              $size(ld_depths));
-    if (long_drains < 6)
+    if (long_drains < $size(ld_depths))
       report_error($sformatf("switch_long_drain: only %0d switches drained for 14 intervals or more", long_drains));
     fm_close("switch_long_drain", first, first_result, 0);
   endtask
