@@ -184,12 +184,20 @@
     wait_idle(200000, "hot-bank fill");
   endtask
 
+  // With a hot channel named, the backlog goes to that channel alone, so that the other channel
+  // empties early and owes refresh while the hot one still drains
+  int ld_hot_channel = -1;
+
+  function automatic int ld_pick();
+    if (NC > 1 && ld_hot_channel >= 0) return 2 * $urandom_range(0, LD_POOL / 2 - 1) + ld_hot_channel;
+    return $urandom_range(0, LD_POOL - 1);
+  endfunction
+
   task automatic ld_feed();
     while (ld_feed_on) begin
       for (int p = 0; p < NP; p++)
         while (ports[p].ar_q.size() < 2)
-          post(make_txn(0, p, 8'($urandom_range(0, 3)), ld_pool_addr(p, $urandom_range(0, LD_POOL - 1)), 8'd0, 3'd5,
-                        BURST_INCR));
+          post(make_txn(0, p, 8'($urandom_range(0, 3)), ld_pool_addr(p, ld_pick()), 8'd0, 3'd5, BURST_INCR));
       @(posedge clk);
     end
   endtask
@@ -201,8 +209,10 @@
     int first;
     int first_result = fm_results.size();
     int long_drains = 0;
-    $display("[%0t] switch_long_drain: per-bank refresh, MR4 code %0d, switches armed behind a hot-bank backlog", $time,
-             FM_CODE);
+    void'($value$plusargs("HOT_CHANNEL=%d", ld_hot_channel));
+    $display("[%0t] switch_long_drain: per-bank refresh, MR4 code %0d, switches armed behind a hot-bank backlog on %s",
+             $time, FM_CODE, (NC > 1 && ld_hot_channel >= 0) ? $sformatf("channel %0d alone", ld_hot_channel) :
+             "every channel");
     fm_bring_up("switch_long_drain", 1);
     set_traffic_knobs(0, 100, 16);
     ld_fill();
