@@ -3121,15 +3121,18 @@ bound for any relock.
        no allowance, and have no REFAB or REFPB between the start of its
        blackout and its SRE. The device model must count no debt above
        DEBT_LIMIT, and CNT_BLACKOUT_MAX must match the watch.
-   * - ``top_switch_long_drain``
-     - large
+   * - ``top_switch_long_drain``, ``top_switch_long_drain_ch1``,
+       ``top_switch_long_drain_small``
+     - large, small
      - As ``top_switch_fast_mr4_pb``, with every port keeping 4 to 16
        one-line reads open to rows of bank 0 that were written first, so
-       that nearly every read costs tRC. Twelve switches, two on every
-       ordered pair of rates, must all drain for at least 14 intervals of a
-       quarter of REF_INTERVAL, and each is held to the budget of the
-       requirements. The testbench reports, for each switch, the refresh
-       commands still running at the start of its blackout.
+       that nearly every read costs tRC. In ``_ch1`` the reads go to
+       channel 1 alone, so that channel 0 empties early and owes refresh
+       while channel 1 still drains. Twelve switches, two on every ordered
+       pair of rates, must all drain for at least 14 intervals of a quarter
+       of REF_INTERVAL, and each is held to the budget of the requirements.
+       The testbench reports, for each switch, the refresh commands still
+       running at the start of its blackout.
 
 Cover points
 ~~~~~~~~~~~~
