@@ -3133,6 +3133,16 @@ bound for any relock.
        of REF_INTERVAL, and each is held to the budget of the requirements.
        The testbench reports, for each switch, the refresh commands still
        running at the start of its blackout.
+   * - ``top_switch_pull_in_edge``, ``top_switch_pull_in_edge_small``
+     - large, small
+     - As ``top_switch_fast_mr4_pb``, with 24 switches of short drains
+       through every ordered pair of rates. Before each one the idle
+       channels pull refresh in to CREDIT, reads with two, four or six
+       bursts open per port raise the debt again, and the request follows channel 0's tick
+       to a debt of -6 by 0 to 69 cycles, 3 more each round, so that the
+       first pull-in of the drain falls close to its end. At least one
+       switch must pull refresh in during its drain, and every switch is held
+       to the budget of the requirements.
 
 Cover points
 ~~~~~~~~~~~~

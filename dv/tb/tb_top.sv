@@ -2214,6 +2214,7 @@ module tb_top #(
       "sr_exit_due": test_sr_exit_due();
       "switch_fast_mr4": test_switch_fast_mr4();
       "switch_long_drain": test_switch_long_drain();
+      "switch_pull_in_edge": test_switch_pull_in_edge();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");

@@ -239,3 +239,94 @@
       report_error($sformatf("switch_long_drain: only %0d switches drained for 14 intervals or more", long_drains));
     fm_close("switch_long_drain", first, first_result, 0);
   endtask
+
+  // Short drains whose first pull-in falls near their end. The idle channels pull refresh in to
+  // CREDIT, traffic then raises the debt by one per interval, and each request is timed from the
+  // device model's tick to a debt of -6, a little later each round, so that in some rounds the
+  // preparation ends with the debt at the floor of -3 and the tick to -2 comes during the drain.
+  localparam int PE_SWITCHES = 24;
+  localparam int PE_STEP = 3;
+  localparam int PE_WAIT = 4000;
+
+  // The channels tick together but pay refresh on their own, so the aim follows channel 0
+  task automatic pe_wait_debt(string who, int debt, bit at_most);
+    longint t0 = cycle;
+    while (cycle - t0 < PE_WAIT) begin
+      if (at_most ? dev_debt(0) <= debt : dev_debt(0) == debt) return;
+      @(posedge clk);
+    end
+    report_error($sformatf("%s: channel 0 device debt %0d, not %s %0d, after %0d cycles", who, dev_debt(0),
+                           at_most ? "at most" : "at", debt, PE_WAIT));
+  endtask
+
+  // Reads of a written set of lines on every bank, so that the channels go idle between rounds
+  // with no write left below the watermark
+  localparam int PE_LINES = 128;
+  bit pe_feed_on = 0;
+
+  function automatic bit [35:0] pe_addr(int p, int i);
+    return region_base(p) + (36'(i / 32) << 17) + (36'(i % 32) << 6);
+  endfunction
+
+  task automatic pe_feed();
+    while (pe_feed_on) begin
+      for (int p = 0; p < NP; p++)
+        while (ports[p].ar_q.size() < 2)
+          post(make_txn(0, p, 8'($urandom_range(0, 3)), pe_addr(p, $urandom_range(0, PE_LINES - 1)), 8'd0, 3'd5,
+                        BURST_INCR));
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic test_switch_pull_in_edge();
+    int first;
+    int first_result = fm_results.size();
+    int drain_refs = 0;
+    $display("[%0t] switch_pull_in_edge: per-bank refresh, MR4 code %0d, requests timed so that the drain's first pull-in falls near its end",
+             $time, FM_CODE);
+    fm_bring_up("switch_pull_in_edge", 1);
+    set_traffic_knobs(0, 100, 16);
+    for (int p = 0; p < NP; p++)
+      for (int i = 0; i < PE_LINES; i++) post(make_txn(1, p, 8'(i % 4), pe_addr(p, i), 8'd0, 3'd5, BURST_INCR));
+    wait_idle(200000, "fill");
+    set_traffic_knobs(0, 100, 2);
+    rd_count_on = 1;
+    u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);
+    first = switches.size();
+    for (int i = 0; i < PE_SWITCHES; i++) begin
+      automatic int offset = i * PE_STEP;
+      automatic int depth = 2 + 2 * (i % 3);
+      wait_idle(200000, "traffic before the pull-in to CREDIT");
+      pe_wait_debt("switch_pull_in_edge", -int'(chn_dv_pkg::REF_CREDIT), 1);
+      set_traffic_knobs(0, 100, depth);
+      pe_feed_on = 1;
+      fork
+        pe_feed();
+      join_none
+      pe_wait_debt("switch_pull_in_edge", -7, 0);
+      pe_wait_debt("switch_pull_in_edge", -6, 0);
+      wait_cycles(offset);
+      $display("[%0t] switch_pull_in_edge: request %0d cycles after the tick to a debt of -6, %0d reads open per port",
+               $time, offset, depth);
+      fm_switch("switch_pull_in_edge", fm_targets[i % 6]);
+      pe_feed_on = 0;
+
+      // Refresh commands after arming and before the start of the blackout are pull-ins of the drain
+      begin
+        automatic watch_switch_t s = switches[$];
+        automatic longint start = s.t_swap - s.blackout;
+        automatic int n = 0;
+        for (int c = 0; c < NC; c++)
+          foreach (sw_ref_at[c][k]) if (sw_ref_at[c][k] >= s.t_arm && sw_ref_at[c][k] <= start) n++;
+        if (n > 0) drain_refs++;
+        $display("MEASURED switch_pull_in_edge offset %0d: %0d refresh commands in the drain, last %0d cycles before the blackout start",
+                 offset, n, fm_results[$].last_ref_gap);
+      end
+    end
+    wait_idle(200000, "traffic after the switches");
+    rd_count_on = 0;
+    $display("MEASURED switch_pull_in_edge %0d of %0d switches pulled refresh in during the drain", drain_refs,
+             PE_SWITCHES);
+    if (drain_refs == 0) report_error("switch_pull_in_edge: no switch pulled refresh in during its drain");
+    fm_close("switch_pull_in_edge", first, first_result, 0);
+  endtask
