@@ -3124,25 +3124,26 @@ bound for any relock.
    * - ``top_switch_long_drain``, ``top_switch_long_drain_ch1``,
        ``top_switch_long_drain_small``
      - large, small
-     - As ``top_switch_fast_mr4_pb``, with every port keeping 4 to 16
-       one-line reads open to rows of bank 0 that were written first, so
-       that nearly every read costs tRC. In ``_ch1`` the reads go to
+     - The settings of ``top_switch_fast_mr4_pb``, with every port keeping 4
+       to 16 one-line reads open to rows of bank 0 that were written first,
+       so that nearly every read costs tRC. In ``_ch1`` the reads go to
        channel 1 alone, so that channel 0 empties early and owes refresh
        while channel 1 still drains. Twelve switches, two on every ordered
        pair of rates, must all drain for at least 14 intervals of a quarter
-       of REF_INTERVAL, and each is held to the budget of the requirements.
-       The testbench reports, for each switch, the refresh commands still
-       running at the start of its blackout.
+       of REF_INTERVAL, and each is held to the budget of the requirements
+       with no allowance. The testbench reports, for each switch, the
+       refresh commands after the start of its blackout and those still
+       running at it.
    * - ``top_switch_pull_in_edge``, ``top_switch_pull_in_edge_small``
      - large, small
-     - As ``top_switch_fast_mr4_pb``, with 24 switches of short drains
-       through every ordered pair of rates. Before each one the idle
+     - The settings of ``top_switch_fast_mr4_pb``, with 24 switches of short
+       drains through every ordered pair of rates. Before each one the idle
        channels pull refresh in to CREDIT, reads with two, four or six
-       bursts open per port raise the debt again, and the request follows channel 0's tick
-       to a debt of -6 by 0 to 69 cycles, 3 more each round, so that the
-       first pull-in of the drain falls close to its end. At least one
-       switch must pull refresh in during its drain, and every switch is held
-       to the budget of the requirements.
+       bursts open per port raise the debt again, and the request follows
+       channel 0's tick to a debt of -6 by 0 to 69 cycles, 3 more each
+       round, so that the first pull-in of the drain falls close to its end.
+       At least one switch must pull refresh in during its drain, and every
+       switch is held to the budget of the requirements with no allowance.
 
 Cover points
 ~~~~~~~~~~~~
