@@ -3116,6 +3116,42 @@ bound for any relock.
        interval must end on at least one walk. Each channel must enter
        self-refresh at least 16 times, and the device model must count no
        debt above DEBT_LIMIT.
+   * - ``top_switch_fast_mr4_pb``, ``top_switch_fast_mr4_ab``,
+       ``top_switch_fast_mr4_small``
+     - large, small
+     - The README's refresh settings with MR4 reads every 1,000 cycles, per
+       bank (``_pb``, ``_small``) or all bank (``_ab``), and device MR4 code
+       101, the fastest refresh rate, which the controller must have read
+       before the first switch. Six switches run every ordered pair of the
+       three rates under steady traffic with three bursts open per port, and
+       the PHY relocks in no less than tFC. Every switch must drain requests
+       of its active copies, be held to the budget of the requirements with
+       no allowance, and have no REFAB or REFPB between the start of its
+       blackout and its SRE. The device model must count no debt above
+       DEBT_LIMIT, and CNT_BLACKOUT_MAX must match the watch.
+   * - ``top_switch_long_drain``, ``top_switch_long_drain_ch1``,
+       ``top_switch_long_drain_small``
+     - large, small
+     - The settings of ``top_switch_fast_mr4_pb``, with every port keeping 4
+       to 16 one-line reads open to rows of bank 0 that were written first,
+       so that nearly every read costs tRC. In ``_ch1`` the reads go to
+       channel 1 alone, so that channel 0 empties early and owes refresh
+       while channel 1 still drains. Twelve switches, two on every ordered
+       pair of rates, must all drain for at least 14 intervals of a quarter
+       of REF_INTERVAL, and each is held to the budget of the requirements
+       with no allowance. The testbench reports, for each switch, the
+       refresh commands after the start of its blackout and those still
+       running at it.
+   * - ``top_switch_pull_in_edge``, ``top_switch_pull_in_edge_small``
+     - large, small
+     - The settings of ``top_switch_fast_mr4_pb``, with 24 switches of short
+       drains through every ordered pair of rates. Before each one the idle
+       channels pull refresh in to CREDIT, reads with two, four or six
+       bursts open per port raise the debt again, and the request follows
+       channel 0's tick to a debt of -6 by 0 to 69 cycles, 3 more each
+       round, so that the first pull-in of the drain falls close to its end.
+       At least one switch must pull refresh in during its drain, and every
+       switch is held to the budget of the requirements with no allowance.
 
 Cover points
 ~~~~~~~~~~~~
