@@ -457,9 +457,7 @@ module chn_channel #(
   );
 
   // Refresh manager, whose debt stays frozen after a self-refresh exit until a REFAB may issue
-  localparam [5:0] REFAB_OK0 = {1'b0, CHN_CMD_REFAB};
-  localparam [5:0] REFAB_OK1 = REFAB_OK0 + CHN_NUM_CMDS[5:0];
-  wire tm_ref_ok = tm_cmd_ok[REFAB_OK0] | tm_cmd_ok[REFAB_OK1];
+  wire tm_ref_ok;
 
   chn_refresh #(
       .NUM_BANKS(NB)
@@ -563,6 +561,10 @@ module chn_channel #(
       (seq_cmd == CHN_CMD_REFPB) ? {seq_refpb_ok1[seq_bank], seq_refpb_ok0[seq_bank]} :
       {seq_cmd_ok1[seq_cmd], seq_cmd_ok0[seq_cmd]};
   assign seq_timing_ok = |(seq_ok & tm_phase_mask);
+
+  // Release the refresh freeze on REFAB readiness of a phase in use, as the sequencer checks
+  wire [1:0] refab_ok = {seq_cmd_ok1[CHN_CMD_REFAB], seq_cmd_ok0[CHN_CMD_REFAB]};
+  assign tm_ref_ok = |(refab_ok & tm_phase_mask);
 
   assign ref_late = iss_cd[CHN_CD_W+CHN_CD_V] &
       ((iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB) |

@@ -5,6 +5,7 @@ dv/checkers/chn_port_chk.sv
 dv/checkers/chn_power_chk.sv
 dv/checkers/chn_queue_chk.sv
 dv/checkers/chn_refresh_chk.sv
+dv/checkers/chn_refresh_freeze_chk.sv
 dv/checkers/chn_refresh_formal_chk.sv
 dv/checkers/chn_regulator_chk.sv
 dv/checkers/chn_regulator_formal_chk.sv
