@@ -36,7 +36,6 @@ module chn_timing_cnt #(
   reg [NSRC*W-1:0] keep1;
   reg [NSRC-1:0] take0;
   reg [NSRC-1:0] take1;
-  reg any_hit;
   reg block0;
   reg block1;
   reg multi;
@@ -65,7 +64,6 @@ module chn_timing_cnt #(
   always @(*) begin
     hit_or = {W{1'b0}};
     one_or = {W{1'b0}};
-    any_hit = 1'b0;
     multi = 1'b0;
     one_seen = 1'b0;
     block0 = 1'b0;
@@ -75,7 +73,6 @@ module chn_timing_cnt #(
       take0[i] = src_hit0[i] & ~src_hit1[i];
       multi = multi | (one_seen & (take0[i] | take1[i]));
       one_seen = one_seen | take0[i] | take1[i];
-      any_hit = any_hit | take0[i] | take1[i];
       hit_or = hit_or | ({W{take1[i]}} & src_val1[i*W+:W]) | ({W{take0[i]}} & src_val0[i*W+:W]);
       one_or = one_or | ({W{take1[i]}} & keep1[i*W+:W]) | ({W{take0[i]}} & keep0[i*W+:W]);
       block0 = block0 | (src_hit0[i] & ~src_le0[2*i]) | (src_hit1[i] & ~src_le0[2*i+1]);
@@ -88,7 +85,7 @@ module chn_timing_cnt #(
     if (multi) begin
       remain_next = dec | hit_or;
     end else begin
-      remain_next = one_or | ({W{~any_hit}} & dec);
+      remain_next = one_or | ({W{~one_seen}} & dec);
     end
   end
 
