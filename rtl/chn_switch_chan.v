@@ -114,8 +114,9 @@ module chn_switch_chan #(
   // The drain pulls refresh in between the last requests while the debt lies above the
   // preparation's floor, two ticks below the self-refresh threshold (minus 3 with PER_BANK set
   // where that is lower), because no refresh that is not mandatory starts once the active copy
-  // has emptied, and a refresh that turns urgent after the last data lands in the blackout. Below zero, a REFAB is pulled in only while the debt stays within CREDIT, and
-  // with PER_BANK set, where it pays a whole round, only from a debt of minus 2 or more.
+  // has emptied, and a refresh that turns urgent after the last data lands in the blackout.
+  // Below zero, a REFAB is pulled in only while the debt stays within CREDIT, and with PER_BANK
+  // set, where it pays a whole round, only from a debt of minus 2 or more.
   // Below minus 2 the drain pays with REFPB to the refresh manager's next bank instead, within
   // CREDIT while requests remain, so that no REFAB of the drain or of self-refresh entry takes
   // the debt below minus 18. The preparation keeps to REFAB, because a REFPB after every tick
@@ -365,6 +366,8 @@ module chn_switch_chan #(
   // the active set after its command, counted in CK from the command's phase.
   reg [NC-1:0] bo_rfc_run;
   reg [NC*CYC_W-1:0] bo_rfc_len;
+  reg [CYC_W-1:0] bo_rfc_base;
+  reg bo_rfc_extra;
   integer r;
   integer t;
   wire [NC-1:0] bo_mand = bo_first_q ? ~ch_ref_clear : bo_mand_q;
@@ -373,13 +376,9 @@ module chn_switch_chan #(
   always @(*) begin
     for (r = 0; r < NC; r = r + 1) begin
       bo_rfc_run[r] = (bo_rfc_q[r*CYC_W+:CYC_W] != {CYC_W{1'b0}});
-      if (ch_refab_issued[r]) begin
-        bo_rfc_len[r*CYC_W+:CYC_W] = rfcab_cycles +
-            {{(CYC_W - 1) {1'b0}}, ch_ref_late[r] & rfcab_late};
-      end else begin
-        bo_rfc_len[r*CYC_W+:CYC_W] = rfcpb_cycles +
-            {{(CYC_W - 1) {1'b0}}, ch_ref_late[r] & rfcpb_late};
-      end
+      bo_rfc_base = ch_refab_issued[r] ? rfcab_cycles : rfcpb_cycles;
+      bo_rfc_extra = ch_ref_late[r] & (ch_refab_issued[r] ? rfcab_late : rfcpb_late);
+      bo_rfc_len[r*CYC_W+:CYC_W] = bo_rfc_base + {{(CYC_W - 1) {1'b0}}, bo_rfc_extra};
     end
   end
 
