@@ -1922,7 +1922,10 @@ the bank (REFAB, or REFPB of that bank) removes REF_DEC and an RFMPB removes
 RFM_DEC, never below zero. The counters take each command one cycle after it
 issued. An ACT to a bank issues only while its count, including an ACT to the
 bank issued in the cycle before, is below MMT. A REFPB, REFAB or RFMPB lowers
-the count that this rule sees two cycles after the command.
+the count that this rule sees two cycles after the command. While a switch is
+armed and the active copy is empty, no RFM starts and one that has not issued
+is dropped, because its tRFMpb would hold SRE inside the blackout. No ACT
+issues from then to the swap, and the bank's RFM is requested again after it.
 
 Refresh is near when the debt is above zero and at least the urgent
 threshold minus 2^s, where s is 1 for MR4 code 100, 2 for codes 101 to 111

@@ -396,7 +396,9 @@ module chn_refresh #(
 
   // Choose the next job
   wire can_start = init_done & st_active & ~armed_self_q;
-  wire want_rfm = cfg_rfm_en & (|rfm_live);
+  // No ACT issues from the end of a drain to the swap, so an RFM waits for the swap there rather
+  // than hold SRE for tRFMpb inside the blackout
+  wire want_rfm = cfg_rfm_en & (|rfm_live) & ~(sw_armed & active_empty);
   wire want_mr4 = cfg_mr4_en & mr4_due_q;
   // During a drain, refresh is pulled in only while the active copy still holds requests. While
   // a switch prepares, the sequencer pays the debt down to zero and no refresh goes below it, so
@@ -482,9 +484,10 @@ module chn_refresh #(
 
   // Drop a refresh job once no more can be paid, once the debt is paid while a switch prepares
   // or, while armed, once it is optional and the active copy has emptied, an RFM job once its
-  // bank was relieved, and any other job when refresh turns mandatory so that the debt cannot
-  // pass its limit
-  wire drain_stop = (job_q == JOB_REF) & sw_armed & active_empty & ~mandatory;
+  // bank was relieved or, while armed, once the active copy has emptied, and any other job when
+  // refresh turns mandatory so that the debt cannot pass its limit
+  wire drain_stop = ((job_q == JOB_RFM) | ((job_q == JOB_REF) & ~mandatory)) & sw_armed &
+      active_empty;
   // A job taken before the sequencer paid the debt off would go below zero
   wire prep_stop = (job_q == JOB_REF) & sw_own_power & ~sw_armed & ~debt_pos;
   assign job_cancel = cfg_change | ((job_q == JOB_REF) & (debt_q <= credit_s)) | drain_stop |
