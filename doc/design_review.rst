@@ -809,3 +809,18 @@ run plants the failing case and must be caught.
      - After the drain the sequencer presents PREA, REFAB, REFPB and SRE only
        once the timing engine allows them.
      - Top-level test ``top_switch_debt_room`` (the device model's MR4 bound)
+   * - DR62
+     - In a switch's preparation, a channel whose active copy was empty while
+       the other channel still had requests was offered the sequencer's REFAB
+       during tRFCpb of the refresh manager's REFPB. The REFAB held the
+       maintenance slot, so an MR4 read that fell due then waited past T_MR4
+       for the REFAB and its tRFCab.
+     - medium
+     - The rule of DR61 covers the preparation as well. On a channel whose
+       active copy is empty, the sequencer presents its PREA or REFAB of the
+       preparation only once the timing engine allows it. Because the
+       sequencer no longer holds the slot after the drain, an RFMPB could
+       then issue after the last data and hold SRE for tRFMpb, so no RFM
+       starts while a switch is armed and the active copy is empty.
+     - Top-level tests ``top_switch_long_drain_ch1`` (the device model's MR4
+       bound) and ``top_mixed_small_a`` (the blackout bound with RFM)

@@ -192,15 +192,17 @@ module chn_switch_chan #(
           if (step_cmd[i*CHN_CMD_W+:CHN_CMD_W] == CHN_CMD_SRE) begin
             step_need[i] = step_need[i] & ~ch_data_busy[i];
           end
-          // Once the active copy has emptied, ask for the maintenance slot only when the timing
-          // allows the command, so that a ready MR4 read is not held behind it. The pull-in
-          // between requests keeps asking, because its hold counts the cycles it waits.
-          if (ch_active_empty[i]) begin
-            step_need[i] = step_need[i] & ch_seq_timing_ok[i];
-          end
         end
         default: ;
       endcase
+
+      // Once the active copy has emptied, ask for the maintenance slot in the preparation and
+      // the drain only when the timing allows the command, so that a ready MR4 read is not held
+      // behind it. A refresh between requests keeps asking, because its hold counts the cycles
+      // it waits.
+      if (((state == ST_PAY) || (state == ST_DRAIN)) && ch_active_empty[i]) begin
+        step_need[i] = step_need[i] & ch_seq_timing_ok[i];
+      end
     end
   end
 
