@@ -47,9 +47,19 @@ while read -r unit top clocks params; do
   dir=$out/$unit
   rm -rf "$dir"
   mkdir -p "$dir/synth" "$dir/eq/in"
+  # Take the parameters and the equivalence settings of the unit
   param_args=()
+  golden_x=free
   for p in $params; do
-    param_args+=(-G "$p")
+    case "$p" in
+      rtl_x=any) golden_x=dont_care ;;
+      rtl_x=*)
+        echo "FAIL $unit settings ($p is not rtl_x=any)"
+        failed=$((failed + 1))
+        continue 2
+        ;;
+      *) param_args+=(-G "$p") ;;
+    esac
   done
 
   # A layout harness beside the layout settings joins units across their paths
@@ -114,7 +124,7 @@ while read -r unit top clocks params; do
     echo "verilog_design2_top: '$top'"
     echo "liberty_files: [${lib_list%, }]"
     echo "mode: replace"
-    echo "golden_x: free"
+    echo "golden_x: $golden_x"
     echo "coarse_cells: true"
     echo "clock: ['$clock_list']"
     echo "hints: ['$dir/synth/stages']"
@@ -126,7 +136,11 @@ while read -r unit top clocks params; do
       echo "control_rule: off"
     fi
   } > "$dir/eq/job.yaml"
-  echo "pnr: $unit: equivalence of the routed netlist to the RTL"
+  if [ "$golden_x" = dont_care ]; then
+    echo "pnr: $unit: equivalence of the routed netlist to the RTL, where an unknown of the RTL may be any value"
+  else
+    echo "pnr: $unit: equivalence of the routed netlist to the RTL"
+  fi
   (cd "$dir/eq" && eqcheck --config job.yaml > eqcheck.out 2>&1)
   status=$?
   tail -3 "$dir/eq/eqcheck.out" | sed "s/^/pnr: $unit: /"
