@@ -49,6 +49,7 @@ while read -r unit top clocks params; do
   mkdir -p "$dir/synth" "$dir/eq/in"
   # Take the parameters and the equivalence settings of the unit
   param_args=()
+  param_list=""
   golden_x=free
   for p in $params; do
     case "$p" in
@@ -58,7 +59,10 @@ while read -r unit top clocks params; do
         failed=$((failed + 1))
         continue 2
         ;;
-      *) param_args+=(-G "$p") ;;
+      *)
+        param_args+=(-G "$p")
+        param_list="$param_list $p"
+        ;;
     esac
   done
 
@@ -69,7 +73,7 @@ while read -r unit top clocks params; do
   fi
 
   # Synthesize the unit at the slow corner
-  echo "pnr: $unit: synthesis of $top $params at effort $effort"
+  echo "pnr: $unit: synthesis of $top$param_list at effort $effort"
   if ! gatesyn --top "$top" "${lib_args[@]}" --sdc syn/chn_dmc.sdc --same-polarity \
     --dont-use 'SDF*' --threads "$cores" --effort "$effort" -D CHN_ASAP7_CELLS \
     --stages "$dir/synth/stages" \
