@@ -118,6 +118,7 @@
   // Bring-up with the README's refresh settings, MR4 reads every FM_MR4_INTERVAL cycles, and the
   // device's MR4 code at the fastest rate once initialization is done
   task automatic fm_bring_up(string who, bit per_bank);
+    bit rules_kept;
     program_profiles();
     program_map();
     program_settings(per_bank, 1, 0, 0);
@@ -129,7 +130,10 @@
     wait_init_done();
     rd_set_temperature(FM_CODE);
     fm_wait_code(who);
-    if (!watch_switch_rules_kept())
+    // Judge every profile as a switch target, from each active rate in turn
+    rules_kept = 1'b1;
+    for (int r = 0; r < CHN_NUM_PROFILES; r++) rules_kept &= watch_switch_rules_kept(r);
+    if (!rules_kept)
       report_error($sformatf("%s: the README's refresh settings break the switch rules of the Refresh section", who));
     $display("[%0t] %s: MR4 code %0d in force, refresh interval %0d cycles, self-refresh threshold %0d",
              $time, who, FM_CODE, fm_period(), g_ch[0].u_phy.u_device.sr_threshold());
