@@ -824,3 +824,16 @@ run plants the failing case and must be caught.
        starts while a switch is armed and the active copy is empty.
      - Top-level tests ``top_switch_long_drain_ch1`` (the device model's MR4
        bound) and ``top_mixed_small_a`` (the blackout bound with RFM)
+   * - DR63
+     - With the rule of DR62, an idle channel in a switch's preparation at MR4
+       code 4 and 3200 MT/s got a REFPB of the refresh manager after every
+       refresh tick (48 cycles), sooner than tRFCpb (56 cycles), so the
+       sequencer's REFAB never found its timing and the preparation waited
+       41,930 cycles. With the code held it would never end.
+     - high
+     - The refresh manager pulls no refresh in while a switch prepares. The
+       sequencer pays the debt, and with no REFPB of the refresh manager in
+       the way its REFAB waits at most one tRFCpb. Urgent refresh, MR4 reads
+       and RFM go on as before.
+     - Top-level test ``top_mixed_small_b`` under Verilator (seed 54; the
+       software request's 40,000-cycle bound)

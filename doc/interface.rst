@@ -1816,8 +1816,8 @@ commands lower it as follows.
 While traffic is pending the refresh manager postpones refresh until the
 refresh becomes urgent, which is at DEBT_LIMIT unless the fallback below
 applies. When the channel is idle it pulls refresh in, down to a debt of minus
-CREDIT, or down to zero while a frequency switch prepares, where the sequencer
-pulls in further (see Frequency switch). No command of the refresh manager
+CREDIT. While a frequency switch prepares it pulls nothing in, and the
+sequencer pays the debt (see Frequency switch). No command of the refresh manager
 takes the debt below minus CREDIT. A REFAB with PER_BANK set lowers the debt by
 16, so it issues only once the debt is at least 16 - CREDIT, or at DEBT_LIMIT
 where DEBT_LIMIT + CREDIT is below 16. While it waits for that debt, its banks

@@ -401,12 +401,12 @@ module chn_refresh #(
   wire want_rfm = cfg_rfm_en & (|rfm_live) & ~(sw_armed & active_empty);
   wire want_mr4 = cfg_mr4_en & mr4_due_q;
   // During a drain, refresh is pulled in only while the active copy still holds requests. While
-  // a switch prepares, the sequencer pays the debt down to zero and no refresh goes below it, so
-  // that none is still running when the switch arms.
+  // a switch prepares, the sequencer pays the debt and this manager pulls nothing in, because
+  // the sequencer's REFAB waits for its timing and a REFPB after every tick would keep it waiting.
   wire drain_busy = sw_armed & ~active_empty;
   wire want_armed = cfg_enable & drain_busy & debt_pos;
-  wire want_pull = cfg_enable & init_done & ~sw_armed & q_empty & (debt_q > credit_s) &
-      (~sw_own_power | debt_pos);
+  wire want_pull = cfg_enable & init_done & ~sw_armed & ~sw_own_power & q_empty &
+      (debt_q > credit_s);
   // Pay one refresh ahead of an update window that waits for a debt within a tick of urgent
   wire want_upd = cfg_enable & init_done & ~sw_armed & upd_want & wake_debt;
   wire job_cancel;
