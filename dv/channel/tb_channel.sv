@@ -154,6 +154,8 @@ module tb_channel
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
       .ref_level(),
+      .ref_bank(),
+      .ref_busy(),
       .pstate(pstate),
       .data_busy(data_busy),
       .refab_issued(refab_issued),

@@ -63,6 +63,8 @@ module tb_refresh_limit;
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
       .ref_level(ref_level),
+      .ref_bank(),
+      .ref_busy(),
       .ref_urgent(ref_urgent),
       .ref_near(),
       .ref_sr_block(),

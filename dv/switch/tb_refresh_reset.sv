@@ -61,6 +61,8 @@ module tb_refresh_reset;
       .ref_clear(ref_clear),
       .ref_debt(ref_debt),
       .ref_level(),
+      .ref_bank(),
+      .ref_busy(),
       .ref_urgent(ref_urgent),
       .ref_near(),
       .ref_sr_block(),
