@@ -36,12 +36,6 @@
                              who, FM_CODE, FM_CODE_WAIT, watch_code(0, 0), watch_code(NC - 1, 0)));
   endtask
 
-  // Shortest refresh interval that the MR4 code gives
-  function automatic int fm_period();
-    int interval = int'(snoop_ref_interval[15:0]);
-    return snoop_ref_ctrl[2] ? interval / 4 : interval;
-  endfunction
-
   // Refresh commands of the last switch around the start of its blackout: those after it, before
   // the SRE, and those before it whose tRFC of the old set still ran at the start
   function automatic fm_switch_t fm_measure(bit code_ok);
@@ -49,7 +43,7 @@
     watch_switch_t s = switches[$];
     longint start = s.t_swap - s.blackout;
     f.drain = (s.last_data >= s.t_arm) ? s.last_data - s.t_arm : 0;
-    f.drain_intervals = f.drain / fm_period();
+    f.drain_intervals = f.drain / watch_ref_period();
     f.step4_refs = 0;
     f.running_refs = 0;
     f.running_rest = 0;
@@ -90,7 +84,7 @@
     $display("MEASURED %s %0d->%0d blackout %0d limit %0d (budget %0d, relock %0d, tFC %0d) drain %0d cycles = %0d intervals of %0d, refresh after the blackout start %0d, running at it %0d (rest %0d cycles), last refresh %0d cycles before it, debt ch0 %0d",
              who, switches[$].from_rate, switches[$].to_rate, switches[$].blackout, switches[$].limit,
              switches[$].budget, switches[$].relock, watch_relock_floor(switches[$].to_rate), f.drain,
-             f.drain_intervals, fm_period(), f.step4_refs, f.running_refs, f.running_rest, f.last_ref_gap, dev_debt(0));
+             f.drain_intervals, watch_ref_period(), f.step4_refs, f.running_refs, f.running_rest, f.last_ref_gap, dev_debt(0));
   endtask
 
   // Goals and closing checks shared by both tests
@@ -136,7 +130,7 @@
     if (!rules_kept)
       report_error($sformatf("%s: the README's refresh settings break the switch rules of the Refresh section", who));
     $display("[%0t] %s: MR4 code %0d in force, refresh interval %0d cycles, self-refresh threshold %0d",
-             $time, who, FM_CODE, fm_period(), g_ch[0].u_phy.u_device.sr_threshold());
+             $time, who, FM_CODE, watch_ref_period(), g_ch[0].u_phy.u_device.sr_threshold());
   endtask
 
   // Short drains under steady traffic on every bank: three bursts open per port
@@ -158,7 +152,7 @@
     join_none
     first = switches.size();
     foreach (fm_targets[i]) begin
-      wait_cycles(600 + $urandom_range(0, fm_period()));
+      wait_cycles(600 + $urandom_range(0, watch_ref_period()));
       fm_switch("switch_fast_mr4", fm_targets[i]);
     end
     corner_feed_on = 0;
@@ -230,7 +224,7 @@
     first = switches.size();
     foreach (ld_depths[i]) begin
       set_traffic_knobs(0, 100, ld_depths[i]);
-      wait_cycles(800 + $urandom_range(0, fm_period()));
+      wait_cycles(800 + $urandom_range(0, watch_ref_period()));
       fm_switch("switch_long_drain", fm_targets[i % 6]);
       if (fm_results[$].drain_intervals >= 14) long_drains++;
     end

@@ -287,9 +287,14 @@
   // as step 4 of the Frequency switch section defines it, without the sequencer's cap of 15, so
   // that a setting past the cap shows as a broken rule. A period of zero holds no interval, and
   // the room is then taken as the whole span, which is above 15.
-  function automatic int watch_room(int rate);
+  // Refresh interval in cycles at the fastest MR4 rate, where MR4_EN shortens it to a quarter
+  function automatic int watch_ref_period();
     int interval = int'(snoop_ref_interval[15:0]);
-    int period = snoop_ref_ctrl[2] ? interval / 4 : interval;
+    return snoop_ref_ctrl[2] ? interval / 4 : interval;
+  endfunction
+
+  function automatic int watch_room(int rate);
+    int period = watch_ref_period();
     int span = watch_ck_cycles(rate, snoop_txsr[rate]) + watch_ck_cycles(rate, snoop_tzqlat[rate]) + 16;
     int room;
     if (period <= 0) return span;
