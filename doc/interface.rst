@@ -1777,11 +1777,19 @@ limit, and the lines they take are charged as debt:
 * a request that another request of the same line is linked behind, so that
   the other port is never held up by this one.
 
-The scheduler sees the tier one or two cycles late, so a port can take a few
-lines more than its count. The count therefore goes into debt, and the debt
-saturates at no less than the queue depth times the channel count plus four
-lines. Rates and bursts can be rewritten under traffic. A port at rate 0 with
-HARD_LIMIT set is served only through the two exceptions above.
+The scheduler picks by a tier that is one or two cycles old, and the line of
+a picked command is taken from the issue register in the cycle after the
+pick, so a port can take a few lines more than its count. Let cycle t be the
+last cycle whose count holds a whole line. Commands picked up to cycle t + 2
+can still see that count, and their takes reach the bucket in cycles t to
+t + 3, none of which the count of cycle t includes. With one column command
+per channel per cycle that is up to eight lines per direction with two
+channels. A BURST of 0 written in cycle t clamps the one line of the count
+away, so the stale tier alone can take the count to minus eight lines. The
+debt therefore saturates at the queue depth times the channel count plus
+eight lines, in both builds. Rates and bursts can be rewritten under traffic.
+A port at rate 0 with HARD_LIMIT set is served only through the two
+exceptions above.
 
 Refresh
 ~~~~~~~
@@ -3484,6 +3492,24 @@ a room of three or more intervals.
 The cover run, on the real counter at the settings of ``refresh_limit2``,
 reaches a debt at a limit above 2, and a switch that enters self-refresh at
 a debt of at most DEBT_LIMIT - 2 and finds a higher debt after the exit.
+
+Bucket counts
+~~~~~~~~~~~~~
+
+The regulator proofs take any setting word in any cycle and up to two takes
+per direction per cycle. They show, unbounded, that a count never exceeds the
+burst size in force when it was written, that the debt never passes the bound
+of `Regulators`_, that a count moves only by the rate and the take, clamped by
+the burst size and the debt bound, and that the tier and the hard limit follow
+the whole lines held. ``regulator_small`` runs at four-entry queues and
+``regulator_large`` at the large build's depths, both with two channels.
+
+``regulator_stale`` adds the scheduler's pipeline as its environment. A take
+reaches the bucket only if the count held a whole line two or three cycles
+before (a tier one or two cycles old at the pick, and the issue register),
+and never past the hard limit. The proof shows that the debt then stays
+within eight lines per direction, and its cover run reaches exactly minus
+eight lines, so the figure of `Regulators`_ is the least that holds.
 
 Checkers in the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -18,8 +18,9 @@ module chn_regulator_fv #(
 
   localparam integer FRAC_W = 16;
   localparam longint ONE = 64'sd1 <<< FRAC_W;
-  localparam longint RD_FLOOR = -(4 + RQ_DEPTH * NUM_CH) * ONE;
-  localparam longint WR_FLOOR = -(4 + WQ_DEPTH * NUM_CH) * ONE;
+  localparam longint STALE_LINES = 8;
+  localparam longint RD_FLOOR = -(STALE_LINES + RQ_DEPTH * NUM_CH) * ONE;
+  localparam longint WR_FLOOR = -(STALE_LINES + WQ_DEPTH * NUM_CH) * ONE;
 
   wire rd_hi;
   wire wr_hi;
@@ -53,23 +54,24 @@ module chn_regulator_fv #(
     assume (wr_take <= 2'd2);
   end
 
-  // With STALE_ENV, lines are taken only on a tier one or two cycles old and never past the
-  // hard limit, so only the stale-tier debt can build up
-  reg [1:0] rd_line_q;
-  reg [1:0] wr_line_q;
+  // With STALE_ENV, a line is picked only on a tier one or two cycles old and never past the
+  // hard limit, and its take reaches the bucket from the issue register a cycle after the
+  // pick, so only the stale-tier debt can build up
+  reg [2:0] rd_line_q;
+  reg [2:0] wr_line_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_line_q <= 2'b00;
-      wr_line_q <= 2'b00;
+      rd_line_q <= 3'b000;
+      wr_line_q <= 3'b000;
     end else begin
-      rd_line_q <= {rd_line_q[0], dut.rd_has_line};
-      wr_line_q <= {wr_line_q[0], dut.wr_has_line};
+      rd_line_q <= {rd_line_q[1:0], dut.rd_has_line};
+      wr_line_q <= {wr_line_q[1:0], dut.wr_has_line};
     end
   end
   always @(*) begin
     if (STALE_ENV != 0) begin
-      if (rd_take != 2'd0) assume (|rd_line_q);
-      if (wr_take != 2'd0) assume (|wr_line_q);
+      if (rd_take != 2'd0) assume (|rd_line_q[2:1]);
+      if (wr_take != 2'd0) assume (|wr_line_q[2:1]);
     end
   end
 
@@ -109,7 +111,7 @@ module chn_regulator_fv #(
         a_wr_within_burst : assert (wr_count <= wr_cap_q);
       end
 
-      // Debt within four stale lines plus every entry of all channels
+      // Debt within eight stale lines plus every entry of all channels
       a_rd_debt : assert (rd_count >= RD_FLOOR);
       a_wr_debt : assert (wr_count >= WR_FLOOR);
 
@@ -129,14 +131,14 @@ module chn_regulator_fv #(
     end
   end
 
-  // Stale-tier debt stays within six lines, two a cycle for the three cycles after the last
-  // whole line was seen (a smaller burst may clamp that line away at once)
+  // Stale-tier debt stays within eight lines, two a cycle for the four cycles of takes from
+  // the last count holding a whole line (a smaller burst may clamp that line away at once)
   always @(posedge clk) begin
     if (rst_n && STALE_ENV != 0) begin
-      a_rd_stale_debt : assert (rd_count >= -6 * ONE);
-      a_wr_stale_debt : assert (wr_count >= -6 * ONE);
-      c_rd_stale_past_four : cover (rd_count < -4 * ONE);
-      c_rd_stale_six : cover (rd_count == -6 * ONE);
+      a_rd_stale_debt : assert (rd_count >= -STALE_LINES * ONE);
+      a_wr_stale_debt : assert (wr_count >= -STALE_LINES * ONE);
+      c_rd_stale_past_six : cover (rd_count < -6 * ONE);
+      c_rd_stale_eight : cover (rd_count == -STALE_LINES * ONE);
     end
   end
 

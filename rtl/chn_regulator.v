@@ -29,10 +29,11 @@ module chn_regulator #(
   output wire rd_limited;
   output wire wr_limited;
 
-  // Debt covers four lines issued on a stale tier plus every queued entry
-  // that may issue while the hard limit is bypassed (switch drain or a
-  // linked successor), on all channels.
-  localparam integer STALE_LINES = 4;
+  // Debt covers eight lines issued on a stale tier (four cycles of takes from
+  // the tier's two cycles of age and the issue register, two channels) plus
+  // every queued entry that may issue while the hard limit is bypassed (switch
+  // drain or a linked successor), on all channels.
+  localparam integer STALE_LINES = 8;
   localparam integer RD_DEBT_LINES = STALE_LINES + RQ_DEPTH * NUM_CH;
   localparam integer WR_DEBT_LINES = STALE_LINES + WQ_DEPTH * NUM_CH;
 

@@ -17,10 +17,10 @@ module chn_regulator_chk #(
     input logic signed [CNT_W-1:0] wr_count_q
 );
 
-  // Debt allowed by the specification: four stale-tier lines plus every
+  // Debt allowed by the specification: eight stale-tier lines plus every
   // entry that can issue past the hard limit on all channels
-  localparam longint RD_DEBT = 4 + longint'(RQ_DEPTH) * NUM_CH;
-  localparam longint WR_DEBT = 4 + longint'(WQ_DEPTH) * NUM_CH;
+  localparam longint RD_DEBT = 8 + longint'(RQ_DEPTH) * NUM_CH;
+  localparam longint WR_DEBT = 8 + longint'(WQ_DEPTH) * NUM_CH;
 
   wire [7:0] rd_burst = cfg_port[RD_BURST_POS+:8];
   wire [7:0] wr_burst = cfg_port[WR_BURST_POS+:8];

@@ -25,8 +25,9 @@ module chn_regulator_formal_chk #(
 
   localparam int FRAC_W = 16;
   localparam longint ONE = 64'sd1 <<< FRAC_W;
-  localparam longint RD_FLOOR = -(4 + longint'(RQ_DEPTH) * NUM_CH) * ONE;
-  localparam longint WR_FLOOR = -(4 + longint'(WQ_DEPTH) * NUM_CH) * ONE;
+  localparam longint STALE_LINES = 8;
+  localparam longint RD_FLOOR = -(STALE_LINES + longint'(RQ_DEPTH) * NUM_CH) * ONE;
+  localparam longint WR_FLOOR = -(STALE_LINES + longint'(WQ_DEPTH) * NUM_CH) * ONE;
 
   // Widen the counts and the settings
   wire signed [63:0] rd_count = 64'(rd_count_q);

@@ -10,8 +10,8 @@ module tb_regulator #(
   `include "chn_regs.vh"
 
   localparam longint ONE = 65536;
-  localparam longint RD_DEBT = 4 + RQ_DEPTH * NUM_CH;
-  localparam longint WR_DEBT = 4 + WQ_DEPTH * NUM_CH;
+  localparam longint RD_DEBT = 8 + RQ_DEPTH * NUM_CH;
+  localparam longint WR_DEBT = 8 + WQ_DEPTH * NUM_CH;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
