@@ -2637,11 +2637,20 @@ exactly once until it completes, and that the system can always finish.
 The cycle model (``pick.m``) holds one channel with two copies of two read and
 two write slots, two lines in two banks and one row each, stage-1 candidates
 registered per bank and direction, the global pick with phase placement at
-6400 MT/s, auto-precharge, slot generations, the link clear, the page tags,
-read and write batching, one maintenance command and one switch, for four
-requests. Every choice of the global pick among ready candidates is explored.
-It checks that a candidate still names its queued entry, that entries of one
-line issue in admission order with the write first in a same-cycle pair, that
+6400 MT/s, the issue register, auto-precharge, slot generations, the link
+clear, the page tags, read and write batching, one maintenance command and one
+switch, for four requests. Every choice of the global pick among ready
+candidates is explored. A command picked in one cycle sits in the issue
+register in the next, and only then do the consumers act on it: the DFI
+phases, the bank state and the tags, the retirement of its entry and the
+links behind it. The pick skips the entry and the bank of the commands in the
+issue register and of those issued the cycle before. The model checks that a
+picked candidate still names its queued entry and was not picked before, that
+the held command still names that entry in the active copy when it executes,
+that entries of one line issue in admission order with the write first in a
+same-cycle pair, that every read executes after exactly the writes admitted
+ahead of it (a version per line), that a column command never finds its bank
+closed nor an ACT its bank open, that no two commands share a DFI phase, that
 tags match the bank state, and that the queues can always drain.
 
 Both models report a state from which the system cannot move on as a deadlock.
@@ -2662,20 +2671,20 @@ with one ID per port and no error bursts.
      - Result
    * - ordering_ids
      - 506,927
-     - 15 s
+     - 29 s
      - No error, every cover reached
    * - ordering_switch
      - 674,559
-     - 25 s
+     - 48 s
      - No error, every cover reached
    * - pick
-     - 100,413
-     - 22 s
+     - 326,498
+     - 153 s
      - No error, every cover reached
 
-The times were measured with ``make model`` on a heavily shared build machine
-and are for orientation only. Every planted fault below was caught within
-10 s.
+The times were measured with ``make model`` held to two cores of a shared
+build machine and are for orientation only. Every planted fault below was
+caught within 30 s.
 
 Each planted fault below is a configuration of a model that must fail, and
 each names the directed test that carries its case in the testbench.
@@ -2720,10 +2729,19 @@ each names the directed test that carries its case in the testbench.
        (``batch_watermarks_only``)
      - Deadlock, a write batch waits on writes linked behind reads
      - Batch ends when nothing can issue. Command queue test ``dr1_linked_writes``
-   * - No staleness rule in stage 2 (``no_staleness_rule``)
-     - A candidate that issued in the previous cycle is picked again
-     - Skip the entry and bank of the previous cycle. Command queue test
+   * - No staleness rule for the cycle after an issue
+       (``no_staleness_rule``)
+     - A candidate whose command left the issue register in the previous
+       cycle is picked again after its slot was freed
+     - Skip the entry and bank issued the cycle before. Command queue test
        ``staleness``
+   * - Issue register left out of the staleness rule
+       (``held_not_excluded``)
+     - The entry of the column command held in the issue register is picked
+       a second time (duplicate issue)
+     - Skip the entry and bank held in the issue register. Command queue test
+       ``staleness``, whose back-to-back column readiness offers the held
+       entry again
    * - Read linked ahead of a write of the same cycle
        (``read_linked_first``)
      - Entries of one line issue against their admission order
@@ -2737,11 +2755,27 @@ whatever the port of the request behind it, and the same-cycle write-first
 rule is a choice, because the message model shows that either order is
 allowed for requests that are concurrent at the ports.
 
+With the issue register the model settled these further points. An entry
+stays queued, eligible and counted in its copy until the cycle its command
+leaves the issue register, so the swap waits for the held command, a request
+admitted in the cycle of the pick or of the issue links to the entry's slot
+and generation, and the watermarks still count a held entry for that one
+cycle. The batch counts a command when it is picked. Auto-precharge is decided
+at the pick from the registered queue, the state that stage 1 reads, so a
+request admitted from that cycle on gets its page tag from the bank state
+after the precharge. Both parts of the staleness rule are needed, as the two
+planted faults of the staleness rule above show.
+
 The models leave out multi-line bursts, more than two ports and lines, more
 than three bursts in the message model and four requests in the cycle model,
 a second switch, the second channel, port caps above one, timing parameters
 (the cycle model only has bank state and phase placement), the regulators'
 tiers and urgency (only the hard limit), refresh, power states and reset. The
+cycle model also leaves out the read return buffer and its reservation, the
+commands that reach the PHY interface by another path and wait for an empty
+issue register, and the scheduler clock enable. With two banks the staleness
+rule leaves no column command for the cycle after an ACT on phase 1, so the
+phase check sees the ACT-2 spill only against the commands of its own pick. The
 cycle model computes a new entry's link and tags in its admission cycle. A
 queue that computes them one cycle later, from registers, must keep the entry
 ineligible until then, and that stage is covered by the queue's own tests

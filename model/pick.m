@@ -13,7 +13,8 @@ const
   MAXSW : 1;
   -- 0 design, 1 link kept after it is satisfied, 2 admission tag from the
   -- registered bank state, 3 batch ends only at watermarks and lengths,
-  -- 4 no staleness rule in stage 2, 5 read linked ahead of a write of the same cycle
+  -- 4 no staleness rule for the cycle after an issue, 5 read linked ahead of a
+  -- write of the same cycle, 6 issue register left out of the staleness rule
   VARIANT : 0;
 
 type
@@ -25,6 +26,8 @@ type
   bank_or_none_t : 0..NBANK;
   copy_t : 0..1;
   kind_t : enum { RD, WR };
+  phase_t : 0..1;
+  ver_t : 0..NARR;
   ahead_t : 0..2*QD;
   count_t : 0..2*QD;
   batch_t : 0..BATCH_MAX;
@@ -44,6 +47,10 @@ type
     tail : boolean;
     -- Ghost count of older same-line entries of this copy not yet issued
     ahead : ahead_t;
+    -- Ghost write version, written by a write and expected by a read
+    ver : ver_t;
+    -- Ghost mark of an entry that has been picked
+    picked : boolean;
   end;
 
   cand_r : record
@@ -53,21 +60,37 @@ type
     hit : boolean;
   end;
 
+  -- Column command held in the issue register or issued the cycle before
   col_r : record
     v : boolean;
     k : kind_t;
+    c : copy_t;
     s : slot_t;
+    g : boolean;
     b : bank_t;
+    line : line_t;
+    ap : boolean;
+    ph : phase_t;
+  end;
+
+  -- Row or maintenance command, with its first phase
+  row_r : record
+    v : boolean;
+    b : bank_t;
+    ph : phase_t;
   end;
 
 var
   e : array [copy_t] of array [kind_t] of array [slot_t] of entry_r;
   cand : array [bank_t] of array [kind_t] of cand_r;
+  icol : col_r;
+  irow : row_r;
+  imnt : row_r;
   prevcol : col_r;
-  prevrow_v : boolean;
-  prevrow_b : bank_t;
+  prevrow : row_r;
   bank_open : array [bank_t] of boolean;
-  spill : boolean;
+  lastw : array [line_t] of ver_t;
+  mem : array [line_t] of ver_t;
   dir : kind_t;
   cnt : batch_t;
   mpend : boolean;
@@ -149,22 +172,54 @@ begin
   return QD;
 end;
 
-function Stale(b : bank_t; k : kind_t) : boolean;
+-- ACT-2 of the held row command takes phase 0 of the cycle being picked
+function Spill() : boolean;
 begin
-  if VARIANT = 4 then
-    return false;
+  if irow.v then
+    return irow.ph = 1;
   end;
-  if prevcol.v then
-    if prevcol.b = b then
+  return false;
+end;
+
+-- Entry and bank of a column command, and bank of a row command
+function Blocks(b : bank_t; k : kind_t; x : col_r; r : row_r) : boolean;
+begin
+  if x.v then
+    if x.b = b then
       return true;
     end;
     if cand[b][k].v then
-      if prevcol.k = k & prevcol.s = cand[b][k].s then
+      if x.k = k & x.s = cand[b][k].s then
         return true;
       end;
     end;
   end;
-  return prevrow_v & prevrow_b = b;
+  if r.v then
+    if r.b = b then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- Stage-1 results miss the retirement of the commands in the issue register
+-- and of those issued the cycle before, so the pick skips their entries and banks
+function Stale(b : bank_t; k : kind_t) : boolean;
+var none : col_r;
+begin
+  undefine none;
+  none.v := false;
+  if VARIANT = 6 then
+    if Blocks(b, k, none, irow) then
+      return true;
+    end;
+  elsif Blocks(b, k, icol, irow) then
+    return true;
+  end;
+  if VARIANT = 4 then
+    return false;
+  end;
+  return Blocks(b, k, prevcol, prevrow);
 end;
 
 function ColumnReady(b : bank_t) : boolean;
@@ -186,7 +241,7 @@ begin
     return true;
   end;
   -- ACT-1 and ACT-2 need two consecutive free phases after the column command
-  return cb != b & !spill;
+  return cb != b & !Spill();
 end;
 
 function OtherSameBank(b : bank_t; k : kind_t; s : slot_t) : boolean;
@@ -232,7 +287,8 @@ begin
 end;
 
 -- Allocate one entry, link it behind the tail of its line and tag it
-procedure Allocate(c : copy_t; k : kind_t; l : line_t; ahead : ahead_t; tag : boolean);
+procedure Allocate(c : copy_t; k : kind_t; l : line_t; ahead : ahead_t; tag : boolean;
+                   ver : ver_t);
 var s : slot_or_none_t;
     tk : kind_t;
     ts : slot_t;
@@ -246,6 +302,8 @@ begin
   e[c][k][s].line := l;
   e[c][k][s].hit := tag;
   e[c][k][s].ahead := ahead;
+  e[c][k][s].ver := ver;
+  e[c][k][s].picked := false;
   if found then
     e[c][k][s].lk.k := tk;
     e[c][k][s].lk.s := ts;
@@ -266,6 +324,15 @@ begin
   e[c][k][s].g := g;
 end;
 
+-- Take one phase of the DFI cycle
+procedure Occupy(var busy : array [phase_t] of boolean; p : phase_t);
+begin
+  if busy[p] then
+    error "two commands on one phase";
+  end;
+  busy[p] := true;
+end;
+
 startstate "reset"
 begin
   for c : copy_t do
@@ -284,11 +351,20 @@ begin
     end;
     bank_open[b] := false;
   end;
+  for l : line_t do
+    lastw[l] := 0;
+    mem[l] := 0;
+  end;
+  undefine icol;
+  icol.v := false;
+  undefine irow;
+  irow.v := false;
+  undefine imnt;
+  imnt.v := false;
   undefine prevcol;
   prevcol.v := false;
-  prevrow_v := false;
-  undefine prevrow_b;
-  spill := false;
+  undefine prevrow;
+  prevrow.v := false;
   dir := RD;
   cnt := 0;
   mpend := false;
@@ -302,6 +378,8 @@ end;
 
 -- One controller cycle. The parameters are the requests arriving, the
 -- switch and maintenance inputs and the global pick among ready candidates.
+-- The pick goes into the issue register, and every consumer acts in this
+-- cycle on the commands the register already holds.
 ruleset ar : line_or_none_t; aw : line_or_none_t; arm : boolean; mrq : boolean;
         cb : bank_or_none_t; rb : bank_or_none_t do
   rule "cycle"
@@ -315,18 +393,22 @@ ruleset ar : line_or_none_t; aw : line_or_none_t; arm : boolean; mrq : boolean;
   var
     nc : copy_t;
     s : slot_t;
-    line : line_t;
     open_next : array [bank_t] of boolean;
     newcand : array [bank_t] of array [kind_t] of cand_r;
+    newcol : col_r;
+    newrow : row_r;
+    newmnt : row_r;
+    busy : array [phase_t] of boolean;
     er : count_t;
     ew : count_t;
-    spill_next : boolean;
     satisfied : array [kind_t] of array [slot_t] of boolean;
     swap : boolean;
     wahead : ahead_t;
     rahead : ahead_t;
     wtag : boolean;
     rtag : boolean;
+    wver : ver_t;
+    rver : ver_t;
   begin
     -- Sample the registered state
     er := EligibleCount(RD);
@@ -359,22 +441,16 @@ ruleset ar : line_or_none_t; aw : line_or_none_t; arm : boolean; mrq : boolean;
       end;
     end;
 
-    for b : bank_t do
-      open_next[b] := bank_open[b];
-    end;
-    spill_next := false;
-
-    -- Maintenance command alone in its cycle
-    if mpend then
-      assert cb = NBANK & rb = NBANK "maintenance shares its cycle";
-      mpend := false;
-    end;
-
-    -- Check the column candidate and decide auto-precharge
+    -- Check the picked column candidate and decide auto-precharge
+    undefine newcol;
+    newcol.v := false;
     if cb != NBANK then
       s := cand[cb][dir].s;
       if !e[act][dir][s].v | e[act][dir][s].g != cand[cb][dir].g then
         error "stale candidate no longer queued";
+      end;
+      if e[act][dir][s].picked then
+        error "duplicate issue";
       end;
       if Pending(act, dir, s) then
         error "candidate waits on a link";
@@ -385,21 +461,95 @@ ruleset ar : line_or_none_t; aw : line_or_none_t; arm : boolean; mrq : boolean;
       if e[act][dir][s].ahead != 0 then
         error "same-line entries issued out of admission order";
       end;
-      line := e[act][dir][s].line;
-      if !OtherSameBank(cb, dir, s) then
-        open_next[cb] := false;
+      e[act][dir][s].picked := true;
+      newcol.v := true;
+      newcol.k := dir;
+      newcol.c := act;
+      newcol.s := s;
+      newcol.g := e[act][dir][s].g;
+      newcol.b := cb;
+      newcol.line := e[act][dir][s].line;
+      newcol.ap := !OtherSameBank(cb, dir, s);
+      newcol.ph := Spill() ? 1 : 0;
+      if cnt < BATCH_MAX then
+        cnt := cnt + 1;
       end;
     end;
 
-    -- Row command, ACT-2 spilling into the next cycle when on phase 1
+    -- Row command on two consecutive free phases, ACT-2 spilling on phase 1
+    undefine newrow;
+    newrow.v := false;
     if rb != NBANK then
       if cb != NBANK then
-        assert !spill & cb != rb "ACT placed against the column command";
+        assert !Spill() & cb != rb "ACT placed against the column command";
       end;
-      if cb != NBANK | spill then
-        spill_next := true;
+      newrow.v := true;
+      newrow.b := rb;
+      newrow.ph := (cb = NBANK & !Spill()) ? 0 : 1;
+    end;
+
+    -- Maintenance command alone in its pick
+    undefine newmnt;
+    newmnt.v := false;
+    if mpend then
+      assert cb = NBANK & rb = NBANK "maintenance shares its cycle";
+      newmnt.v := true;
+      newmnt.ph := Spill() ? 1 : 0;
+      mpend := false;
+    end;
+
+    -- Place the held commands on the DFI phases
+    busy[0] := false;
+    busy[1] := false;
+    if prevrow.v then
+      if prevrow.ph = 1 then
+        busy[0] := true;
       end;
-      open_next[rb] := true;
+    end;
+    if icol.v then
+      Occupy(busy, icol.ph);
+    end;
+    if irow.v then
+      Occupy(busy, irow.ph);
+      if irow.ph = 0 then
+        Occupy(busy, 1);
+      end;
+    end;
+    if imnt.v then
+      Occupy(busy, imnt.ph);
+    end;
+
+    -- Execute the held column command on the entry it names
+    for b : bank_t do
+      open_next[b] := bank_open[b];
+    end;
+    if icol.v then
+      if icol.c != act then
+        error "issued entry of a copy that is not active";
+      end;
+      if !e[icol.c][icol.k][icol.s].v | e[icol.c][icol.k][icol.s].g != icol.g
+         | e[icol.c][icol.k][icol.s].line != icol.line then
+        error "issued command reads another entry's address";
+      end;
+      if !bank_open[icol.b] then
+        error "column command to a closed bank";
+      end;
+      if icol.k = WR then
+        mem[icol.line] := e[icol.c][icol.k][icol.s].ver;
+      elsif mem[icol.line] != e[icol.c][icol.k][icol.s].ver then
+        error "read returned data of another write";
+      end;
+      if icol.ap then
+        open_next[icol.b] := false;
+      end;
+    end;
+
+    -- Execute the held ACT
+    if irow.v then
+      if bank_open[irow.b] then
+        error "ACT to an open bank";
+      end;
+      open_next[irow.b] := true;
     end;
 
     -- Links satisfied this cycle are cleared for good
@@ -429,59 +579,48 @@ ruleset ar : line_or_none_t; aw : line_or_none_t; arm : boolean; mrq : boolean;
     if aw != NLINE then
       wahead := SameLineCount(nc, aw);
       wtag := VARIANT = 2 ? bank_open[BankOf(aw)] : open_next[BankOf(aw)];
+      wver := lastw[aw] + 1;
     end;
     if ar != NLINE then
       rahead := SameLineCount(nc, ar);
+      rver := lastw[ar];
       if aw = ar then
         rahead := rahead + 1;
+        rver := wver;
       end;
       rtag := VARIANT = 2 ? bank_open[BankOf(ar)] : open_next[BankOf(ar)];
     end;
+    if aw != NLINE then
+      lastw[aw] := wver;
+    end;
     if VARIANT = 5 then
       if ar != NLINE then
-        Allocate(nc, RD, ar, rahead, rtag);
+        Allocate(nc, RD, ar, rahead, rtag, rver);
       end;
       if aw != NLINE then
-        Allocate(nc, WR, aw, wahead, wtag);
+        Allocate(nc, WR, aw, wahead, wtag, wver);
       end;
     else
       if aw != NLINE then
-        Allocate(nc, WR, aw, wahead, wtag);
+        Allocate(nc, WR, aw, wahead, wtag, wver);
       end;
       if ar != NLINE then
-        Allocate(nc, RD, ar, rahead, rtag);
+        Allocate(nc, RD, ar, rahead, rtag, rver);
       end;
     end;
 
-    -- Issue the column command
-    if cb != NBANK then
+    -- Retire the issued entry
+    if icol.v then
       for k : kind_t do
         for s2 : slot_t do
-          if e[act][k][s2].v then
-            if e[act][k][s2].line = line & !(k = dir & s2 = s) then
-              e[act][k][s2].ahead := e[act][k][s2].ahead - 1;
+          if e[icol.c][k][s2].v then
+            if e[icol.c][k][s2].line = icol.line & !(k = icol.k & s2 = icol.s) then
+              e[icol.c][k][s2].ahead := e[icol.c][k][s2].ahead - 1;
             end;
           end;
         end;
       end;
-      Free(act, dir, s);
-      prevcol.v := true;
-      prevcol.k := dir;
-      prevcol.s := s;
-      prevcol.b := cb;
-      if cnt < BATCH_MAX then
-        cnt := cnt + 1;
-      end;
-    else
-      undefine prevcol;
-      prevcol.v := false;
-    end;
-    if rb != NBANK then
-      prevrow_v := true;
-      prevrow_b := rb;
-    else
-      prevrow_v := false;
-      undefine prevrow_b;
+      Free(icol.c, icol.k, icol.s);
     end;
 
     -- Batch direction from the registered eligible counts
@@ -517,9 +656,22 @@ ruleset ar : line_or_none_t; aw : line_or_none_t; arm : boolean; mrq : boolean;
     end;
     narr := narr + (ar = NLINE ? 0 : 1) + (aw = NLINE ? 0 : 1);
 
+    -- Advance the pipeline, keeping of the issued commands what the staleness
+    -- rule and the phase placement read
+    prevcol := icol;
+    if prevcol.v then
+      undefine prevcol.c;
+      undefine prevcol.g;
+      undefine prevcol.line;
+      undefine prevcol.ap;
+      undefine prevcol.ph;
+    end;
+    prevrow := irow;
+    icol := newcol;
+    irow := newrow;
+    imnt := newmnt;
     cand := newcand;
     bank_open := open_next;
-    spill := spill_next;
   end;
 endruleset;
 
@@ -542,6 +694,7 @@ invariant "the shadow copy is empty while no switch is armed"
 -- verifier reports any other state that cycles cannot change.
 rule "all requests done"
   narr = NARR & nmaint = NMAINT & nsw = MAXSW & !armed & CopyEmpty(0) & CopyEmpty(1)
+  & !icol.v & !irow.v & !imnt.v
 ==>
 begin
   finished := !finished;
@@ -563,7 +716,20 @@ cover "two links waiting in one copy"
   end;
 
 cover "an ACT spilling into the next cycle"
-  spill;
+  Spill();
+
+cover "column commands picked in consecutive cycles"
+  icol.v & prevcol.v;
+
+cover "a request linked to the entry in the issue register"
+  icol.v & exists k : kind_t do exists s : slot_t do
+    e[icol.c][k][s].v & !isundefined(e[icol.c][k][s].lk.k)
+    & e[icol.c][k][s].lk.k = icol.k & e[icol.c][k][s].lk.s = icol.s
+    & e[icol.c][k][s].lk.g = icol.g
+  end end;
+
+cover "a read executed after a write of its line"
+  exists l : line_t do mem[l] != 0 end;
 
 cover "a write batch"
   dir = WR;

@@ -33,6 +33,7 @@ runs=(
   "batch_watermarks_only|pick.m|deadlock|s/^  VARIANT : 0;/  VARIANT : 3;/"
   "no_staleness_rule|pick.m|stale candidate no longer queued|s/^  VARIANT : 0;/  VARIANT : 4;/"
   "read_linked_first|pick.m|same-line entries issued out of admission order|s/^  VARIANT : 0;/  VARIANT : 5;/"
+  "held_not_excluded|pick.m|duplicate issue|s/^  VARIANT : 0;/  VARIANT : 6;/"
 )
 
 # Generate and compile one verifier
