@@ -1780,16 +1780,16 @@ limit, and the lines they take are charged as debt:
 The scheduler picks by a tier that is one or two cycles old, and the line of
 a picked command is taken from the issue register in the cycle after the
 pick, so a port can take a few lines more than its count. Let cycle t be the
-last cycle whose count holds a whole line. Commands picked up to cycle t + 2
-can still see that count, and their takes reach the bucket in cycles t to
-t + 3, none of which the count of cycle t includes. With one column command
-per channel per cycle that is up to eight lines per direction with two
-channels. A BURST of 0 written in cycle t clamps the one line of the count
-away, so the stale tier alone can take the count to minus eight lines. The
-debt therefore saturates at the queue depth times the channel count plus
-eight lines, in both builds. Rates and bursts can be rewritten under traffic.
-A port at rate 0 with HARD_LIMIT set is served only through the two
-exceptions above.
+last cycle whose count holds a whole line. Commands picked in cycles t - 1 to
+t + 2 can still see a tier of at least one line, and their takes reach the
+bucket in cycles t to t + 3, which the count of cycle t does not include yet.
+With one column command per channel per cycle that is up to eight lines per
+direction with two channels. A BURST of 0 written in cycle t clamps the one
+line of the count away, so the stale tier alone can take the count to minus
+eight lines. The debt therefore saturates at the queue depth times the
+channel count plus eight lines, in both builds. Rates and bursts can be
+rewritten under traffic. A port at rate 0 with HARD_LIMIT set is served only
+through the two exceptions above.
 
 Refresh
 ~~~~~~~
