@@ -237,9 +237,10 @@ line that a write does not enable keep their previous value.
 
 A write line is offered for admission once all its beats are in the port's
 write data buffer. The B response is sent once every line of the burst has been
-admitted to a channel queue. A read burst is accepted only when the port's
-reorder buffer has a free line for every line of the burst, and those lines are
-reserved at acceptance, so draining a queue never waits on a slow R channel.
+admitted to a channel queue. The port takes a read burst from its AR slice only
+when the reorder buffer has a free line for every line of the burst, and
+reserves those lines then, before the burst makes its first line request. A
+draining queue therefore never waits on a slow R channel.
 
 Address map
 ~~~~~~~~~~~
@@ -275,28 +276,52 @@ two lines to one DRAM location is a software error.
 Flow control
 ~~~~~~~~~~~~
 
-AW and AR ready stay low while ``rst_n`` is asserted and until STATUS.INIT_DONE
-is set. After that they are low for the reasons below and no other, so no
-accepted burst waits in the port for buffer space:
+Each port takes its AW, AR and W channels through a register slice, one per
+channel. A slice holds up to two transfers and its ready output is a register,
+so AW, AR and W ready never depend on the signals of the same cycle. The port
+takes at most one transfer per cycle from each slice, oldest first, and at the
+earliest in the cycle after its handshake. Every latency counted from an AW, AR
+or W handshake includes this cycle.
 
-* AR ready is low while the reorder buffer has fewer unreserved lines than the
-  offered burst needs, or while three accepted read bursts have not yet been
-  completely split into line requests. A burst needs one line for every
-  64-byte line it touches, and an SLVERR or DECERR burst needs one line. The
-  lines are reserved in the cycle the AR is accepted.
-* AW ready is low while four accepted write bursts have not yet received
-  their last W beat.
+The ready of each slice follows these rules and no other:
 
-AW and AR ready never depend on the address channel signals of the same
-cycle. An AR therefore counts as needing 64 lines, the most a burst can touch,
-in its first cycle on the bus, which is any cycle that does not follow a cycle
-with ARVALID high and AR ready low. While fewer than 64 lines are unreserved,
-the port takes an AR no earlier than its second cycle.
+* It is low while ``rst_n`` is asserted and in every cycle up to and including
+  the first cycle in which STATUS.INIT_DONE is 1.
+* From the next cycle, in which INT_STATUS.INIT_DONE is set (and ``irq`` rises
+  if INT_ENABLE.INIT_DONE is 1), it is high in exactly those cycles that begin
+  with fewer than two transfers in the slice. The slices are empty then, so
+  AW, AR and W ready are high in that cycle.
+
+A transfer is in the slice from the cycle after its handshake until the cycle
+in which the port takes it. While the port takes a transfer in every cycle, the
+ready of its slice stays high, so a master can move one burst per cycle on AW
+and AR and one beat per cycle on W with no idle cycle. A full slice holds its
+ready low until the cycle after the port takes a transfer from it. Once
+initialization is done, the port stops taking transfers for the reasons below
+and no other:
+
+* It takes the AR at the head of its slice only while the reorder buffer has at
+  least as many unreserved lines as the burst needs and fewer than three read
+  bursts that it has taken are not yet completely split into line requests. A
+  burst needs one line for every 64-byte line it touches, and an SLVERR or
+  DECERR burst needs one line. The lines are reserved in the cycle the port
+  takes the burst. In the first cycle an AR is at the head of the slice, the
+  port counts it as needing 64 lines, the most a burst can touch. While fewer
+  than 64 lines are unreserved, the port takes an AR no earlier than its second
+  cycle at the head.
+* It takes the AW at the head of its slice only while fewer than four write
+  bursts that it has taken have not yet had their last W beat taken from the W
+  slice.
+* It takes a W beat from its slice only once the beat's burst has been taken
+  from the AW slice and the write data buffer has room for the beat.
 
 The line splitter waits while the admission copy of the target channel is full
-or the port has reached its cap (PORT_CAP) in it. These conditions lower AR
-ready once three read bursts wait. They lower W ready once the write data
-buffer is full, which in turn holds AW ready low after four write bursts.
+or the port has reached its cap (PORT_CAP) in it. These conditions stop the
+port from taking ARs once three read bursts wait, so AR ready falls once five
+read bursts wait, two of them in the slice. They stop the port from taking W
+beats once the write data buffer is full, which in turn stops it taking AWs
+after four write bursts, so AW ready falls after six. With no W beats at all,
+a port accepts six AW bursts and then holds AW ready low.
 
 A reorder line is freed as the beats that read it move into the port's R
 output queue, which holds four beats. While R is held, at most four lines are
@@ -307,10 +332,9 @@ a channel that waits out an exit time (tXP, tXSR, tXDSM or the tZQLAT of a
 switch), admits requests as an active channel does, so a port goes on
 accepting until the admission copy or its cap in it is full.
 
-W ready follows the write data buffer. It can rise before the burst's AW is
-accepted, but a master must not rely on that. During a frequency switch the
-shadow copy is the admission copy, so a port's ready falls only when its shadow
-entries are full. The reorder buffer holds 2 x channels x RD_CAP + 64 lines,
+The W slice accepts up to two beats before their AW, but a master must not rely
+on that. During a frequency switch the shadow copy is the admission copy, so a
+port's ready falls only when its shadow entries are full. The reorder buffer holds 2 x channels x RD_CAP + 64 lines,
 which covers a port's reads in both copies plus one maximum burst.
 
 Responses and errors
@@ -350,7 +374,8 @@ never interleaves them with beats of another burst. It starts a burst only
 once every line that the burst reads is in the reorder buffer, so a started
 burst never waits on the DRAM. An error burst reads no line and can start at
 once. Every burst fits, because it touches at most 64 lines (it cannot cross
-4 KB), all of them are reserved at acceptance and the buffer holds 128 lines.
+4 KB), all of them are reserved before its first line request and the buffer
+holds 128 lines.
 
 The bursts that can start are, for each ID, the oldest burst not yet started,
 once all its lines are present. The port takes them round-robin, not in AR
@@ -779,7 +804,9 @@ W1C (write 1 to clear) and W1P (write 1 for a one-cycle pulse, reads 0). A
 reset value not given is 0.
 
 A write to a quiescent-only register while any request sits in a port or a
-queue (STATUS.QUIESCENT = 0) is refused with PSLVERR and has no effect. Rate
+queue (STATUS.QUIESCENT = 0) is refused with PSLVERR and has no effect. An AW,
+AR or W transfer held in a port's slice counts from the cycle after its
+handshake, and so do W beats that wait there for their AW. Rate
 profiles are shadow copies, which the sequencer loads at initialization and at
 a switch to that profile. Every other configuration write applies at once,
 from the next command picked.
@@ -932,7 +959,7 @@ Global registers
      - QUIESCENT
      - RO
      -
-     - No request in any port or queue
+     - No request in any port, port slice or queue
    * -
      - 5
      - MR4_ALARM
@@ -1022,8 +1049,8 @@ Global registers
 Address map registers
 ~~~~~~~~~~~~~~~~~~~~~
 
-These registers are quiescent-only. AW and AR ready stay low until
-initialization is done, so you can program the map before any request is
+These registers are quiescent-only. AW, AR and W ready stay low until
+initialization is done, so you can program the map before any transfer is
 accepted.
 
 .. list-table::
@@ -1704,8 +1731,8 @@ runs on both channels in lockstep:
 6. MRW of MR16 with FSP-WR = 1 and FSP-OP = 0, then the list of the
    FSP1_PROFILE profile.
 7. ZQSTART, tZQCAL, ZQLATCH and tZQLAT.
-8. STATUS.INIT_DONE and INT_STATUS.INIT_DONE are set, STATUS.RATE shows the
-   boot rate, and AW and AR ready may rise.
+8. STATUS.INIT_DONE is set and STATUS.RATE shows the boot rate. In the next
+   cycle INT_STATUS.INIT_DONE is set and AW, AR and W ready rise.
 
 A SWITCH.REQ written before INIT_DONE is ignored, and the governor requests
 nothing before INIT_DONE, so no switch starts during initialization.
@@ -2526,8 +2553,8 @@ read in time are concurrent with it.
      - None is lost or duplicated. Requests in the active copy issue before
        those admitted to the shadow copy, so order on one line is kept.
    * - A burst that needs more reorder space than is free
-     - AR ready stays low until the whole burst fits. Other ports are not
-       affected.
+     - The AR waits in the port's AR slice until the whole burst fits, and
+       AR ready falls once that slice is full. Other ports are not affected.
    * - A port at its cap in the admission copy
      - That port waits. Other ports keep being admitted.
    * - MRR and traffic
@@ -2593,9 +2620,9 @@ Errors and resets
 A ``clk`` reset alone clears every unit, drops every outstanding AXI
 transaction without a response, returns the registers and counters to their
 reset values and drives ``dfi_reset_n`` low with every DFI command NOP and
-every enable low. No AXI port accepts a transfer while ``rst_n`` is asserted,
-and AW and AR ready stay low after it until you have programmed the block
-again and a new initialization has finished. During the reset and until the
+every enable low. AW, AR and W ready are low while ``rst_n`` is asserted and
+stay low after it until you have programmed the block again and a new
+initialization has finished, as the section Flow control gives. During the reset and until the
 bridge sees the ``clk`` domain running again, every APB transfer gets
 PSLVERR.
 
