@@ -163,23 +163,21 @@ module chn_port #(
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Accept only after initialization
-  reg accept_en_q;
+  // Count time and beats
   reg [STAMP_W-1:0] now_q;
   reg stat_rd_beat_q;
   reg stat_wr_beat_q;
+  wire wr_beat;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accept_en_q <= 1'b0;
       now_q <= {STAMP_W{1'b0}};
       stat_rd_beat_q <= 1'b0;
       stat_wr_beat_q <= 1'b0;
     end else begin
-      accept_en_q <= init_done;
       now_q <= now_q + 1'b1;
       stat_rd_beat_q <= s_axi_rvalid & s_axi_rready;
-      stat_wr_beat_q <= s_axi_wvalid & s_axi_wready;
+      stat_wr_beat_q <= wr_beat;
     end
   end
 
@@ -217,7 +215,7 @@ module chn_port #(
       .clk(clk),
       .rst_n(rst_n),
       .cfg_map(cfg_map),
-      .accept_en(accept_en_q),
+      .accept_en(init_done),
       .now(now_q),
       .s_axi_arid(s_axi_arid),
       .s_axi_araddr(s_axi_araddr),
@@ -299,7 +297,7 @@ module chn_port #(
       .clk(clk),
       .rst_n(rst_n),
       .cfg_map(cfg_map),
-      .accept_en(accept_en_q),
+      .accept_en(init_done),
       .s_axi_awid(s_axi_awid),
       .s_axi_awaddr(s_axi_awaddr),
       .s_axi_awlen(s_axi_awlen),
@@ -321,6 +319,7 @@ module chn_port #(
       .wr_req_lr(wr_req_lr),
       .wr_req_data(wr_req_data),
       .wr_req_be(wr_req_be),
+      .w_beat(wr_beat),
       .busy(wr_busy)
   );
 

@@ -55,6 +55,7 @@ module chn_port_rd #(
   localparam integer BURST_W = CHN_AXI_ID_W + CHN_AXI_LEN_W + 3 + PAGE_W + CHN_LADDR_W + LINES_W + IDX_W +
       PAGE_W + 1 + 1 + 2 + STAMP_W;
   localparam integer REQ_W = 1 + CHN_LR_W + SLOT_W;
+  localparam integer AR_W = CHN_AXI_ID_W + CHN_AXI_ADDR_W + CHN_AXI_LEN_W + 3 + 2 + STAMP_W;
 
   input wire clk;
   input wire rst_n;
@@ -100,7 +101,31 @@ module chn_port_rd #(
 
   output wire busy;
 
-  // Decode at acceptance
+  // Take AR into its slice, with the stamp of the handshake for the latency count
+  wire ar_valid;
+  wire ar_ready;
+  wire [CHN_AXI_ID_W-1:0] ar_id;
+  wire [CHN_AXI_ADDR_W-1:0] ar_addr;
+  wire [CHN_AXI_LEN_W-1:0] ar_len;
+  wire [2:0] ar_size;
+  wire [1:0] ar_burst;
+  wire [STAMP_W-1:0] ar_stamp;
+
+  chn_port_skid #(
+      .WIDTH(AR_W)
+  ) u_ar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(accept_en),
+      .in_valid(s_axi_arvalid),
+      .in_ready(s_axi_arready),
+      .in_data({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, now}),
+      .out_valid(ar_valid),
+      .out_ready(ar_ready),
+      .out_data({ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_stamp})
+  );
+
+  // Decode as the burst leaves the slice
   wire dec_in_ready;
   wire dec_valid;
   wire dec_ready;
@@ -128,12 +153,12 @@ module chn_port_rd #(
       .capacity(cfg_map[CHN_CM_CAPACITY+:CHN_CM_CAPACITY_W]),
       .in_valid(dec_in_valid),
       .in_ready(dec_in_ready),
-      .in_id(s_axi_arid),
-      .in_addr(s_axi_araddr),
-      .in_len(s_axi_arlen),
-      .in_size(s_axi_arsize),
-      .in_burst(s_axi_arburst),
-      .in_stamp(now),
+      .in_id(ar_id),
+      .in_addr(ar_addr),
+      .in_len(ar_len),
+      .in_size(ar_size),
+      .in_burst(ar_burst),
+      .in_stamp(ar_stamp),
       .in_lines(ar_lines),
       .out_valid(dec_valid),
       .out_ready(dec_ready),
@@ -151,7 +176,7 @@ module chn_port_rd #(
       .out_stamp(dec_stamp)
   );
 
-  // Keep the line count of an AR that waits, which must stay on the bus unchanged
+  // Keep the line count of an AR that waits at the head of the slice
   reg peek_valid_q;
   reg [LINES_W-1:0] peek_lines_q;
 
@@ -160,7 +185,7 @@ module chn_port_rd #(
       peek_valid_q <= 1'b0;
       peek_lines_q <= {LINES_W{1'b0}};
     end else begin
-      peek_valid_q <= s_axi_arvalid & ~s_axi_arready;
+      peek_valid_q <= ar_valid & ~ar_ready;
       peek_lines_q <= ar_lines;
     end
   end
@@ -169,7 +194,7 @@ module chn_port_rd #(
   // decode stage. A burst taken into the decode stage in this cycle is left out of the room and
   // counted in the next cycle from its registered line count, so that no sum follows the decode
   // of the AR fields.
-  assign dec_in_valid = s_axi_arvalid & accept_en & ar_fits;
+  assign dec_in_valid = ar_valid & ar_fits;
   wire dec_take = dec_in_ready & dec_in_valid;
   wire [SLOT_W:0] dec_lines_w = {{(SLOT_W + 1 - LINES_W) {1'b0}}, dec_lines};
   wire [SLOT_W:0] rsv_sub = (dec_valid & dec_ready) ? dec_lines_w : {(SLOT_W + 1) {1'b0}};
@@ -188,16 +213,16 @@ module chn_port_rd #(
     end
   end
 
-  // Accept a burst only with room for all its lines. AR ready comes from registers alone, so a
-  // burst first seen this cycle needs room for the largest burst. A burst taken in the last
+  // Take a burst only with room for all its lines. The decision comes from registers alone, so
+  // a burst first at the head of the slice needs room for the largest burst. A burst taken in the last
   // cycle needs its lines and the largest burst's, a sum that a line count of at most
   // MAX_BURST_LINES forms without a carry.
   wire [SLOT_W:0] taken_need = {
     dec_lines[LINES_W-1], ~dec_lines[LINES_W-1], dec_lines[LINES_W-2:0]
   };
   wire [LINES_W-1:0] ar_need = peek_valid_q ? peek_lines_q : MAX_BURST_LINES[LINES_W-1:0];
-  assign ar_fits = (room_q >= (taken_q ? taken_need : {{(SLOT_W + 1 - LINES_W) {1'b0}}, ar_need}));
-  assign s_axi_arready = accept_en & dec_in_ready & ar_fits;
+  assign ar_fits  = (room_q >= (taken_q ? taken_need : {{(SLOT_W + 1 - LINES_W) {1'b0}}, ar_need}));
+  assign ar_ready = dec_in_ready & ar_fits;
 
   // Reserve reorder lines for the whole burst
   wire bq_in_ready;
@@ -356,6 +381,7 @@ module chn_port_rd #(
   ) u_req (
       .clk(clk),
       .rst_n(rst_n),
+      .enable(1'b1),
       .in_valid(s1_valid_q),
       .in_ready(req_in_ready),
       .in_data({map_ch, s1_lr, s1_slot_q}),
@@ -366,6 +392,6 @@ module chn_port_rd #(
 
   assign {rd_req_ch, rd_req_lr, rd_req_slot} = req_data;
 
-  assign busy = dec_valid | (bq_count != 2'd0) | s1_valid_q | rd_req_valid;
+  assign busy = ar_valid | dec_valid | (bq_count != 2'd0) | s1_valid_q | rd_req_valid;
 
 endmodule

@@ -1,10 +1,11 @@
-// Two-entry skid buffer
+// Two-entry register slice
 
 module chn_port_skid #(
     parameter integer WIDTH = 8
 ) (
     clk,
     rst_n,
+    enable,
     in_valid,
     in_ready,
     in_data,
@@ -15,6 +16,7 @@ module chn_port_skid #(
 
   input wire clk;
   input wire rst_n;
+  input wire enable;
   input wire in_valid;
   output wire in_ready;
   input wire [WIDTH-1:0] in_data;
@@ -22,28 +24,33 @@ module chn_port_skid #(
   input wire out_ready;
   output wire [WIDTH-1:0] out_data;
 
+  reg ready_q;
   reg out_valid_q;
   reg skid_valid_q;
   reg [WIDTH-1:0] out_data_q;
   reg [WIDTH-1:0] skid_data_q;
 
-  wire in_fire = in_valid & ~skid_valid_q;
+  wire in_fire = in_valid & ready_q;
   wire out_free = ~out_valid_q | out_ready;
+  wire skid_next = ~out_free & (skid_valid_q | in_fire);
 
-  assign in_ready  = ~skid_valid_q;
+  assign in_ready  = ready_q;
   assign out_valid = out_valid_q;
   assign out_data  = out_data_q;
 
-  // Track both entries
+  // Track both entries. Ready is a register of its own, so that it leaves the slice with no
+  // logic behind it, and it stays low until enable has been seen.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q  <= 1'b0;
+      ready_q <= 1'b0;
+      out_valid_q <= 1'b0;
       skid_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q  <= skid_valid_q | in_fire;
-      skid_valid_q <= 1'b0;
-    end else if (in_fire) begin
-      skid_valid_q <= 1'b1;
+    end else begin
+      ready_q <= enable & ~skid_next;
+      if (out_free) begin
+        out_valid_q <= skid_valid_q | in_fire;
+      end
+      skid_valid_q <= skid_next;
     end
   end
 

@@ -29,6 +29,7 @@ module chn_port_wr #(
     wr_req_lr,
     wr_req_data,
     wr_req_be,
+    w_beat,
     busy
 );
 
@@ -46,6 +47,8 @@ module chn_port_wr #(
   localparam integer TOP_W = CHN_LADDR_W - IDX_W;
   localparam integer B_W = CHN_AXI_ID_W + 2;
   localparam integer STAMP_W = 1;
+  localparam integer AW_W = CHN_AXI_ID_W + CHN_AXI_ADDR_W + CHN_AXI_LEN_W + 3 + 2;
+  localparam integer W_W = CHN_AXI_DATA_W + CHN_AXI_STRB_W;
 
   input wire clk;
   input wire rst_n;
@@ -77,12 +80,53 @@ module chn_port_wr #(
   output wire [CHN_LINE_W-1:0] wr_req_data;
   output wire [CHN_LINE_BE_W-1:0] wr_req_be;
 
+  output wire w_beat;
   output wire busy;
 
   integer i;
 
-  // Decode at acceptance
+  // Take AW and W into their slices
+  wire aw_valid;
+  wire [CHN_AXI_ID_W-1:0] aw_id;
+  wire [CHN_AXI_ADDR_W-1:0] aw_addr;
+  wire [CHN_AXI_LEN_W-1:0] aw_len;
+  wire [2:0] aw_size;
+  wire [1:0] aw_burst;
+  wire beat_valid;
+  wire beat_ready;
+  wire [CHN_AXI_DATA_W-1:0] beat_data;
+  wire [CHN_AXI_STRB_W-1:0] beat_strb;
   wire dec_in_ready;
+
+  chn_port_skid #(
+      .WIDTH(AW_W)
+  ) u_aw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(accept_en),
+      .in_valid(s_axi_awvalid),
+      .in_ready(s_axi_awready),
+      .in_data({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}),
+      .out_valid(aw_valid),
+      .out_ready(dec_in_ready),
+      .out_data({aw_id, aw_addr, aw_len, aw_size, aw_burst})
+  );
+
+  chn_port_skid #(
+      .WIDTH(W_W)
+  ) u_w (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(accept_en),
+      .in_valid(s_axi_wvalid),
+      .in_ready(s_axi_wready),
+      .in_data({s_axi_wdata, s_axi_wstrb}),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready),
+      .out_data({beat_data, beat_strb})
+  );
+
+  // Decode as the burst leaves the slice
   wire dec_valid;
   wire dec_ready;
   wire [CHN_AXI_ID_W-1:0] dec_id;
@@ -110,13 +154,13 @@ module chn_port_wr #(
       .clk(clk),
       .rst_n(rst_n),
       .capacity(cfg_map[CHN_CM_CAPACITY+:CHN_CM_CAPACITY_W]),
-      .in_valid(s_axi_awvalid & accept_en),
+      .in_valid(aw_valid),
       .in_ready(dec_in_ready),
-      .in_id(s_axi_awid),
-      .in_addr(s_axi_awaddr),
-      .in_len(s_axi_awlen),
-      .in_size(s_axi_awsize),
-      .in_burst(s_axi_awburst),
+      .in_id(aw_id),
+      .in_addr(aw_addr),
+      .in_len(aw_len),
+      .in_size(aw_size),
+      .in_burst(aw_burst),
       .in_stamp(1'b0),
       .in_lines(aw_lines),
       .out_valid(dec_valid),
@@ -134,8 +178,6 @@ module chn_port_wr #(
       .out_resp(dec_resp),
       .out_stamp(dec_stamp)
   );
-
-  assign s_axi_awready = accept_en & dec_in_ready;
 
   // Queue decoded bursts
   wire bq_valid;
@@ -203,7 +245,7 @@ module chn_port_wr #(
   wire lb_full = (lb_count_q == WB_LINES[CNT_W-1:0]);
 
   // Walk the beat addresses. The last-beat and error flags are kept in registers of their own,
-  // because W ready leaves the port with only its output budget.
+  // so that the slice's ready logic sees no beat-address sum.
   wire w_err = w_err_q;
   wire w_last = w_last_q;
   wire [PAGE_W-1:0] step = {{(PAGE_W - 1) {1'b0}}, 1'b1} << w_size_q;
@@ -212,8 +254,8 @@ module chn_port_wr #(
   wire [PAGE_W-1:0] next_addr = (w_addr_q & ~w_mask_q) | (incr & w_mask_q);
   wire line_end = (next_addr[PAGE_W-1:OFF_W] != w_addr_q[PAGE_W-1:OFF_W]);
 
-  assign s_axi_wready = w_valid_q & (w_err ? (~w_last | ~lb_full) : (w_open_q | ~lb_full));
-  wire w_fire = s_axi_wvalid & s_axi_wready;
+  assign beat_ready = w_valid_q & (w_err ? (~w_last | ~lb_full) : (w_open_q | ~lb_full));
+  wire w_fire = beat_valid & beat_ready;
   wire w_done = w_fire & w_last;
   wire w_load = bq_valid & (~w_valid_q | w_done);
   assign bq_pop = w_load;
@@ -241,8 +283,8 @@ module chn_port_wr #(
   );
 
   // Merge the beat into its half of the line
-  wire [CHN_LINE_BE_W-1:0] beat_be = w_addr_q[HALF_BIT] ? {s_axi_wstrb, {CHN_AXI_STRB_W{1'b0}}} :
-      {{CHN_AXI_STRB_W{1'b0}}, s_axi_wstrb};
+  wire [CHN_LINE_BE_W-1:0] beat_be = w_addr_q[HALF_BIT] ? {beat_strb, {CHN_AXI_STRB_W{1'b0}}} :
+      {{CHN_AXI_STRB_W{1'b0}}, beat_strb};
   reg [CHN_LINE_W-1:0] beat_mask;
   always @(*) begin
     for (i = 0; i < CHN_LINE_BE_W; i = i + 1) begin
@@ -251,8 +293,7 @@ module chn_port_wr #(
   end
   wire [CHN_LINE_W-1:0] old_data = w_open_q ? lb_data[lb_tail_q] : {CHN_LINE_W{1'b0}};
   wire [CHN_LINE_BE_W-1:0] old_be = w_open_q ? lb_be[lb_tail_q] : {CHN_LINE_BE_W{1'b0}};
-  wire [CHN_LINE_W-1:0] new_data = (old_data & ~beat_mask) |
-      ({s_axi_wdata, s_axi_wdata} & beat_mask);
+  wire [CHN_LINE_W-1:0] new_data = (old_data & ~beat_mask) | ({beat_data, beat_data} & beat_mask);
   wire [CHN_LINE_BE_W-1:0] new_be = old_be | beat_be;
 
   // Offer the oldest line
@@ -394,7 +435,9 @@ module chn_port_wr #(
 
   assign {s_axi_bid, s_axi_bresp} = b_data;
 
-  assign busy = dec_valid | (bq_count != 2'd0) | w_valid_q |
+  assign w_beat = w_fire;
+
+  assign busy = aw_valid | beat_valid | dec_valid | (bq_count != 2'd0) | w_valid_q |
       (lb_count_q != {CNT_W{1'b0}}) | (b_count != 3'd0);
 
 endmodule

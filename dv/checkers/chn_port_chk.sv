@@ -4,18 +4,22 @@ module chn_port_chk (
     input logic clk,
     input logic rst_n,
     input logic init_done,
-    input logic accept_en,
     input logic [30:0] capacity,
 
     // AXI address channels
-    input logic s_axi_awvalid,
     input logic s_axi_awready,
-    input logic [35:0] s_axi_araddr,
-    input logic [7:0] s_axi_arlen,
-    input logic [2:0] s_axi_arsize,
-    input logic [1:0] s_axi_arburst,
-    input logic s_axi_arvalid,
     input logic s_axi_arready,
+
+    // Address channels leaving their slices
+    input logic aw_take_valid,
+    input logic aw_take_ready,
+    input logic [35:0] ar_take_addr,
+    input logic [7:0] ar_take_len,
+    input logic [2:0] ar_take_size,
+    input logic [1:0] ar_take_burst,
+    input logic ar_take_valid,
+    input logic ar_take_ready,
+    input logic w_take,
 
     // AXI data and responses
     input logic s_axi_wvalid,
@@ -117,16 +121,21 @@ module chn_port_chk (
 
   // No acceptance before initialization
   a_ready_init :
-  assert property (!$past(init_done) |-> !s_axi_awready && !s_axi_arready)
+  assert property (!$past(init_done) |-> !s_axi_awready && !s_axi_arready && !s_axi_wready)
   else flag("a_ready_init");
 
   always @(posedge clk) begin
     if (!rst_n) begin
       a_ready_reset :
-      assert (!s_axi_awready && !s_axi_arready)
+      assert (!s_axi_awready && !s_axi_arready && !s_axi_wready)
       else flag("a_ready_reset");
     end
   end
+
+  // Nothing leaves a slice that did not enter it
+  a_slice_empty_before_init :
+  assert property (!init_done |-> !aw_take_valid && !ar_take_valid)
+  else flag("a_slice_empty_before_init");
 
   // Reservation never exceeds the buffer
   a_rsv_bound :
@@ -217,13 +226,40 @@ module chn_port_chk (
     return int'(last - first + 1);
   endfunction
 
-  // Unreserved reorder lines and bursts held in each address queue
+  // Last-beat flags of the W beats in the W slice, oldest in place 0, taken from the AXI side
+  logic [1:0] w_slice_last;
+  int w_slice_count;
+  logic w_take_last;
+  assign w_take_last = w_slice_last[0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_slice_last  <= '0;
+      w_slice_count <= 0;
+    end else begin
+      w_slice_count <= w_slice_count + int'(s_axi_wvalid && s_axi_wready) - int'(w_take);
+      if (w_take) begin
+        w_slice_last[0] <= w_slice_last[1];
+        if (s_axi_wvalid && s_axi_wready) w_slice_last[w_slice_count-1] <= s_axi_wlast;
+      end else if (s_axi_wvalid && s_axi_wready) begin
+        w_slice_last[w_slice_count] <= s_axi_wlast;
+      end
+    end
+  end
+
+  a_w_take_held :
+  assert property (w_take |-> w_slice_count > 0)
+  else flag("a_w_take_held");
+
+  // Unreserved reorder lines and bursts the port has taken from its address slices
   int   rsv_free;
   logic ar_waited;
   int   ar_held;
   int   aw_open;
   int   ar_need;
-  assign ar_need = burst_lines(s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, capacity);
+  wire  ar_take = ar_take_valid && ar_take_ready;
+  wire  aw_take = aw_take_valid && aw_take_ready;
+  assign ar_need = burst_lines(ar_take_addr, ar_take_len, ar_take_size, ar_take_burst, capacity);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,36 +268,34 @@ module chn_port_chk (
       ar_held   <= 0;
       aw_open   <= 0;
     end else begin
-      rsv_free <= rsv_free - ((s_axi_arvalid && s_axi_arready) ? ar_need : 0) + int'(free_a_v) +
-          int'(free_b_v);
-      ar_waited <= s_axi_arvalid && !s_axi_arready;
-      ar_held <= ar_held + int'(s_axi_arvalid && s_axi_arready) - int'(rd_split_done);
-      aw_open <= aw_open + int'(s_axi_awvalid && s_axi_awready) -
-          int'(s_axi_wvalid && s_axi_wready && s_axi_wlast);
+      rsv_free  <= rsv_free - (ar_take ? ar_need : 0) + int'(free_a_v) + int'(free_b_v);
+      ar_waited <= ar_take_valid && !ar_take_ready;
+      ar_held   <= ar_held + int'(ar_take) - int'(rd_split_done);
+      aw_open   <= aw_open + int'(aw_take) - int'(w_take && w_take_last);
     end
   end
 
   // AR is taken only with room for every line and a free place in the queue. In the first
-  // cycle of an AR the room must cover the largest burst.
+  // cycle of an AR at the head of its slice the room must cover the largest burst.
   a_ar_room :
-  assert property (s_axi_arvalid && s_axi_arready |-> rsv_free >= ar_need && ar_held < AR_QUEUE &&
+  assert property (ar_take |-> rsv_free >= ar_need && ar_held < AR_QUEUE &&
                    (ar_waited || rsv_free >= MAX_BURST_LINES))
   else flag("a_ar_room");
 
-  // AR ready falls for no other reason
-  a_ar_ready_exact :
-  assert property (accept_en && s_axi_arvalid && !s_axi_arready |->
+  // AR waits in its slice for no other reason
+  a_ar_take_exact :
+  assert property (ar_take_valid && !ar_take_ready |->
                    rsv_free < ar_need || ar_held >= AR_QUEUE ||
                    (!ar_waited && rsv_free < MAX_BURST_LINES))
-  else flag("a_ar_ready_exact");
+  else flag("a_ar_take_exact");
 
-  // AW ready falls exactly when the port holds four bursts short of their last W beat
+  // AW waits in its slice exactly while the port holds four bursts short of their last W beat
   a_aw_room :
-  assert property (s_axi_awvalid && s_axi_awready |-> aw_open < AW_QUEUE)
+  assert property (aw_take |-> aw_open < AW_QUEUE)
   else flag("a_aw_room");
-  a_aw_ready_exact :
-  assert property (accept_en && s_axi_awvalid && !s_axi_awready |-> aw_open >= AW_QUEUE)
-  else flag("a_aw_ready_exact");
+  a_aw_take_exact :
+  assert property (aw_take_valid && !aw_take_ready |-> aw_open >= AW_QUEUE)
+  else flag("a_aw_take_exact");
 
   // B only after the last line of its burst is admitted, or for an error burst
   a_b_after_lines :
@@ -290,16 +324,18 @@ bind chn_port chn_port_chk u_port_chk (
     .clk(clk),
     .rst_n(rst_n),
     .init_done(init_done),
-    .accept_en(accept_en_q),
     .capacity(cfg_map[CHN_CM_CAPACITY+:CHN_CM_CAPACITY_W]),
-    .s_axi_awvalid(s_axi_awvalid),
     .s_axi_awready(s_axi_awready),
-    .s_axi_araddr(s_axi_araddr),
-    .s_axi_arlen(s_axi_arlen),
-    .s_axi_arsize(s_axi_arsize),
-    .s_axi_arburst(s_axi_arburst),
-    .s_axi_arvalid(s_axi_arvalid),
     .s_axi_arready(s_axi_arready),
+    .aw_take_valid(u_wr.aw_valid),
+    .aw_take_ready(u_wr.dec_in_ready),
+    .ar_take_addr(u_rd.ar_addr),
+    .ar_take_len(u_rd.ar_len),
+    .ar_take_size(u_rd.ar_size),
+    .ar_take_burst(u_rd.ar_burst),
+    .ar_take_valid(u_rd.ar_valid),
+    .ar_take_ready(u_rd.ar_ready),
+    .w_take(u_wr.w_fire),
     .s_axi_wvalid(s_axi_wvalid),
     .s_axi_wready(s_axi_wready),
     .s_axi_wlast(s_axi_wlast),

@@ -11,4 +11,5 @@ rtl/chn_port.v
 rtl/chn_return_xbar.v
 -f dv/models/macros.f
 dv/checkers/chn_port_chk.sv
+dv/checkers/chn_port_skid_chk.sv
 dv/port/tb_chn_port.sv

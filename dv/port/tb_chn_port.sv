@@ -983,24 +983,28 @@ module tb_chn_port #(
     push_read(8'h31, 64'h9000, 125, 5, 1);
     push_read(8'h32, CAP_LINES * 64 + 64'h100, 3, 5, 1);
     wait_ar_taken("error read with one line free", 200);
-    // The R output queue holds four beats, so at most four lines are freed while R is held
+    // The R output queue holds four beats, so at most four lines are freed while R is held. The
+    // 8-line read waits at the head of the AR slice, the read behind it fills the slice and the
+    // third waits on the bus.
     push_read(8'h33, 64'hA000, 15, 5, 1);
+    push_read(8'h34, 64'hA400, 0, 5, 1);
+    push_read(8'h35, 64'hA800, 0, 5, 1);
     repeat (200) @(posedge clk);
-    if (ar_cur == null || rd_out != 3)
-      fail($sformatf("8-line read accepted with at most four lines free (%0d reads out)", rd_out));
-    if (arready) fail("AR ready while the offered burst does not fit the reorder buffer");
-    $display("[%0d] held: %0d reads accepted, 8-line read waiting", cycle, rd_out);
+    if (ar_cur == null || rd_out != 5)
+      fail($sformatf("AR slice not full behind an 8-line read with at most four lines free (%0d reads out)", rd_out));
+    if (arready) fail("AR ready with the AR slice full behind a burst that does not fit the reorder buffer");
+    $display("[%0d] held: %0d reads accepted, two of them in the AR slice, a third waiting", cycle, rd_out);
     p_rready = 80;
     drain("reservation limit", 20000);
 
-    // AW queue limit with W held off: four bursts open, the fifth waits
+    // AW queue limit with W held off: four bursts taken, two in the AW slice, the seventh waits
     $display("[%0d] write burst limit", cycle);
     p_w = 0;
-    for (int i = 0; i < 5; i++) push_write(8'h38, 64'hB000 + 64'h40 * i, 1, 5, 1);
+    for (int i = 0; i < 7; i++) push_write(8'h38, 64'hB000 + 64'h40 * i, 1, 5, 1);
     repeat (100) @(posedge clk);
-    if (ar_cur != null || aw_cur == null || wr_out != 4)
-      fail($sformatf("%0d write bursts accepted with W held, expected 4", wr_out));
-    if (awready) fail("AW ready with four write bursts waiting for W data");
+    if (ar_cur != null || aw_cur == null || wr_out != 6)
+      fail($sformatf("%0d write bursts accepted with W held, expected 6", wr_out));
+    if (awready) fail("AW ready with six write bursts waiting for W data");
     p_w = 85;
     drain("write burst limit", 20000);
 

@@ -2,6 +2,7 @@ dv/checkers/chn_apb_chk.sv
 dv/checkers/chn_cmdq_formal_chk.sv
 dv/checkers/chn_phy_if_chk.sv
 dv/checkers/chn_port_chk.sv
+dv/checkers/chn_port_skid_chk.sv
 dv/checkers/chn_power_chk.sv
 dv/checkers/chn_queue_chk.sv
 dv/checkers/chn_refresh_chk.sv
