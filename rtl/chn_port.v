@@ -166,23 +166,20 @@ module chn_port #(
   // Count time and beats
   reg [STAMP_W-1:0] now_q;
   reg stat_rd_beat_q;
-  reg stat_wr_beat_q;
   wire wr_beat;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= {STAMP_W{1'b0}};
       stat_rd_beat_q <= 1'b0;
-      stat_wr_beat_q <= 1'b0;
     end else begin
       now_q <= now_q + 1'b1;
       stat_rd_beat_q <= s_axi_rvalid & s_axi_rready;
-      stat_wr_beat_q <= wr_beat;
     end
   end
 
   assign stat_rd_beat = stat_rd_beat_q;
-  assign stat_wr_beat = stat_wr_beat_q;
+  assign stat_wr_beat = wr_beat;
 
   // Split reads and reorder their data
   wire rsv_valid;

@@ -122,7 +122,11 @@ module chn_port_rd #(
       .in_data({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, now}),
       .out_valid(ar_valid),
       .out_ready(ar_ready),
-      .out_data({ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_stamp})
+      .out_data({ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_stamp}),
+      // Leave the handshake pulse open, which only the W slice's beat count takes
+      /* verilator lint_off PINCONNECTEMPTY */
+      .accepted()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Decode as the burst leaves the slice
@@ -387,7 +391,11 @@ module chn_port_rd #(
       .in_data({map_ch, s1_lr, s1_slot_q}),
       .out_valid(rd_req_valid),
       .out_ready(rd_req_ready),
-      .out_data(req_data)
+      .out_data(req_data),
+      // Leave the handshake pulse open, which only the W slice's beat count takes
+      /* verilator lint_off PINCONNECTEMPTY */
+      .accepted()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign {rd_req_ch, rd_req_lr, rd_req_slot} = req_data;

@@ -11,7 +11,8 @@ module chn_port_skid #(
     in_data,
     out_valid,
     out_ready,
-    out_data
+    out_data,
+    accepted
 );
 
   input wire clk;
@@ -23,8 +24,10 @@ module chn_port_skid #(
   output wire out_valid;
   input wire out_ready;
   output wire [WIDTH-1:0] out_data;
+  output wire accepted;
 
   reg ready_q;
+  reg accepted_q;
   reg out_valid_q;
   reg skid_valid_q;
   reg [WIDTH-1:0] out_data_q;
@@ -37,16 +40,20 @@ module chn_port_skid #(
   assign in_ready  = ready_q;
   assign out_valid = out_valid_q;
   assign out_data  = out_data_q;
+  assign accepted  = accepted_q;
 
   // Track both entries. Ready is a register of its own, so that it leaves the slice with no
-  // logic behind it, and it stays low until enable has been seen.
+  // logic behind it, and it stays low until enable has been seen. Accepted marks the cycle after
+  // each handshake.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q <= 1'b0;
+      accepted_q <= 1'b0;
       out_valid_q <= 1'b0;
       skid_valid_q <= 1'b0;
     end else begin
       ready_q <= enable & ~skid_next;
+      accepted_q <= in_fire;
       if (out_free) begin
         out_valid_q <= skid_valid_q | in_fire;
       end

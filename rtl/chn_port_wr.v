@@ -109,7 +109,11 @@ module chn_port_wr #(
       .in_data({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}),
       .out_valid(aw_valid),
       .out_ready(dec_in_ready),
-      .out_data({aw_id, aw_addr, aw_len, aw_size, aw_burst})
+      .out_data({aw_id, aw_addr, aw_len, aw_size, aw_burst}),
+      // Leave the handshake pulse open, which only the W slice's beat count takes
+      /* verilator lint_off PINCONNECTEMPTY */
+      .accepted()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   chn_port_skid #(
@@ -123,7 +127,8 @@ module chn_port_wr #(
       .in_data({s_axi_wdata, s_axi_wstrb}),
       .out_valid(beat_valid),
       .out_ready(beat_ready),
-      .out_data({beat_data, beat_strb})
+      .out_data({beat_data, beat_strb}),
+      .accepted(w_beat)
   );
 
   // Decode as the burst leaves the slice
@@ -434,8 +439,6 @@ module chn_port_wr #(
   );
 
   assign {s_axi_bid, s_axi_bresp} = b_data;
-
-  assign w_beat = w_fire;
 
   assign busy = aw_valid | beat_valid | dec_valid | (bq_count != 2'd0) | w_valid_q |
       (lb_count_q != {CNT_W{1'b0}}) | (b_count != 3'd0);

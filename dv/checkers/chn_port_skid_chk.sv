@@ -11,7 +11,8 @@ module chn_port_skid_chk #(
     input logic [WIDTH-1:0] in_data,
     input logic out_valid,
     input logic out_ready,
-    input logic [WIDTH-1:0] out_data
+    input logic [WIDTH-1:0] out_data,
+    input logic accepted
 );
 
   default clocking cb @(posedge clk);
@@ -70,6 +71,11 @@ module chn_port_skid_chk #(
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_data))
   else $error("chn_port_skid_chk: a_skid_out_stable failed in %m");
 
+  // Accepted follows each handshake by one cycle
+  a_skid_accepted :
+  assert property (accepted == $past(in_fire))
+  else $error("chn_port_skid_chk: a_skid_accepted failed in %m");
+
   // Entries leave in order with their data
   a_skid_out_data :
   assert property (out_valid |-> out_data === held[0])
@@ -88,5 +94,6 @@ bind chn_port_skid chn_port_skid_chk #(
     .in_data(in_data),
     .out_valid(out_valid),
     .out_ready(out_ready),
-    .out_data(out_data)
+    .out_data(out_data),
+    .accepted(accepted)
 );
