@@ -837,3 +837,26 @@ run plants the failing case and must be caught.
        and RFM go on as before.
      - Top-level test ``top_mixed_small_b`` under Verilator (seed 54; the
        software request's 40,000-cycle bound)
+   * - DR64
+     - The small build laid out whole missed 2.5 ns by 47.2 ps on paths from
+       the AW and AR inputs, with their input delay, through hold buffers
+       into the ports' burst decoders. A register slice on each input mends
+       the timing, but a slice whose ready is high in reset or in the first
+       cycle after it takes a write before initialization, which is then
+       decoded with the map that software writes later (DR8 again), and a
+       request held in a slice is not seen by the quiescence check.
+     - high
+     - AW, AR and W each enter a two-entry slice whose ready is a register,
+       reset low and set only after init done while an entry is free, so no
+       AXI input of these channels reaches other logic and a master can
+       still transfer in every cycle. The port's busy output, from which
+       STATUS.QUIESCENT is formed, counts the slices. The AR rules of DR23
+       and DR47 now decide when the port takes an AR from its slice, and the
+       specification states the ready rules in terms of the slices.
+     - Port unit tests ``port_unit`` and ``port_unit_1ch`` (reservation
+       limit, write burst limit, the slice checker's ready assertions and the
+       port checker's ``a_ready_init``, ``a_ar_take_exact`` and
+       ``a_aw_take_exact``). Top-level tests ``top_pre_init_large``,
+       ``top_pre_init_small``, ``top_reset_clk_large`` and
+       ``top_reset_clk_small``. No test yet holds a request in a slice
+       during a map write, and the layout has not been run again.
