@@ -283,22 +283,22 @@ takes at most one transfer per cycle from each slice, oldest first, and at the
 earliest in the cycle after its handshake. Every latency counted from an AW, AR
 or W handshake includes this cycle.
 
-The ready of each slice follows these rules and no other:
+A transfer is in the slice from the cycle after its handshake up to and
+including the cycle in which the port takes it. The ready of each slice
+follows these rules and no other:
 
 * It is low while ``rst_n`` is asserted and in every cycle up to and including
   the first cycle in which STATUS.INIT_DONE is 1.
 * From the next cycle, in which INT_STATUS.INIT_DONE is set (and ``irq`` rises
-  if INT_ENABLE.INIT_DONE is 1), it is high in exactly those cycles that begin
-  with fewer than two transfers in the slice. The slices are empty then, so
-  AW, AR and W ready are high in that cycle.
+  if INT_ENABLE.INIT_DONE is 1), it is high in exactly those cycles in which
+  the slice holds fewer than two transfers. The slices are empty then, so AW,
+  AR and W ready are high in that cycle.
 
-A transfer is in the slice from the cycle after its handshake until the cycle
-in which the port takes it. While the port takes a transfer in every cycle, the
-ready of its slice stays high, so a master can move one burst per cycle on AW
-and AR and one beat per cycle on W with no idle cycle. A full slice holds its
-ready low until the cycle after the port takes a transfer from it. Once
-initialization is done, the port stops taking transfers for the reasons below
-and no other:
+While the port takes a transfer in every cycle, the ready of its slice stays
+high, so a master can move one burst per cycle on AW and AR and one beat per
+cycle on W with no idle cycle. A full slice holds its ready low until the
+cycle after the port takes a transfer from it. Once initialization is done,
+the port stops taking transfers for the reasons below and no other:
 
 * It takes the AR at the head of its slice only while the reorder buffer has at
   least as many unreserved lines as the burst needs and fewer than three read
