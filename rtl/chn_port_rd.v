@@ -218,9 +218,9 @@ module chn_port_rd #(
   end
 
   // Take a burst only with room for all its lines. The decision comes from registers alone, so
-  // a burst first at the head of the slice needs room for the largest burst. A burst taken in the last
-  // cycle needs its lines and the largest burst's, a sum that a line count of at most
-  // MAX_BURST_LINES forms without a carry.
+  // a burst in its first cycle at the head of the slice needs room for the largest burst. A
+  // burst taken in the last cycle needs its lines and the largest burst's, a sum that a line
+  // count of at most MAX_BURST_LINES forms without a carry.
   wire [SLOT_W:0] taken_need = {
     dec_lines[LINES_W-1], ~dec_lines[LINES_W-1], dec_lines[LINES_W-2:0]
   };
