@@ -275,8 +275,9 @@ run plants the failing case and must be caught.
        to fall, and the port checker asserts that ready falls for those
        reasons and no other.
      - Port unit test (reservation limit, write burst limit) and its
-       checker's ``a_ar_room``, ``a_ar_ready_exact``, ``a_aw_room`` and
-       ``a_aw_ready_exact``
+       checker's ``a_ar_room``, ``a_ar_take_exact``, ``a_aw_room`` and
+       ``a_aw_take_exact``, which judge the port taking bursts from its
+       slices (DR64)
    * - DR24
      - Hot lines with RFM keep one bank's page hits flowing while its refresh
        is at the debt limit. The refresh blocks only ACTs, so each RD or WR
