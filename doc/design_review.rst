@@ -837,3 +837,15 @@ run plants the failing case and must be caught.
        and RFM go on as before.
      - Top-level test ``top_mixed_small_b`` under Verilator (seed 54; the
        software request's 40,000-cycle bound)
+   * - DR64
+     - The mode-register writes of a switch's preparation were presented to
+       the scheduler before tMRW or tMRD allowed them. The sequencer's
+       request goes first, so on a channel whose active copy was empty each
+       write could hold the maintenance slot for up to that wait against an
+       MR4 read that was due. Found by reading the RTL.
+     - low
+     - The sequencer presents each write of the preparation only once the
+       timing engine allows it, on every channel, and still counts it as
+       owed until it has issued.
+     - Top-level switch tests (the device model's MR4 bound); no test was
+       seen to reach the case

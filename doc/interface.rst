@@ -2390,7 +2390,11 @@ against a request of the refresh manager that is ready, such as an MR4 read,
 and each of these commands still issues in the first cycle that its timing
 allows, because the sequencer's request goes first when both are ready. The
 pull-in between the drain's requests keeps its request up while it waits,
-because its hold counts those cycles.
+because its hold counts those cycles. The mode-register writes of the
+preparation (MR16 and the target profile's list) are presented in the same
+way on every channel, whether or not its active copy is empty, only in a cycle
+in which tMRW and tMRD allow them, and the next write waits until each channel
+has issued the current one.
 
 Rate governor
 ~~~~~~~~~~~~~

@@ -212,9 +212,14 @@ module chn_switch_chan #(
   wire mr_step = (state == ST_MR16) || (state == ST_MR_WRITE);
   wire [NC-1:0] ref_yield = {NC{mr_step & prep_mode}} & ~ch_ref_clear;
 
+  // Present a mode-register write of the preparation only once tMRW and tMRD allow it, so that
+  // a due MR4 read is not held behind it. The step still counts as owed meanwhile.
+  wire [NC-1:0] mr_wait = {NC{mr_step & prep_mode}} & ~ch_seq_timing_ok;
+
   // Present the step on every channel that still owes it
   wire multi_issue = (state == ST_PAY) || (state == ST_DRAIN);
-  wire [NC-1:0] cmd_valid = step_need & ~cmd_done_q & ~settle_q & {NC{step_gate}} & ~ref_yield;
+  wire [NC-1:0] cmd_valid = step_need & ~cmd_done_q & ~settle_q & {NC{step_gate}} & ~ref_yield &
+      ~mr_wait;
   wire [NC-1:0] cmd_fire = cmd_valid & seq_cmd_ready;
 
   // Self-refresh entries of the drain, tracked here so that the FSP-OP write need not wait for
