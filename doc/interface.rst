@@ -1922,10 +1922,15 @@ the bank (REFAB, or REFPB of that bank) removes REF_DEC and an RFMPB removes
 RFM_DEC, never below zero. The counters take each command one cycle after it
 issued. An ACT to a bank issues only while its count, including an ACT to the
 bank issued in the cycle before, is below MMT. A REFPB, REFAB or RFMPB lowers
-the count that this rule sees two cycles after the command. While a switch is
-armed and the active copy is empty, no RFM starts and one that has not issued
-is dropped, because its tRFMpb would hold SRE inside the blackout. No ACT
-issues from then to the swap, and the bank's RFM is requested again after it.
+the count that this rule sees two cycles after the command. From the start of
+a switch's preparation to the swap, an RFM starts only for a bank that still
+has requests in the active copy, and one that has not issued is dropped once
+its bank has none, so that no RFMPB runs at the start of the blackout (see
+`Frequency switch`_). While a switch is armed and the active copy is empty, no
+RFM starts at all. A bank gets no ACT while it has no request, so the rule of
+MMT is unchanged, and a bank whose ACT waits at MMT has a request and gets its
+RFM. A dropped RFM is requested again once its bank has a request or the
+switch has ended.
 
 Refresh is near when the debt is above zero and at least the urgent
 threshold minus 2^s, where s is 1 for MR4 code 100, 2 for codes 101 to 111
@@ -2359,6 +2364,25 @@ no refresh running at the last data, H is at most 40 cycles (a write last at
 64 + tXSR + max(R, tFC) cycles on the DFI as well. Where R is at least tFC
 this is the budget above. A PHY that relocks faster than tFC exceeds the
 budget by up to tFC minus R.
+
+An RFMPB holds SRE until tRFMpb of its bank has passed, and H does not count
+it, so no RFMPB issued before the start of the blackout may still run at that
+start. The budget leaves at most 49 cycles for the wait for SRE from 6400 and
+3200 MT/s (48 from 1600 MT/s), against a tRFMpb of 56 cycles in the README's
+timing sets, so an RFMPB issued fewer than 7 cycles before the end of the last
+data transfer (8 from 1600 MT/s) would miss the budget. Without the rule
+below, the refresh manager could issue the RFMPB of a bank whose last request
+had completed while requests to other banks still waited, up to the cycle in
+which the active copy emptied, and a write at 6400 MT/s ends its data about 6
+cycles after its WR. The refresh manager therefore sends an RFMPB, from the
+start of the preparation to the swap, only to a bank that still has a request
+in the active copy (see `Refresh`_). The bank is closed for the RFMPB, so that
+request needs an ACT, which waits for tRFMpb, and the RFMPB has ended before
+the request's data and thus before the blackout. An RFMPB issued before the
+preparation started has ended before arming as long as tRFMpb is at most 59
+cycles, the shortest preparation (one cycle to wake, 36 to load the timing
+set, two to count the room, the MRW of MR16, 17 to walk the mode-register
+list, one to pay and one to arm).
 
 Refresh commands of step 4 fall inside the blackout only where the settings
 break the switch rules of `Refresh`_, and there they add their time to H. A

@@ -20,6 +20,7 @@ module chn_refresh_fv #(
     pstate,
     q_empty,
     active_empty,
+    active_banks,
     env_cd,
     tm_ref_ok,
     mrr_valid,
@@ -41,6 +42,7 @@ module chn_refresh_fv #(
   input wire [CHN_PST_W-1:0] pstate;
   input wire q_empty;
   input wire active_empty;
+  input wire [NUM_BANKS-1:0] active_banks;
   input wire [2*CHN_CD_W-1:0] env_cd;
   input wire tm_ref_ok;
   input wire mrr_valid;
@@ -79,6 +81,7 @@ module chn_refresh_fv #(
       .pstate          (pstate),
       .q_empty         (q_empty),
       .active_empty    (active_empty),
+      .active_banks    (active_banks),
       .iss_cd          (iss_cd),
       .tm_bank_open    (bank_open_q),
       .tm_ref_ok       (tm_ref_ok),

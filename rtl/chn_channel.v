@@ -275,6 +275,7 @@ module chn_channel #(
 
   // Queue status
   wire q_empty;
+  wire [NB-1:0] q_active_banks;
   wire [7:0] q_count;
   wire [11:0] q_oldest_age;
   wire q_latcrit_pending;
@@ -351,6 +352,7 @@ module chn_channel #(
       .iss_cd(iss_cd),
       .sch_cd(sch_cd),
       .active_empty(active_empty),
+      .active_banks(q_active_banks),
       .q_empty(q_empty),
       .q_count(q_count),
       .q_oldest_age(q_oldest_age),
@@ -471,6 +473,7 @@ module chn_channel #(
       .pstate(pstate),
       .q_empty(q_empty),
       .active_empty(active_empty),
+      .active_banks(q_active_banks),
       .iss_cd(iss_cd),
       .tm_bank_open(tm_bank_open),
       .tm_ref_ok(tm_ref_ok),

@@ -63,6 +63,7 @@ module chn_cmdq #(
     iss_cd,
     sch_cd,
     active_empty,
+    active_banks,
     q_empty,
     q_count,
     q_oldest_age,
@@ -134,6 +135,7 @@ module chn_cmdq #(
   input wire [2*CHN_CD_W-1:0] iss_cd;
   output wire [2*CHN_CD_W-1:0] sch_cd;
   output wire active_empty;
+  output wire [NUM_BANKS-1:0] active_banks;
   output wire q_empty;
   output wire [7:0] q_count;
   output wire [11:0] q_oldest_age;
@@ -607,6 +609,7 @@ module chn_cmdq #(
   end
 
   assign active_empty = ~active_nonempty;
+  assign active_banks = s1_bank_busy;
   assign q_busy = (|copy_nonempty) | (|wd_held_q);
   assign q_empty = ~(|copy_nonempty) & ~(|rd_req_valid) & ~(|wr_req_valid);
   assign q_count = (|active_count[15:8]) ? 8'hFF : active_count[7:0];

@@ -12,6 +12,7 @@ module chn_refresh #(
     pstate,
     q_empty,
     active_empty,
+    active_banks,
     iss_cd,
     tm_bank_open,
     tm_ref_ok,
@@ -51,6 +52,7 @@ module chn_refresh #(
   input wire [CHN_PST_W-1:0] pstate;
   input wire q_empty;
   input wire active_empty;
+  input wire [NUM_BANKS-1:0] active_banks;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [NUM_BANKS-1:0] tm_bank_open;
   input wire tm_ref_ok;
@@ -368,6 +370,13 @@ module chn_refresh #(
   // An RFMPB in flight has relieved its bank already
   wire [NB-1:0] rfm_live = rfm_need_q & ~rfm_q;
 
+  // From the start of a switch to the swap, send RFM only to a bank with requests left in the
+  // active copy. The bank is closed for its RFMPB, so those requests need an ACT that waits for
+  // tRFMpb, and the RFMPB is over before the last data. An RFMPB to a bank with nothing left could
+  // otherwise still run at the last data and hold SRE inside the blackout.
+  wire [NB-1:0] rfm_bank_ok = ~{NB{sw_own_power}} | active_banks;
+  wire [NB-1:0] rfm_cand = rfm_live & rfm_bank_ok;
+
   // Job state
   reg [1:0] job_q;
   reg [BI_W-1:0] job_bank_q;
@@ -388,7 +397,7 @@ module chn_refresh #(
   always @(*) begin
     rfm_pick = {BI_W{1'b0}};
     for (k = NB - 1; k >= 0; k = k - 1) begin
-      if (rfm_live[k]) begin
+      if (rfm_cand[k]) begin
         rfm_pick = k[BI_W-1:0];
       end
     end
@@ -398,7 +407,7 @@ module chn_refresh #(
   wire can_start = init_done & st_active & ~armed_self_q;
   // No ACT issues from the end of a drain to the swap, so an RFM waits for the swap there rather
   // than hold SRE for tRFMpb inside the blackout
-  wire want_rfm = cfg_rfm_en & (|rfm_live) & ~(sw_armed & active_empty);
+  wire want_rfm = cfg_rfm_en & (|rfm_cand) & ~(sw_armed & active_empty);
   wire want_mr4 = cfg_mr4_en & mr4_due_q;
   // During a drain, refresh is pulled in only while the active copy still holds requests. While
   // a switch prepares, the sequencer pays the debt and this manager pulls nothing in, because
@@ -484,20 +493,22 @@ module chn_refresh #(
 
   // Drop a refresh job once no more can be paid, once the debt is paid while a switch prepares
   // or, while armed, once it is optional and the active copy has emptied, an RFM job once its
-  // bank was relieved or, while armed, once the active copy has emptied, and any other job when
-  // refresh turns mandatory so that the debt cannot pass its limit
+  // bank was relieved, once the bank has no request left during a switch or, while armed, once
+  // the active copy has emptied, and any other job when refresh turns mandatory so that the debt
+  // cannot pass its limit
   wire drain_stop = ((job_q == JOB_RFM) | ((job_q == JOB_REF) & ~mandatory)) & sw_armed &
       active_empty;
   // A job taken before the sequencer paid the debt off would go below zero
   wire prep_stop = (job_q == JOB_REF) & sw_own_power & ~sw_armed & ~debt_pos;
   assign job_cancel = cfg_change | ((job_q == JOB_REF) & (debt_q <= credit_s)) | drain_stop |
-      prep_stop | ((job_q == JOB_RFM) & ~rfm_live[job_bank_q]) |
+      prep_stop | ((job_q == JOB_RFM) & ~rfm_cand[job_bank_q]) |
       ((job_q != JOB_REF) & (job_q != JOB_NONE) & mandatory);
 
   wire refab_wait = (job_q == JOB_REF) & job_all_q & cfg_per_bank & ~any_open & refab_low;
 
-  // Present no RFMPB in the cycle in which a refresh has already relieved its bank
-  wire rfm_stale = (job_q == JOB_RFM) & ~rfm_live[job_bank_q];
+  // Present no RFMPB in the cycle in which a refresh has already relieved its bank or, during a
+  // switch, the bank's last request has left
+  wire rfm_stale = (job_q == JOB_RFM) & ~rfm_cand[job_bank_q];
 
   assign ref_req_valid = (job_q != JOB_NONE) & can_start & ~drain_stop & ~prep_stop & ~refab_wait &
       ~rfm_stale;

@@ -10,6 +10,7 @@ module chn_refresh_chk #(
     sw_armed,
     sw_own_power,
     active_empty,
+    active_banks,
     pstate,
     debt_q,
     mr4_code_q,
@@ -37,6 +38,7 @@ module chn_refresh_chk #(
   input wire sw_armed;
   input wire sw_own_power;
   input wire active_empty;
+  input wire [NUM_BANKS-1:0] active_banks;
   input wire [CHN_PST_W-1:0] pstate;
   input wire [6:0] debt_q;
   input wire [2:0] mr4_code_q;
@@ -210,6 +212,13 @@ module chn_refresh_chk #(
         |-> debt >= urgent_at)
   else $error("refresh: optional refresh after the active copy emptied (debt %0d)", debt);
 
+  a_rfm_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ref_req_valid && sw_own_power && req_cmd == CHN_CMD_RFMPB) |-> active_banks[req_bank[$clog2(
+      NUM_BANKS
+  )-1:0]])
+  else $error("refresh: RFMPB during a switch to bank %0d with no request left", req_bank);
+
   a_clear_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
     ref_clear |-> (ref_debt < limit || !init_done || !cfg_ref[CHN_CR_ENABLE]))
@@ -227,6 +236,7 @@ bind chn_refresh chn_refresh_chk #(
     .sw_armed(sw_armed),
     .sw_own_power(sw_own_power),
     .active_empty(active_empty),
+    .active_banks(active_banks),
     .pstate(pstate),
     .debt_q(debt_q),
     .mr4_code_q(mr4_code_q),

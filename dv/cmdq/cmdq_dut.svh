@@ -85,6 +85,7 @@
       .iss_cd(iss_cd),
       .sch_cd(sch_cd),
       .active_empty(active_empty),
+      .active_banks(),
       .q_empty(q_empty),
       .q_count(q_count),
       .q_oldest_age(q_oldest_age),

@@ -27,6 +27,7 @@ module tb_refresh;
   reg [CHN_PST_W-1:0] pstate = CHN_PST_RESET;
   reg q_empty = 1'b1;
   reg active_empty = 1'b1;
+  wire [NB-1:0] active_banks = {NB{~active_empty}};
   reg [2*CHN_CD_W-1:0] iss_cd;
   reg [NB-1:0] tm_bank_open = '0;
   reg tm_ref_ok = 1'b1;
@@ -63,6 +64,7 @@ module tb_refresh;
       .pstate(pstate),
       .q_empty(q_empty),
       .active_empty(active_empty),
+      .active_banks(active_banks),
       .iss_cd(iss_cd),
       .tm_bank_open(tm_bank_open),
       .tm_ref_ok(tm_ref_ok),

@@ -47,6 +47,7 @@ module tb_refresh_limit;
       .pstate(pstate),
       .q_empty(1'b1),
       .active_empty(1'b1),
+      .active_banks({NB{1'b0}}),
       .iss_cd(iss_cd),
       .tm_bank_open({NB{1'b0}}),
       .tm_ref_ok(tm_ref_ok),

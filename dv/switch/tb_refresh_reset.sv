@@ -45,6 +45,7 @@ module tb_refresh_reset;
       .pstate(pstate),
       .q_empty(1'b0),
       .active_empty(1'b0),
+      .active_banks({NB{1'b1}}),
       .iss_cd(iss_cd),
       .tm_bank_open({NB{1'b0}}),
       .tm_ref_ok(1'b1),
