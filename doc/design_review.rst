@@ -849,3 +849,20 @@ run plants the failing case and must be caught.
        owed until it has issued.
      - Top-level switch tests (the device model's MR4 bound); no test was
        seen to reach the case
+   * - DR65
+     - During a drain the refresh manager could issue the RFMPB of a bank
+       whose last request had completed while requests to other banks still
+       waited, up to the cycle in which the active copy emptied. Its tRFMpb
+       (56 cycles in the README's timing sets) then still ran at the last
+       data and held SRE, which the bound of the Frequency switch section
+       does not count. With a write last at 6400 MT/s the wait for SRE could
+       pass the 49 cycles that the budget leaves.
+     - medium
+     - From the start of the preparation to the swap, the refresh manager
+       sends an RFMPB only to a bank with a request left in the active copy,
+       whose ACT then waits for tRFMpb, and drops one whose bank has none.
+       The rule of MMT for ACTs is unchanged.
+     - Top-level test ``top_switch_rfm_drain_probe`` (no RFMPB running at
+       the blackout start, the budget, and the count at each ACT), which
+       fails on the RTL before the fix with RFMPBs that ran up to 44 cycles
+       past the start of the blackout

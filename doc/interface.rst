@@ -3183,6 +3183,20 @@ bound for any relock.
        round, so that the first pull-in of the drain falls close to its end.
        At least one switch must pull refresh in during its drain, and every
        switch is held to the budget of the requirements with no allowance.
+   * - ``top_switch_rfm_drain_probe``
+     - large
+     - The README's refresh settings with per-bank refresh, MR4 reads and
+       RFM at IMT 1 and MMT 3 (REF_DEC 4, RFM_DEC 1), so that nearly every
+       bank that a drain opens is owed an RFMPB while the last requests
+       wait. Eighteen switches, three on every ordered pair of rates, run
+       under one-line reads and writes with three bursts open per port, and
+       the PHY relocks in no less than tFC. Every switch is held to the
+       budget of the requirements with no allowance, and no RFMPB issued
+       before the start of a blackout may run past that start. At least one
+       switch must have an RFMPB between arming and the end of its last
+       data. The testbench keeps each bank's count from the DFI commands as
+       the Refresh section defines it and fails an ACT issued at a count of
+       MMT or more.
 
 Cover points
 ~~~~~~~~~~~~
