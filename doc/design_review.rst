@@ -861,3 +861,32 @@ run plants the failing case and must be caught.
        ``top_pre_init_small``, ``top_reset_clk_large`` and
        ``top_reset_clk_small``. No test yet holds a request in a slice
        during a map write, and the layout has not been run again.
+   * - DR65
+     - The mode-register writes of a switch's preparation were presented to
+       the scheduler before tMRW or tMRD allowed them. The sequencer's
+       request goes first, so on a channel whose active copy was empty each
+       write could hold the maintenance slot for up to that wait against an
+       MR4 read that was due. Found by reading the RTL.
+     - low
+     - The sequencer presents each write of the preparation only once the
+       timing engine allows it, on every channel, and still counts it as
+       owed until it has issued.
+     - Top-level switch tests (the device model's MR4 bound); no test was
+       seen to reach the case
+   * - DR66
+     - During a drain the refresh manager could issue the RFMPB of a bank
+       whose last request had completed while requests to other banks still
+       waited, up to the cycle in which the active copy emptied. Its tRFMpb
+       (56 cycles in the README's timing sets) then still ran at the last
+       data and held SRE, which the bound of the Frequency switch section
+       does not count. With a write last at 6400 MT/s the wait for SRE could
+       pass the 49 cycles that the budget leaves.
+     - medium
+     - From the start of the preparation to the swap, the refresh manager
+       sends an RFMPB only to a bank with a request left in the active copy,
+       whose ACT then waits for tRFMpb, and drops one whose bank has none.
+       The rule of MMT for ACTs is unchanged.
+     - Top-level test ``top_switch_rfm_drain_probe`` (no RFMPB running at
+       the blackout start, the budget, and the count at each ACT), which
+       fails on the RTL before the fix with RFMPBs that ran up to 44 cycles
+       past the start of the blackout
