@@ -60,10 +60,11 @@ def expand_args(args, seed, start_template, module_template):
     return " ".join(words)
 
 
-def run_one(test, template, outdir, timeout, start_template, module_template):
+def run_one(test, template, outdir, cache, timeout, start_template, module_template):
     name, filelist, top, seed, args = test
     args = expand_args(args, seed, start_template, module_template)
-    command = template.format(list=filelist, top=top, seed=seed, args=args, dut="chn_dmc")
+    command = template.format(list=filelist, top=top, seed=seed, args=args, dut="chn_dmc",
+                              cache=cache)
     log_path = os.path.join(outdir, name + ".log")
     start = time.time()
     with open(log_path, "w") as log:
@@ -86,6 +87,8 @@ def main():
     parser.add_argument("--known", default="dv/known_issues.list")
     parser.add_argument("--template", required=True)
     parser.add_argument("--outdir", required=True)
+    parser.add_argument("--cache", default="",
+                        help="simulator build folder shared by the tests, by default in outdir")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="")
@@ -94,6 +97,7 @@ def main():
     opts = parser.parse_args()
 
     os.makedirs(opts.outdir, exist_ok=True)
+    cache = os.path.abspath(opts.cache or os.path.join(opts.outdir, "sim_cache"))
     tests = read_list(opts.list)
     if opts.only:
         tests = [t for t in tests if opts.only in t[0]]
@@ -114,8 +118,8 @@ def main():
     measured = []
     for name, ok, code, seconds, cpu, log in run_queue(
             slots, [(estimate(t, durations), t) for t in tests],
-            lambda t: (run_one(t, opts.template, opts.outdir, opts.timeout, opts.random_start,
-                               opts.random_module), [])):
+            lambda t: (run_one(t, opts.template, opts.outdir, cache, opts.timeout,
+                               opts.random_start, opts.random_module), [])):
         cpu_total += cpu
         measured.append("%s %.0f\n" % (name, cpu))
         times = "%6.1f s %6.1f cpu s" % (seconds, cpu)

@@ -145,7 +145,8 @@ def baseline_copy(opts):
 def baseline(opts, tests, work, test):
     filelist, top, seed, args = tests[test]
     args = expand_args(args, seed, opts.random_start, opts.random_module)
-    command = opts.template.format(list=filelist, top=top, seed=seed, args=args, dut=top)
+    command = opts.template.format(list=filelist, top=top, seed=seed, args=args, dut=top,
+                                   cache=os.path.join(work, "sim_cache"))
     code, text = run(command, work, os.path.join(opts.outdir, "baseline.%s.log" % test),
                      opts.timeout)
     return code != "timeout" and test_passed(code, text)
@@ -191,7 +192,10 @@ def judge(row, opts, tests):
 
         # Build the faulted unit alone, so that a compile error is never taken for a kill
         module = os.path.splitext(os.path.basename(planted[0]))[0]
-        build = opts.template.format(list=filelist, top=module, seed=seed, args="", dut=module)
+        # Each copy keeps its own simulator builds, because its sources differ from every other's
+        cache = os.path.join(work, "sim_cache")
+        build = opts.template.format(list=filelist, top=module, seed=seed, args="", dut=module,
+                                     cache=cache)
         code, text = run(build, work, os.path.join(opts.outdir, name + ".build.log"),
                          opts.timeout)
         if code != 0:
@@ -207,7 +211,7 @@ def judge(row, opts, tests):
             filelist, top, seed, args = tests[test]
             args = expand_args(args, seed, opts.random_start, opts.random_module)
             command = opts.template.format(list=filelist, top=top, seed=seed, args=args,
-                                           dut=module)
+                                           dut=module, cache=cache)
             log_path = os.path.join(opts.outdir, "%s.%s.log" % (name, test))
             code, text = run(command, work, log_path, opts.timeout)
             if code == "timeout":
