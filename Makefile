@@ -81,11 +81,18 @@ gates:
 	bash tools/gates.sh small $(BUILD)/synth_small/chn_dmc.v $(BUILD)/gates_small || status=1; \
 	exit $$status
 
-# Formal proofs at small sizes
+# Formal proofs at small sizes: one proof of each property in CI, every proof and cover run
+# before a release
+.PHONY: formal_full
 formal: | $(RESULTS)
-	@bash formal/run.sh $(BUILD)/formal | tee $(BUILD)/formal.log
+	@bash formal/run.sh $(BUILD)/formal ci | tee $(BUILD)/formal.log
 	@grep -E "^(PASS|FAIL) " $(BUILD)/formal.log > $(RESULTS)/formal.txt
 	@tail -1 $(BUILD)/formal.log | grep -q " 0 failed"
+
+formal_full: | $(RESULTS)
+	@bash formal/run.sh $(BUILD)/formal_full full | tee $(BUILD)/formal_full.log
+	@grep -E "^(PASS|FAIL) " $(BUILD)/formal_full.log > $(RESULTS)/formal_full.txt
+	@tail -1 $(BUILD)/formal_full.log | grep -q " 0 failed"
 
 # Ordering models, outside CI
 model:

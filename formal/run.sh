@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run every formal proof and report each one
+# Run the formal proofs of one set and report each one
 
 set -u
 
@@ -9,37 +9,50 @@ mkdir -p "$out"
 out="$(cd "$out" && pwd)"
 jobs="${FORMAL_JOBS:-$(nproc 2>/dev/null || echo 2)}"
 limit="${FORMAL_TIMEOUT:-1800}"
+proof_set="${2:-ci}"
 
-# Proof name, sby file and task
+# Proof name, sby file, task and the runs it belongs to. CI runs the proof that covers most of
+# each property: the timing proof across swaps, at every rate with the banks in different bank
+# groups, the two-port swap proof, the debt proof at every limit from 2 with its tick proof, and
+# the bucket proof at four-entry queues. The release runs all of them with the cover runs.
 proofs=(
-  "cmdq chn_cmdq.sby prove"
-  "cmdq_one_port chn_cmdq.sby prove_one_port"
-  "timing_6400 chn_timing.sby prove_6400"
-  "refresh_cover chn_refresh.sby cover"
-  "timing_cover chn_timing.sby cover"
-  "timing_3200 chn_timing.sby prove_3200"
-  "timing_1600 chn_timing.sby prove_1600"
-  "timing_same_group chn_timing.sby prove_same_group"
-  "timing_same_group_3200 chn_timing.sby prove_same_group_3200"
-  "timing_same_group_1600 chn_timing.sby prove_same_group_1600"
-  "timing_swap chn_timing.sby prove_swap"
-  "timing_swap_group chn_timing.sby prove_swap_group"
-  "timing_cover_swap chn_timing.sby cover_swap"
-  "timing_cover_group_3200 chn_timing.sby cover_group_3200"
-  "timing_cover_group_1600 chn_timing.sby cover_group_1600"
-  "refresh_limit2 chn_refresh.sby prove_limit2"
-  "refresh chn_refresh.sby prove_limit1"
-  "refresh_tick chn_refresh.sby tick_limit1"
-  "refresh_tick_limit2 chn_refresh.sby tick_limit2"
-  "refresh_room2 chn_refresh.sby prove_room2"
-  "refresh_tick_room2 chn_refresh.sby tick_room2"
-  "cmdq_cover chn_cmdq.sby cover"
-  "regulator_small chn_regulator.sby prove_small"
-  "regulator_large chn_regulator.sby prove_large"
-  "regulator_stale chn_regulator.sby prove_stale"
-  "regulator_cover chn_regulator.sby cover"
-  "regulator_stale_cover chn_regulator.sby cover_stale"
+  "cmdq chn_cmdq.sby prove ci"
+  "cmdq_one_port chn_cmdq.sby prove_one_port full"
+  "timing_6400 chn_timing.sby prove_6400 full"
+  "refresh_cover chn_refresh.sby cover full"
+  "timing_cover chn_timing.sby cover full"
+  "timing_3200 chn_timing.sby prove_3200 full"
+  "timing_1600 chn_timing.sby prove_1600 full"
+  "timing_same_group chn_timing.sby prove_same_group full"
+  "timing_same_group_3200 chn_timing.sby prove_same_group_3200 full"
+  "timing_same_group_1600 chn_timing.sby prove_same_group_1600 full"
+  "timing_swap chn_timing.sby prove_swap ci"
+  "timing_swap_group chn_timing.sby prove_swap_group full"
+  "timing_cover_swap chn_timing.sby cover_swap full"
+  "timing_cover_group_3200 chn_timing.sby cover_group_3200 full"
+  "timing_cover_group_1600 chn_timing.sby cover_group_1600 full"
+  "refresh_limit2 chn_refresh.sby prove_limit2 ci"
+  "refresh chn_refresh.sby prove_limit1 full"
+  "refresh_tick chn_refresh.sby tick_limit1 full"
+  "refresh_tick_limit2 chn_refresh.sby tick_limit2 ci"
+  "refresh_room2 chn_refresh.sby prove_room2 full"
+  "refresh_tick_room2 chn_refresh.sby tick_room2 full"
+  "cmdq_cover chn_cmdq.sby cover full"
+  "regulator_small chn_regulator.sby prove_small ci"
+  "regulator_large chn_regulator.sby prove_large full"
+  "regulator_stale chn_regulator.sby prove_stale full"
+  "regulator_cover chn_regulator.sby cover full"
+  "regulator_stale_cover chn_regulator.sby cover_stale full"
 )
+
+# Keep the CI proofs unless the release set is asked for
+if [ "$proof_set" = ci ]; then
+  mapfile -t proofs < <(printf '%s\n' "${proofs[@]}" | awk '$4 == "ci"')
+elif [ "$proof_set" != full ]; then
+  echo "formal: unknown proof set $proof_set, expected ci or full"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 # Start the longest first by the table of step durations, and a proof it does not list before all
 mapfile -t proofs < <(for p in "${proofs[@]}"; do
@@ -81,13 +94,13 @@ run_one() {
 # Each proof holds a slot of the shared job pool when CI names one, else one of its own count
 if [ -n "${JOB_POOL:-}" ]; then
   exec 9<> "$JOB_POOL"
-  echo "formal: ${#proofs[@]} proofs on the shared job pool, results in $out"
+  echo "formal: ${#proofs[@]} proofs of the $proof_set set on the shared job pool, results in $out"
 else
   rm -f "$out/slots"
   mkfifo "$out/slots"
   exec 9<> "$out/slots"
   for ((i = 0; i < jobs; i++)); do printf + >&9; done
-  echo "formal: ${#proofs[@]} proofs, $jobs at a time, results in $out"
+  echo "formal: ${#proofs[@]} proofs of the $proof_set set, $jobs at a time, results in $out"
 fi
 cores=$(nproc 2>/dev/null || echo 2)
 [ -n "${JOB_POOL:-}" ] || cores=$jobs
