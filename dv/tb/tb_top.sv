@@ -21,6 +21,9 @@ module tb_top #(
 
   localparam int CLK_PS = 2500;
   localparam int PCLK_PS = 10000;
+  localparam int PCLK_FAST_PS = 5000;
+  localparam int INIT_TRESET_SHORT = 50;
+  localparam int INIT_TWAIT_SHORT = 80;
 
   // Clocks and resets
   logic clk = 1'b0;
@@ -29,10 +32,12 @@ module tb_top #(
   logic presetn = 1'b0;
   logic phy_rst_n = 1'b0;
 
+  // pclk of 100 MHz, and 200 MHz, the fastest allowed, while the profiles are written
+  int pclk_half_ps = PCLK_PS / 2;
   always #(CLK_PS / 2) clk = ~clk;
   initial begin
     #1300;
-    forever #(PCLK_PS / 2) pclk = ~pclk;
+    forever #(pclk_half_ps) pclk = ~pclk;
   end
 
   // AXI
@@ -697,6 +702,7 @@ module tb_top #(
   // Program the rate profiles from the test timing sets
   task automatic program_profiles();
     chn_dv_pkg::ensure_sets();
+    pclk_half_ps = PCLK_FAST_PS / 2;
     for (int n = 0; n < CHN_NUM_PROFILES; n++) begin
       for (int i = 0; i < CHN_TP_NUM; i++)
         u_apb.wr(prof_reg(n, CHN_REG_PROF_TP + 16'(4 * i)), 32'(chn_dv_pkg::tset[n][i]));
@@ -704,6 +710,7 @@ module tb_top #(
         u_apb.wr(prof_reg(n, CHN_REG_PROF_MR + 16'(4 * k)), 32'(chn_dv_pkg::prof_mr[n][k]));
       u_apb.wr(prof_reg(n, CHN_REG_PROF_CTRL), 32'h1);
     end
+    pclk_half_ps = PCLK_PS / 2;
   endtask
 
   // Settings of refresh, power and the scheduler
@@ -752,7 +759,13 @@ module tb_top #(
     $display("[%0t] initialization done (STATUS 0x%08h)", $time, status);
   endtask
 
+  // Shorten the DRAM reset and wait times, which no top-level check measures, unless the test
+  // runs initialization itself with +REAL_INIT
   task automatic start_init();
+    if (!$test$plusargs("REAL_INIT")) begin
+      u_apb.wr(CHN_REG_INIT_TRESET, 32'(INIT_TRESET_SHORT));
+      u_apb.wr(CHN_REG_INIT_TWAIT, 32'(INIT_TWAIT_SHORT));
+    end
     init_done_seen = 0;
     t_irq_rise = -1;
     u_apb.wr(CHN_REG_CTRL, 32'h1);
