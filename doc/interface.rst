@@ -3205,7 +3205,8 @@ REF_INTERVAL write), with no refresh command up to its end.
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs through ``formal/run.sh``. Each
+``make formal_full`` runs the SymbiYosys proofs through ``formal/run.sh``,
+and ``make formal`` runs one proof of each property. Each
 proof is a harness in ``formal/`` that drives one unit with every input its
 environment can give, at four-entry queues and two banks. The same properties
 are written again as concurrent assertions in a bound checker in
