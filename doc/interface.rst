@@ -781,7 +781,9 @@ All DFI handshakes are level based and run per channel.
        bus is idle and raises ``dfi_ctrlupd_req``. A refresh that is near or
        urgent is paid first, as for a PHY update. The PHY raises
        ``dfi_ctrlupd_ack``, the controller drops the request and the PHY drops
-       the acknowledge. Traffic resumes after that.
+       the acknowledge. Traffic resumes after that. The due cycles keep their
+       PHY_CTRLUPD spacing whatever the waits, so a request that waited is
+       followed by one that comes closer by the same amount.
    * - Retraining
      - The controller raises ``dfi_retrain_req`` and holds it until
        ``dfi_retrain_ack`` rises, then drops it.
@@ -3012,8 +3014,9 @@ bound for any relock.
        and PHY_CTRLUPD is 3,000 cycles. OSCSTART must come every
        PHY_OSC_INTERVAL (at most 200 cycles late), the MRR of MR35 and MR36
        within PHY_OSC_RUNTIME plus 200 cycles and not before the run ends,
-       controller update requests PHY_CTRLUPD apart (64 cycles early to 256
-       late, for the wait for an idle bus), a retraining request within
+       controller update requests on a cadence of PHY_CTRLUPD cycles, each at
+       most 256 cycles after its due cycle for a near refresh paid first and
+       the wait for an idle bus, a retraining request within
        100 cycles of the first count that differs from the baseline by more
        than PHY_OSC_THRESH and never otherwise, and INT_STATUS.DRIFT with it.
        No command and no data enable may fall inside an update window.

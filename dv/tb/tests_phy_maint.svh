@@ -8,10 +8,10 @@
   localparam int PM_TRAFFIC_CYCLES = 36000;
   localparam int PM_OSC_SLACK = 200;
   localparam int PM_RETRAIN_BOUND = 100;
+  // Each request comes at most this many cycles after its due cycle, for a near refresh paid
+  // first and the wait for an idle bus. The due cycles keep their PHY_CTRLUPD spacing, so a
+  // request that follows a late one comes closer than PHY_CTRLUPD by the same amount.
   localparam int PM_CTRLUPD_SLACK = 256;
-  // The request waits for an idle bus after the periodic stop, so two requests may come this
-  // much closer than PHY_CTRLUPD
-  localparam int PM_IDLE_WAIT = 64;
 
   bit pm_on = 0;
   longint pm_oscstart[NC];
@@ -28,6 +28,7 @@
   bit pm_retrain_done[NC];
   int pm_retrains[NC];
   longint pm_ctrlupd_prev[NC];
+  longint pm_ctrlupd_first[NC];
   int pm_ctrlupds[NC];
   int pm_phyupds[NC];
   logic [NC-1:0] pm_retrain_q = '0;
@@ -142,12 +143,21 @@
                                  c, PM_RETRAIN_BOUND, pm_expect_drift[c]));
         if (dfi_retrain_ack[c] === 1'b1 && !pm_retrain_ack_q[c]) pm_retrain_done[c] = 1;
 
-        // Controller updates every PHY_CTRLUPD cycles, each raised once the bus is idle
+        // Check controller updates against their PHY_CTRLUPD cadence, each at most the slack late
         if (dfi_ctrlupd_req[c] === 1'b1 && !pm_ctrlupd_q[c]) begin
-          if (pm_ctrlupd_prev[c] >= 0 && (cycle - pm_ctrlupd_prev[c] < PM_CTRLUPD - PM_IDLE_WAIT ||
-                                          cycle - pm_ctrlupd_prev[c] > PM_CTRLUPD + PM_CTRLUPD_SLACK))
-            pm_flag(c, 2, $sformatf("phy_maintenance: ch%0d controller update %0d cycles after the previous one, PHY_CTRLUPD %0d",
-                                   c, cycle - pm_ctrlupd_prev[c], PM_CTRLUPD));
+          if (pm_ctrlupd_prev[c] < 0) begin
+            pm_ctrlupd_first[c] = cycle;
+          end else begin
+            if (cycle - pm_ctrlupd_prev[c] < PM_CTRLUPD - PM_CTRLUPD_SLACK ||
+                cycle - pm_ctrlupd_prev[c] > PM_CTRLUPD + PM_CTRLUPD_SLACK)
+              pm_flag(c, 2, $sformatf("phy_maintenance: ch%0d controller update %0d cycles after the previous one, PHY_CTRLUPD %0d",
+                                     c, cycle - pm_ctrlupd_prev[c], PM_CTRLUPD));
+            if (cycle - pm_ctrlupd_first[c] - longint'(pm_ctrlupds[c]) * PM_CTRLUPD < -PM_CTRLUPD_SLACK ||
+                cycle - pm_ctrlupd_first[c] - longint'(pm_ctrlupds[c]) * PM_CTRLUPD > PM_CTRLUPD_SLACK)
+              pm_flag(c, 2, $sformatf("phy_maintenance: ch%0d controller update %0d is %0d cycles off the cadence of the first",
+                                     c, pm_ctrlupds[c], cycle - pm_ctrlupd_first[c] -
+                                     longint'(pm_ctrlupds[c]) * PM_CTRLUPD));
+          end
           pm_ctrlupd_prev[c] = cycle;
           pm_ctrlupds[c]++;
         end
