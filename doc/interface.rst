@@ -3155,6 +3155,67 @@ bound for any relock.
        round, so that the first pull-in of the drain falls close to its end.
        At least one switch must pull refresh in during its drain, and every
        switch is held to the budget of the requirements with no allowance.
+   * - ``top_switch_mr4_during_mrw``, ``top_switch_mr4_during_mrw_small``
+     - large, small
+     - Per-bank refresh at the tests' interval with MR4 reads every 1,500
+       cycles, and no traffic, so the active copies are empty. The next MR4
+       read falls due MR4_INTERVAL cycles after the last MRR on the DFI. Each
+       switch is requested on the ``pclk`` edge that puts the preparation's
+       first MRW a chosen number of cycles before that, from the lead of the
+       first MRW after the SWITCH access learned at each rate, with the aim
+       moved across the span of the MRW commands. A switch counts where the
+       read fell due on every channel between the first and the last MRW
+       before SRE. Six must count within 24 switches through every ordered
+       pair of rates. The device model holds every MR4 read to T_MR4, and
+       the PHY relocks in no less than tFC.
+   * - ``top_switch_rfm_drain``, ``top_switch_rfm_drain_small``
+     - large, small
+     - Per-bank refresh with RFM at an IMT of 4 (MMT 16, REF_DEC 4, RFM_DEC
+       8). Every port keeps 3 to 8 one-line reads open, alternately to rows
+       of bank 0, so that nearly each costs an ACT there, and to written
+       lines spread over the other banks. Switches run through every ordered
+       pair of rates until six have had, on a channel, an RFMPB after arming
+       followed by one to four RD or WR of the drain before the SRE, within
+       18 switches. The PHY relocks in no less than tFC, and every switch is
+       held to the budget of the requirements.
+   * - ``top_pde_after_refpb``, ``top_pde_after_refpb_small``
+     - large, small
+     - Per-bank refresh at the tests' interval, MR4 reads off and power-down
+       after 8 idle cycles, booted at 6400 MT/s or, in ``_small``, 1600 MT/s.
+       The idle channels hold the debt at minus CREDIT, so a pulled-in REFPB
+       follows each interval end. The cycles from the device model's tick to
+       that REFPB and from the access that sets PD_EN to the PDE are learned,
+       and PD_EN is then set on the ``pclk`` edge that puts the PDE due one
+       cycle after the REFPB plus an offset of -4 to +3, twice each, with a
+       read to wake the channels after each trial. At least one trial must
+       have the PDE due one or two cycles after the REFPB on the DFI, each
+       channel must enter power-down in every trial, and the device model
+       must flag nothing.
+   * - ``top_update_after_mrr``, ``top_update_after_mrr_small``
+     - large, small
+     - MR4 reads every 600 cycles on idle channels, booted at 6400 MT/s or,
+       in ``_small``, 3200 MT/s. The PHY model's update request is placed
+       from the next due MR4 read at an offset of -4 to +3, twice each, and
+       the window falls due in the cycle after the request rises. Then
+       PHY_CTRLUPD is one cycle shorter than the period of the MR4 reads,
+       after one MR4 interval that puts the next update due a few cycles
+       after a read, so that for 40 intervals each controller update falls
+       due one cycle earlier against the reads, on a grid of PHY_CTRLUPD
+       cycles. At least one PHY update and one controller update must fall
+       due one or two cycles after an MRR, no MR4 read may be later than
+       T_MR4, and the device model must flag nothing.
+   * - ``top_sre_after_refpb``, ``top_sre_after_refpb_small``
+     - large, small
+     - The settings of ``top_switch_refpb_threshold``, so that before each
+       SRE the sequencer pulls refresh in with REFPB and the SRE falls due in
+       the cycle after the last of them. Sixteen switches through every
+       ordered pair of rates are requested 0 to 7 cycles after the idle
+       channels' pull-in that follows a tick, eight at rest and eight behind
+       three reads per port. A channel counts where its last REFPB before SRE
+       came after arming and at least 64 cycles after its last RD or WR, and
+       at least one must count. The device model must flag nothing and count
+       no debt above DEBT_LIMIT, and the watch holds every switch to its
+       limit.
 
 Cover points
 ~~~~~~~~~~~~

@@ -2152,6 +2152,7 @@ module tb_top #(
   `include "tests_switch_arm.svh"
   `include "tests_refresh_room.svh"
   `include "tests_switch_mr4.svh"
+  `include "tests_maint_slot.svh"
 
   // Test selection
   initial begin
@@ -2215,6 +2216,11 @@ module tb_top #(
       "switch_fast_mr4": test_switch_fast_mr4();
       "switch_long_drain": test_switch_long_drain();
       "switch_pull_in_edge": test_switch_pull_in_edge();
+      "switch_mr4_during_mrw": test_switch_mr4_during_mrw();
+      "switch_rfm_drain": test_switch_rfm_drain();
+      "pde_after_refpb": test_pde_after_refpb();
+      "update_after_mrr": test_update_after_mrr();
+      "sre_after_refpb": test_sre_after_refpb();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
