@@ -1,6 +1,8 @@
   // Maintenance commands that meet other commands in one cycle
 
-  // Commands of each channel on the DFI, by the cycle in which they show
+  // Commands of each channel on the DFI, by the cycle in which they show, recorded only in the
+  // tests below so that the records stay short in every other test
+  bit ms_on = 0;
   longint ms_mr4_at[NC];
   longint ms_mr4_reads[NC][$];
   longint ms_mrw_at[NC][$];
@@ -44,7 +46,7 @@
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && init_done_seen)
+    if (ms_on && rst_n && init_done_seen)
       for (int c = 0; c < NC; c++) begin
         for (int ph = 0; ph < 2; ph++) begin
           automatic logic [4:0] cmd = dfi_cmd[(c*2+ph)*5+:5];
@@ -175,6 +177,7 @@
     int checked_before[NC];
     int late_before[NC];
     string who = "switch_mr4_during_mrw";
+    ms_on = 1;
     $display("[%0t] %s: MR4 reads every %0d cycles, switches at rest aimed so that a read falls due among the preparation's MRW commands",
              $time, who, MW_MR4_INTERVAL);
     program_profiles();
@@ -309,6 +312,7 @@
     int done = 0;
     int first = switches.size();
     string who = "switch_rfm_drain";
+    ms_on = 1;
     $display("[%0t] %s: per-bank refresh, RFM with IMT %0d, switches drained through RFMPB commands", $time, who,
              RF_RAA[7:0]);
     program_profiles();
@@ -412,6 +416,7 @@
     longint tick_lead = -1;
     longint pde_lead = -1;
     int coincide = 0;
+    ms_on = 1;
     $display("[%0t] %s: per-bank refresh pulled in on idle channels, PD_EN set so that PDE falls due after a REFPB",
              $time, who);
     program_profiles();
@@ -532,6 +537,7 @@
     int coincide_phy = 0;
     int coincide_ctrl = 0;
     int near_ctrl = 0;
+    ms_on = 1;
     $display("[%0t] %s: MR4 reads every %0d cycles on idle channels, PHY and controller updates due after them", $time,
              who, UP_MR4_INTERVAL);
     program_profiles();
@@ -696,6 +702,7 @@
     int coincide = 0;
     int channels = 0;
     int first = switches.size();
+    ms_on = 1;
     $display("[%0t] %s: per-bank refresh every %0d cycles, MR4 on, DEBT_LIMIT %0d, CREDIT %0d, REFPB of the sequencer before SRE",
              $time, who, SP_INTERVAL, SP_LIMIT, SP_CREDIT);
     program_profiles();
