@@ -2166,6 +2166,7 @@ module tb_top #(
   `include "tests_refresh_room.svh"
   `include "tests_switch_mr4.svh"
   `include "tests_switch_rfm.svh"
+  `include "tests_maint_slot.svh"
 
   // Test selection
   initial begin
@@ -2230,6 +2231,11 @@ module tb_top #(
       "switch_long_drain": test_switch_long_drain();
       "switch_pull_in_edge": test_switch_pull_in_edge();
       "switch_rfm_drain_probe": test_switch_rfm_drain_probe();
+      "switch_mr4_during_mrw": test_switch_mr4_during_mrw();
+      "switch_rfm_drain": test_switch_rfm_drain();
+      "pde_after_refpb": test_pde_after_refpb();
+      "update_after_mrr": test_update_after_mrr();
+      "sre_after_refpb": test_sre_after_refpb();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
