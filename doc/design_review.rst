@@ -860,4 +860,5 @@ run plants the failing case and must be caught.
        ``a_aw_take_exact``). Top-level tests ``top_pre_init_large``,
        ``top_pre_init_small``, ``top_reset_clk_large`` and
        ``top_reset_clk_small``. No test yet holds a request in a slice
-       during a map write, and the layout has not been run again.
+       during a map write. The small build's layout with the slices meets
+       WC setup by 95.4 ps (``make pnr UNIT=dmc_small``).
