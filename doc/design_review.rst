@@ -860,7 +860,8 @@ run plants the failing case and must be caught.
        ``a_aw_take_exact``). Top-level tests ``top_pre_init_large``,
        ``top_pre_init_small``, ``top_reset_clk_large`` and
        ``top_reset_clk_small``. No test yet holds a request in a slice
-       during a map write, and the layout has not been run again.
+       during a map write. The small build's layout with the slices meets
+       WC setup by 95.4 ps (``make pnr UNIT=dmc_small``).
    * - DR65
      - The mode-register writes of a switch's preparation were presented to
        the scheduler before tMRW or tMRD allowed them. The sequencer's
@@ -871,8 +872,10 @@ run plants the failing case and must be caught.
      - The sequencer presents each write of the preparation only once the
        timing engine allows it, on every channel, and still counts it as
        owed until it has issued.
-     - Top-level switch tests (the device model's MR4 bound); no test was
-       seen to reach the case
+     - Top-level tests ``top_switch_mr4_during_mrw`` and
+       ``top_switch_mr4_during_mrw_small`` (an MR4 read aimed to fall due
+       among the preparation's writes on channels with empty active copies,
+       held to T_MR4 by the device model)
    * - DR66
      - During a drain the refresh manager could issue the RFMPB of a bank
        whose last request had completed while requests to other banks still
