@@ -680,6 +680,49 @@ CASWS that precedes them) and one row or maintenance command. The row command ne
 the bank of the column command. MRR, MRW, PREA, REFAB, ZQ and power-state
 commands go only in cycles without a column command.
 
+Issue pipeline
+~~~~~~~~~~~~~~
+
+The scheduler picks the commands of a cycle in the cycle before and holds them
+in an issue register. A command issues in the cycle in which the issue
+register holds it, and it shows on the DFI one cycle later, so a pick reaches
+the DFI two cycles after it is made. Every unit that follows the commands
+(timing engine, queues, regulator tokens, read return space, refresh, power
+manager, switch sequencer and counters) takes them from the issue register.
+
+The timing readiness that a pick reads is for the cycle in which the command
+will issue. At 6400 MT/s a parameter that expires in the middle of that cycle
+allows phase 1 only. At 1600 MT/s the scheduler picks only in the cycle before
+a cycle that carries a CK edge. The readiness includes every command issued
+before the one in the issue register, and the register adds these rules for
+the cycle after it:
+
+- A command held with a bank (ACT, PRE, RD, WR, REFPB, RFMPB) blocks every
+  command to that bank. Its other effects follow the timing parameters
+  exactly: tCCD and tWTR by bank group, tRTW, the data slots at the device
+  and at the DFI, tRRD, the four-activate window counted with the held ACT,
+  tpbR2pbR, tpbR2act and the second CK of an ACT. A RD to another bank group
+  therefore follows a held BL32 RD in the next cycle at 6400 MT/s wherever
+  tCCD_S is 2 CK, which pairs the halves of the two bursts.
+- A command held without a bank (PREA, REFAB, MRW, MRR, CASWS, ZQ, OSCSTART
+  and power-state commands) blocks every command.
+- Any held command blocks every command without a bank.
+- A bank held in the issue register, or held there in the cycle before, is
+  not picked for a queued request, because the stage-1 candidates of that
+  bank predate the command.
+- A RD is picked only while the read return buffer keeps a free line beside a
+  RD held in the issue register.
+
+Commands that do not come from the pick take the same pipeline or wait for
+an empty register. The power manager decides a power-state command only in a
+cycle whose issue register is empty and holds the scheduler in that cycle, and
+the command then issues from its own register in the next cycle. An update
+window (``dfi_ctrlupd_req`` or ``dfi_phyupd_ack``) begins only from a cycle
+whose issue register is empty, with the scheduler held. The start of a
+frequency change (``dfi_init_start``) also waits for an empty issue register,
+and the channels are in self-refresh then, where nothing is picked. The
+scheduler's clock stays on while the issue register holds a command.
+
 Data bus
 ~~~~~~~~
 
@@ -2278,14 +2321,22 @@ both channels from the start of the preparation to the swap.
    passed since the MRW, then tXSR of the new profile.
 8. ZQLATCH and tZQLAT. The device keeps calibrating in the background after
    the ZQSTART of initialization, so a switch latches without a new start.
-9. Swap, in the third cycle before the first one that tZQLAT allows. The
+9. Swap, in the fourth cycle before the first one that tZQLAT allows. The
    shadow copy becomes the active copy, the new timing set becomes active and
    STATUS.RATE changes. INT_STATUS.SWITCH_DONE is set, CNT_SWITCHES counts up
-   and CNT_BLACKOUT_MAX is updated. The timing engine issues nothing in the
-   two cycles after the swap, while its readiness moves to the new rate, and
-   stage 1 of the scheduler refills from the new active copy in the same two
-   cycles. The first command after the swap therefore comes three cycles after
-   it at the earliest, and never before tZQLAT has passed.
+   and CNT_BLACKOUT_MAX is updated. The timing engine allows no pick in the
+   cycle of the swap and the two after it, while its readiness moves to the
+   new rate, and stage 1 of the scheduler refills from the new active copy in
+   the same cycles. The first pick at the new rate comes three cycles after
+   the swap, so it reaches the issue register four cycles after the swap, as
+   tZQLAT ends.
+
+   The sequencer paces its steps from the timing readiness of its next
+   command, which is for the cycle of issue, and from its own cycle counts,
+   which start at the pick of the command they follow. It never waits to see
+   its command leave the issue register. At 1600 MT/s it picks the SRX and
+   the ZQLATCH in the cycle before a cycle with a CK edge, and the swap keeps
+   the new rate's CK edges on the cycles of those commands.
 
 The debt never exceeds DEBT_LIMIT across a switch, at every setting that keeps
 the rules of `Refresh`_. The sequencer reads the exact signed debt of each
@@ -2335,7 +2386,7 @@ A testbench that sees only the DFI can measure the blackout from the last
 command after the ZQLATCH. That figure is longer than the counter by the
 difference RL minus PHYRDEN (WL minus PHYWRDATA for a write) of the old rate,
 in cycles and one more at 1600 MT/s, plus the cycles from the first cycle
-after the swap to the first queue command, which are at least three. It is
+after the swap to the first queue command, which are at least four. It is
 held to the same budget. The relock time of the budget is that of the channel
 whose PHY relocks last, because the handshake ends only when every channel has
 relocked. The blackout must stay within 64 cycles plus tXSR of the new
@@ -3222,9 +3273,11 @@ the power-state and bank-state rules, the phase of each rate, the second CK
 of an ACT, WCK running from its CASWS, and the rule that two transfers never
 use one data slot, at the device (RL, WL) and at the DFI (PHYRDEN,
 PHYWRDATA). An auto-precharge is checked as a PRE at the point where the
-precharge becomes legal. The harness issues any command on either phase, as
+precharge becomes legal. The harness picks any command on either phase, as
 long as the engine declares it ready and the pair follows the same-cycle rules
-under `Phases and rates`_.
+under `Phases and rates`_, and holds the pick in its own issue register, from
+which the engine takes it in the next cycle. The readiness the harness reads
+therefore includes the block of the held command.
 
 Across a swap, a rule counts from the earlier command with the parameters of
 the timing set that was active when that command issued. The CK between the
@@ -3260,42 +3313,42 @@ booked.
      - 0 and 4
      - 6400 MT/s
      - none
-     - k-induction, 3 steps
+     - k-induction, 4 steps
    * - ``timing_3200``
      - 0 and 4
      - 3200 MT/s
      - none
-     - k-induction, 3 steps
+     - k-induction, 4 steps
    * - ``timing_1600``
      - 0 and 4
      - 1600 MT/s
      - none
-     - k-induction, 4 steps
+     - k-induction, 5 steps
    * - ``timing_same_group``
      - 0 and 1
      - 6400 MT/s
      - none
-     - k-induction, 3 steps
+     - k-induction, 4 steps
    * - ``timing_same_group_3200``
      - 0 and 1
      - 3200 MT/s
      - none
-     - k-induction, 3 steps
+     - k-induction, 4 steps
    * - ``timing_same_group_1600``
      - 0 and 1
      - 1600 MT/s
      - none
-     - k-induction, 4 steps
+     - k-induction, 5 steps
    * - ``timing_swap``
      - 0 and 4
      - any, changed at each swap
      - any number
-     - k-induction, 3 steps
+     - k-induction, 4 steps
    * - ``timing_swap_group``
      - 0 and 1
      - any, changed at each swap
      - any number
-     - k-induction, 3 steps
+     - k-induction, 4 steps
 
 Bank addresses 0 and 4 lie in different bank groups, so those proofs check
 tCCD_L and tWTR_L between column commands to one bank and tCCD_S and tWTR_S
