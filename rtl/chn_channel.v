@@ -256,6 +256,9 @@ module chn_channel #(
 
   // Read return space
   wire rrb_avail;
+  wire rrb_avail2;
+  wire iss_busy;
+  wire phy_if_idle;
 
   // MRR data
   wire mrr_valid;
@@ -280,7 +283,8 @@ module chn_channel #(
   wire q_latcrit_pending;
   wire q_busy;
 
-  // Merge scheduler and power-manager commands
+  // Merge the issue register and the power manager's registered command, which goes only in a
+  // cycle whose issue register is empty
   assign iss_cd = {sch_cd[CHN_CD_W+:CHN_CD_W], sch_cd[0+:CHN_CD_W] | pwr_cd};
 
   // Block every bank while the sequencer holds the scheduler for its PREA and REFAB
@@ -342,6 +346,7 @@ module chn_channel #(
       .tm_phase_mask(tm_phase_mask),
       .tm_wck_synced(tm_wck_synced),
       .rrb_avail(rrb_avail),
+      .rrb_avail2(rrb_avail2),
       .wd_rd_en(wd_rd_en),
       .wd_rd_row(wd_rd_row),
       .wd_rd_data(wd_rd_data),
@@ -355,7 +360,8 @@ module chn_channel #(
       .q_count(q_count),
       .q_oldest_age(q_oldest_age),
       .q_latcrit_pending(q_latcrit_pending),
-      .q_busy(q_busy)
+      .q_busy(q_busy),
+      .iss_busy(iss_busy)
   );
 
   // Timing engine
@@ -414,6 +420,8 @@ module chn_channel #(
       .wd_release(wd_release),
       .wd_release_row(wd_release_row),
       .rrb_avail(rrb_avail),
+      .rrb_avail2(rrb_avail2),
+      .iss_busy(iss_busy),
       .osc_req_valid(osc_req_valid),
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
@@ -423,7 +431,7 @@ module chn_channel #(
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
       .mrr_data(mrr_data),
-      .phy_idle(phy_idle),
+      .phy_idle(phy_if_idle),
       .drift_alarm(drift_alarm),
       .hs_timeout(phy_hs_timeout),
       .ret_valid(ret_valid),
@@ -540,6 +548,9 @@ module chn_channel #(
   assign mrr_seq_valid = mrr_valid & (mrr_tag == CHN_MRR_DST_SEQ);
   assign mrr_seq_data = mrr_data;
   assign banks_open = |tm_bank_open;
+
+  // The frequency-change handshake starts only with the issue register empty
+  assign phy_idle = phy_if_idle & ~iss_busy;
   assign data_busy = |tm_data_slots;
 
   // Timing readiness of the sequencer's command on a phase of this cycle

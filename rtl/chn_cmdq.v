@@ -54,6 +54,7 @@ module chn_cmdq #(
     tm_phase_mask,
     tm_wck_synced,
     rrb_avail,
+    rrb_avail2,
     wd_rd_en,
     wd_rd_row,
     wd_rd_data,
@@ -67,7 +68,8 @@ module chn_cmdq #(
     q_count,
     q_oldest_age,
     q_latcrit_pending,
-    q_busy
+    q_busy,
+    iss_busy
 );
 
   `include "chn_defs.vh"
@@ -125,6 +127,7 @@ module chn_cmdq #(
   input wire [1:0] tm_phase_mask;
   input wire tm_wck_synced;
   input wire rrb_avail;
+  input wire rrb_avail2;
   input wire wd_rd_en;
   input wire [WD_ROW_W-1:0] wd_rd_row;
   output wire [CHN_LINE_W-1:0] wd_rd_data;
@@ -139,6 +142,7 @@ module chn_cmdq #(
   output wire [11:0] q_oldest_age;
   output wire q_latcrit_pending;
   output wire q_busy;
+  output wire iss_busy;
 
   localparam integer RQ_IDX_W = $clog2(RQ_DEPTH);
   localparam integer WQ_IDX_W = $clog2(WQ_DEPTH);
@@ -225,6 +229,7 @@ module chn_cmdq #(
       .seq_req_valid(seq_req_valid),
       .ref_req_valid(ref_req_valid),
       .osc_req_valid(osc_req_valid),
+      .iss_busy(iss_busy),
       .copy_nonempty(copy_nonempty),
       .copy_settling(copy_settling),
       .active_sel(active_sel_q),
@@ -576,7 +581,7 @@ module chn_cmdq #(
       .tm_phase_mask(tm_phase_mask),
       .tm_wck_synced(tm_wck_synced),
       .rrb_avail(rrb_avail),
-      .iss_cd(iss_cd),
+      .rrb_avail2(rrb_avail2),
       .sch_cd(sch_cd),
       .iss_rd_en(sch_iss_rd_en),
       .iss_rd_slot(sch_iss_rd_slot),
@@ -584,7 +589,8 @@ module chn_cmdq #(
       .iss_wr_slot(sch_iss_wr_slot),
       .rd_issue(rd_issue),
       .wr_issue(wr_issue),
-      .batch_wr_next(batch_wr_next)
+      .batch_wr_next(batch_wr_next),
+      .iss_busy(iss_busy)
   );
 
   // Status
@@ -607,7 +613,7 @@ module chn_cmdq #(
   end
 
   assign active_empty = ~active_nonempty;
-  assign q_busy = (|copy_nonempty) | (|wd_held_q);
+  assign q_busy = (|copy_nonempty) | (|wd_held_q) | iss_busy;
   assign q_empty = ~(|copy_nonempty) & ~(|rd_req_valid) & ~(|wr_req_valid);
   assign q_count = (|active_count[15:8]) ? 8'hFF : active_count[7:0];
   assign q_oldest_age = active_nonempty ? s1_oldest_age : {AGE_W{1'b0}};

@@ -15,6 +15,7 @@ module chn_cmdq_ctrl #(
     seq_req_valid,
     ref_req_valid,
     osc_req_valid,
+    iss_busy,
     copy_nonempty,
     copy_settling,
     active_sel,
@@ -39,6 +40,7 @@ module chn_cmdq_ctrl #(
   input wire seq_req_valid;
   input wire ref_req_valid;
   input wire osc_req_valid;
+  input wire iss_busy;
   input wire [1:0] copy_nonempty;
   input wire [1:0] copy_settling;
   output wire active_sel;
@@ -77,8 +79,10 @@ module chn_cmdq_ctrl #(
 
   // A parked channel under the wake hold keeps admitting into its active copy, so that the
   // hold sees queue count and age, while stage 1 and stage 2 stay off until the wake.
+  // The scheduler clock stays on while the issue register holds a command, which it would
+  // otherwise present again in every gated cycle
   assign sched_en = sched_clk_en | (active_nonempty & ~pwr_hold) | seq_req_valid |
-      ref_req_valid | osc_req_valid;
+      ref_req_valid | osc_req_valid | iss_busy;
   wire active_role_en = sched_clk_en | adm_pending;
   wire [1:0] copy_role_en = active_sel_q ? {active_role_en, shadow_clk_en} :
       {shadow_clk_en, active_role_en};

@@ -25,6 +25,8 @@ module chn_phy_if #(
     wd_release,
     wd_release_row,
     rrb_avail,
+    rrb_avail2,
+    iss_busy,
     osc_req_valid,
     osc_req_cd,
     osc_req_ready,
@@ -91,6 +93,8 @@ module chn_phy_if #(
   output wire wd_release;
   output wire [WD_ROW_W-1:0] wd_release_row;
   output wire rrb_avail;
+  output wire rrb_avail2;
+  input wire iss_busy;
   output wire osc_req_valid;
   output wire [CHN_CD_W-1:0] osc_req_cd;
   input wire osc_req_ready;
@@ -286,6 +290,7 @@ module chn_phy_if #(
       .alloc_mask(rd_mask),
       .alloc_line(rd_line),
       .avail(rrb_avail),
+      .avail2(rrb_avail2),
       .beat_v(beat_v),
       .beat_line(beat_line),
       .beat_part(beat_part),
@@ -343,7 +348,7 @@ module chn_phy_if #(
       .sw_armed(sw_armed),
       .ref_near(ref_near),
       .tm_bus_idle(tm_bus_idle),
-      .dfi_idle(phy_idle),
+      .dfi_idle(phy_idle & ~iss_busy),
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
       .mrr_data(mrr_data),

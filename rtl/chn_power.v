@@ -331,7 +331,8 @@ module chn_power #(
   reg hold_q;
   wire step_ok = tm_cmd_ok[{1'b0, step_cmd}] & ~upd_hold & lp_clear &
       (~step_entry | (q_empty & tm_bus_idle & ~sw_own_power & ~maint_wake));
-  wire issue = hold_q & ~passive & (step_cmd != CHN_CMD_NOP) & step_ok;
+  wire iss_empty = ~iss_cd[CHN_CD_V] & ~iss_cd[CHN_CD_W+CHN_CD_V];
+  wire issue = hold_q & ~passive & (step_cmd != CHN_CMD_NOP) & step_ok & iss_empty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,11 +342,17 @@ module chn_power #(
     end
   end
 
+  // Register the command, decided in a cycle whose issue register is empty and whose pick the
+  // hold cancels, because readiness is for the next cycle
   reg [CHN_CD_W-1:0] cd;
-  always @(*) begin
-    cd = {CHN_CD_W{1'b0}};
-    cd[CHN_CD_V] = issue;
-    cd[CHN_CD_CMD+:CHN_CMD_W] = issue ? step_cmd : CHN_CMD_NOP;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cd <= {CHN_CD_W{1'b0}};
+    end else begin
+      cd <= {CHN_CD_W{1'b0}};
+      cd[CHN_CD_V] <= issue;
+      cd[CHN_CD_CMD+:CHN_CMD_W] <= issue ? step_cmd : CHN_CMD_NOP;
+    end
   end
 
   assign pwr_cd = cd;

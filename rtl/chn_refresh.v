@@ -377,6 +377,18 @@ module chn_refresh #(
 
   wire job_issue = ref_req_valid & ref_req_ready;
 
+  // A job's command reaches the issue register a cycle after its handshake, and the debt, bank
+  // pointer and bank state follow it from there, so no new job starts in that cycle
+  reg job_issue_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_issue_q <= 1'b0;
+    end else begin
+      job_issue_q <= job_issue;
+    end
+  end
+
   // Advance the per-bank pointer past the bank just refreshed
   wire [BI_W-1:0] rr_bank_d = ~refpb_hit[rr_bank_q] ? rr_bank_q :
       (rr_bank_q == LAST_BANK) ? {BI_W{1'b0}} : rr_bank_q + 1'b1;
@@ -425,7 +437,7 @@ module chn_refresh #(
     job_all_d = job_all_q;
     if (!can_start || job_done || job_cancel) begin
       job_d = JOB_NONE;
-    end else if (job_q == JOB_NONE) begin
+    end else if ((job_q == JOB_NONE) && !job_issue_q) begin
       if (mandatory) begin
         job_d = JOB_REF;
         job_bank_d = rr_bank_q;

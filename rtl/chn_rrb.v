@@ -11,6 +11,7 @@ module chn_rrb #(
     alloc_mask,
     alloc_line,
     avail,
+    avail2,
     beat_v,
     beat_line,
     beat_part,
@@ -37,6 +38,7 @@ module chn_rrb #(
   input wire [PARTS-1:0] alloc_mask;
   output wire [LINE_W-1:0] alloc_line;
   output reg avail;
+  output reg avail2;
   input wire [1:0] beat_v;
   input wire [2*LINE_W-1:0] beat_line;
   input wire [3:0] beat_part;
@@ -85,6 +87,7 @@ module chn_rrb #(
       count <= {(LINE_W + 1) {1'b0}};
       second <= 1'b0;
       avail <= 1'b0;
+      avail2 <= 1'b0;
       overflow <= 1'b0;
       ret_valid <= 1'b0;
       ret_port <= {CHN_PORT_W{1'b0}};
@@ -105,6 +108,8 @@ module chn_rrb #(
       overflow <= overflow | (alloc_en & (count_after_pop == LINES[LINE_W:0]));
       avail <= alloc_en ? (count_after_pop < LINES[LINE_W:0] - 1'b1) :
           (count_after_pop < LINES[LINE_W:0]);
+      avail2 <= alloc_en ? (count_after_pop < LINES[LINE_W:0] - {{(LINE_W - 1) {1'b0}}, 2'd2}) :
+          (count_after_pop < LINES[LINE_W:0] - 1'b1);
       ret_valid <= pop | (ret_valid & ~ret_ready);
     end
   end

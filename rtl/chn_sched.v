@@ -67,7 +67,7 @@ module chn_sched #(
     tm_phase_mask,
     tm_wck_synced,
     rrb_avail,
-    iss_cd,
+    rrb_avail2,
     sch_cd,
     iss_rd_en,
     iss_rd_slot,
@@ -75,7 +75,8 @@ module chn_sched #(
     iss_wr_slot,
     rd_issue,
     wr_issue,
-    batch_wr_next
+    batch_wr_next,
+    iss_busy
 );
 
   `include "chn_defs.vh"
@@ -163,15 +164,16 @@ module chn_sched #(
   input wire [1:0] tm_phase_mask;
   input wire tm_wck_synced;
   input wire rrb_avail;
-  input wire [2*CHN_CD_W-1:0] iss_cd;
-  output wire [2*CHN_CD_W-1:0] sch_cd;
-  output wire iss_rd_en;
-  output wire [RQ_IDX_W-1:0] iss_rd_slot;
-  output wire iss_wr_en;
-  output wire [WQ_IDX_W-1:0] iss_wr_slot;
-  output wire [NUM_PORTS-1:0] rd_issue;
-  output wire [NUM_PORTS-1:0] wr_issue;
+  input wire rrb_avail2;
+  output reg [2*CHN_CD_W-1:0] sch_cd;
+  output reg iss_rd_en;
+  output reg [RQ_IDX_W-1:0] iss_rd_slot;
+  output reg iss_wr_en;
+  output reg [WQ_IDX_W-1:0] iss_wr_slot;
+  output reg [NUM_PORTS-1:0] rd_issue;
+  output reg [NUM_PORTS-1:0] wr_issue;
   output wire batch_wr_next;
+  output wire iss_busy;
 
   integer b;
   integer p;
@@ -179,6 +181,7 @@ module chn_sched #(
   // State of the previous cycle
   reg spill_q;
   reg [NB-1:0] touched_q;
+  reg [NB-1:0] held_q;
   reg batch_wr_q;
   reg [LEN_W-1:0] batch_len_q;
   reg [STALL_W-1:0] batch_stall_q;
@@ -198,6 +201,22 @@ module chn_sched #(
   wire spill_new;
   wire col_wr = batch_wr_q;
   wire [NB-1:0] batch_v = col_wr ? s1_wr_v : s1_rd_v;
+
+  // Picks of this cycle, for the issue register
+  wire [2*CHN_CD_W-1:0] pick_cd;
+  wire pick_rd_en;
+  wire [RQ_IDX_W-1:0] pick_rd_slot;
+  wire pick_wr_en;
+  wire [WQ_IDX_W-1:0] pick_wr_slot;
+  wire [NUM_PORTS-1:0] pick_rd_issue;
+  wire [NUM_PORTS-1:0] pick_wr_issue;
+
+  // Stage-1 results are two cycles older than the command they would follow, so an entry or
+  // bank held in the issue register or issued in the cycle before is left out of the pick
+  wire [NB-1:0] stale = held_q | touched_q;
+
+  // A read held in the register has not yet taken its return line
+  wire rrb_ok = iss_rd_en ? rrb_avail2 : rrb_avail;
 
   // Global pick of the cycle
   chn_sched_global #(
@@ -256,22 +275,22 @@ module chn_sched #(
       .tm_bank_open(tm_bank_open),
       .tm_phase_mask(tm_phase_mask),
       .tm_wck_synced(tm_wck_synced),
-      .rrb_avail(rrb_avail),
+      .rrb_avail(rrb_ok),
       .spill_q(spill_q),
-      .touched_q(touched_q),
+      .touched_q(stale),
       .batch_wr_q(batch_wr_q),
       .last_bg_q(last_bg_q),
       .last_bg_v_q(last_bg_v_q),
       .prep_v_q(prep_v_q),
       .prep_oh_q(prep_oh_q),
       .prep_row_q(prep_row_q),
-      .sch_cd(sch_cd),
-      .iss_rd_en(iss_rd_en),
-      .iss_rd_slot(iss_rd_slot),
-      .iss_wr_en(iss_wr_en),
-      .iss_wr_slot(iss_wr_slot),
-      .rd_issue(rd_issue),
-      .wr_issue(wr_issue),
+      .sch_cd(pick_cd),
+      .iss_rd_en(pick_rd_en),
+      .iss_rd_slot(pick_rd_slot),
+      .iss_wr_en(pick_wr_en),
+      .iss_wr_slot(pick_wr_slot),
+      .rd_issue(pick_rd_issue),
+      .wr_issue(pick_wr_issue),
       .go(go),
       .c_issue(c_issue),
       .c_bg(c_bg),
@@ -280,7 +299,7 @@ module chn_sched #(
       .spill_new(spill_new)
   );
 
-  // Banks whose state or candidate changed this cycle
+  // Banks of the picked commands, which the issue register holds in the next cycle
   reg [NB-1:0] touched_d;
   reg [CHN_CD_W-1:0] cd_tmp;
   reg [CHN_CMD_W-1:0] cmd_tmp;
@@ -290,7 +309,7 @@ module chn_sched #(
     cd_tmp = {CHN_CD_W{1'b0}};
     cmd_tmp = CHN_CMD_NOP;
     for (p = 0; p < 2; p = p + 1) begin
-      cd_tmp  = iss_cd[p*CHN_CD_W+:CHN_CD_W];
+      cd_tmp  = pick_cd[p*CHN_CD_W+:CHN_CD_W];
       cmd_tmp = cd_tmp[CHN_CD_CMD+:CHN_CMD_W];
       if (cd_tmp[CHN_CD_V]) begin
         if (cmd_tmp == CHN_CMD_PREA) begin
@@ -325,8 +344,7 @@ module chn_sched #(
 
   always @(*) begin
     for (b = 0; b < NB; b = b + 1) begin
-      prep_want[b] = s1_prep_want[b] & ~tm_bank_open[b] & ~ref_block_act[b] & s1_fresh &
-          ~touched_q[b];
+      prep_want[b] = s1_prep_want[b] & ~tm_bank_open[b] & ~ref_block_act[b] & s1_fresh & ~stale[b];
       batch_hit[b] = (col_wr ? s1_wr_key[b*KEY_W+K_HIT] : s1_rd_key[b*KEY_W+K_HIT]) &
           ~ref_block_col[b];
       batch_miss[b] = batch_v[b] & ~batch_hit[b];
@@ -402,6 +420,7 @@ module chn_sched #(
     if (!rst_n) begin
       spill_q <= 1'b0;
       touched_q <= {NB{1'b0}};
+      held_q <= {NB{1'b0}};
       batch_wr_q <= 1'b0;
       batch_len_q <= {LEN_W{1'b0}};
       batch_stall_q <= {STALL_W{1'b0}};
@@ -416,7 +435,8 @@ module chn_sched #(
       prep_oh_q <= prep_oh;
       prep_row_q <= prep_row;
       spill_q <= spill_new | (spill_q & ~tm_phase_mask[0]);
-      touched_q <= touched_d;
+      held_q <= touched_d;
+      touched_q <= held_q;
       if (to_write || to_read) begin
         batch_wr_q <= ~batch_wr_q;
         batch_len_q <= {LEN_W{1'b0}};
@@ -441,5 +461,28 @@ module chn_sched #(
       end
     end
   end
+
+  // Issue register. Every consumer takes the cycle's commands from it, none from the pick.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_cd <= {2 * CHN_CD_W{1'b0}};
+      iss_rd_en <= 1'b0;
+      iss_rd_slot <= {RQ_IDX_W{1'b0}};
+      iss_wr_en <= 1'b0;
+      iss_wr_slot <= {WQ_IDX_W{1'b0}};
+      rd_issue <= {NUM_PORTS{1'b0}};
+      wr_issue <= {NUM_PORTS{1'b0}};
+    end else begin
+      sch_cd <= pick_cd;
+      iss_rd_en <= pick_rd_en;
+      iss_rd_slot <= pick_rd_slot;
+      iss_wr_en <= pick_wr_en;
+      iss_wr_slot <= pick_wr_slot;
+      rd_issue <= pick_rd_issue;
+      wr_issue <= pick_wr_issue;
+    end
+  end
+
+  assign iss_busy = sch_cd[CHN_CD_V] | sch_cd[CHN_CD_W+CHN_CD_V];
 
 endmodule

@@ -195,8 +195,11 @@ module chn_switch #(
   wire drain_done;
   wire [15:0] bo_count;
 
-  // Post-relock commands go only on cycles that carry a command at 1600
+  // Post-relock commands go only on cycles that carry a command at 1600. They are picked in the
+  // cycle before, because they issue from the issue register, and the swap follows the issue
+  // cycles so that the new rate's command cycles keep their parity.
   wire slot_ok = (target_q != CHN_RATE_1600) | ~parity_q;
+  wire slot_pick_ok = (target_q != CHN_RATE_1600) | parity_q;
 
   // Data slots of the old rate span two cycles at 1600
   wire old_slot_pairs = (rate_q == CHN_RATE_1600);
@@ -276,7 +279,7 @@ module chn_switch #(
   // from the FSP-OP write through the handshake.
   wire fc_done = (wait_q == {WAIT_W{1'b0}});
   wire step_gate = ((state_q != ST_SRX) && (state_q != ST_ZQLATCH)) ||
-      (slot_ok && ((state_q != ST_SRX) || fc_done));
+      (slot_pick_ok && ((state_q != ST_SRX) || fc_done));
 
   // DFI handshake progress
   wire [NC-1:0] hs_done;

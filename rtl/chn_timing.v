@@ -32,6 +32,9 @@ module chn_timing #(
     banks_closed
 );
 
+  // Counters leave unused the readiness form that the block does not read
+  /* verilator lint_off PINCONNECTEMPTY */
+
   `include "chn_defs.vh"
   `include "chn_regs.vh"
 
@@ -67,7 +70,7 @@ module chn_timing #(
   output wire [NB*CHN_ROW_W-1:0] tm_bank_row;
   output wire [1:0] tm_phase_mask;
   output reg tm_wck_on;
-  output reg tm_wck_synced;
+  output wire tm_wck_synced;
   output wire tm_bus_idle;
   output wire [1:0] tm_data_slots;
   output wire [CHN_TP_W-1:0] tm_rd_lat;
@@ -91,10 +94,8 @@ module chn_timing #(
   wire cmd_cycle;
   wire [1:0] step;
   wire [1:0] rate_mask;
-  wire [1:0] base_mask_next;
   reg spill_q;
   wire spill_next;
-  wire [1:0] mask_next;
 
   // Adjusted parameter values; latencies and tXDSM are used in other forms
   /* verilator lint_off UNUSEDSIGNAL */
@@ -150,6 +151,21 @@ module chn_timing #(
   wire [1:0] bus_slots;
   wire [2*NBG-1:0] rdbg_rdy;
   wire [2*NBG-1:0] wrbg_rdy;
+  wire [1:0] faw_rdy2;
+  // Only phase 0 of the present span readiness is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] span_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] any_blk;
+  wire [1:0] mrd_blk;
+  wire [1:0] rrd_blk;
+  wire [1:0] pbr_blk;
+  wire [2*NBG-1:0] rdbg_blk;
+  wire [2*NBG-1:0] wrbg_blk;
+  wire [1:0] dev_rd_blk;
+  wire [1:0] dev_wr_blk;
+  wire [1:0] dfi_rd_blk;
+  wire [1:0] dfi_wr_blk;
 
   // Bank state
   // Auto-precharge pending, kept for the bound checker
@@ -157,17 +173,35 @@ module chn_timing #(
   wire [NB-1:0] bank_closing;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NB-1:0] open_next;
+  // Idle state is read by the tables in its look-ahead form
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [NB-1:0] idle_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NB-1:0] closing_next;
+  wire [NB-1:0] idle_ahead;
+  wire [NB-1:0] closing_ahead;
   wire [2*NB-1:0] act_rdy;
   wire [2*NB-1:0] prech_rdy;
   wire [2*NB-1:0] busy_rdy;
   wire [2*NB-1:0] rcd_rdy;
   wire [2*NB-1:0] pre_rdy;
+  wire [2*NB-1:0] act_blk;
+  wire [2*NB-1:0] prech_blk;
+  wire [2*NB-1:0] busy_blk;
+  wire [2*NB-1:0] rcd_blk;
+  wire [2*NB-1:0] pre_blk;
 
   // WCK
   reg wck_on_q;
   wire wck_on_next;
+  reg wck_synced_q;
+  reg wck_ahead_q;
+  // Phase 1 forms are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] wck_now;
+  wire [1:0] wck_blk;
+  wire [1:0] span_blk;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [CHN_CW_WCK_IDLE_W-1:0] wck_idle_q;
   wire wck_stop;
 
@@ -248,7 +282,25 @@ module chn_timing #(
   assign odd_next = rate_1600 & ~odd_q;
   assign step = two_ck_q ? 2'd2 : (cmd_cycle ? 2'd1 : 2'd0);
   assign rate_mask = {rate_6400, cmd_cycle};
-  assign base_mask_next = {rate_6400, ~odd_next};
+
+  // CK of the next cycle, for the tables of the cycle after it, which the pick of the next
+  // cycle reads. At 1600 the cycle after next carries a CK edge when the next one does not.
+  wire odd_reg_next = (cur_rate == CHN_RATE_1600) & ~odd_q;
+  wire two_ck_next = (cur_rate == CHN_RATE_6400) & ~sw_swap;
+  wire [1:0] step_next = two_ck_next ? 2'd2 : (odd_reg_next ? 2'd0 : 2'd1);
+  wire [1:0] rate_mask_next = {cur_rate == CHN_RATE_6400, ~odd_reg_next};
+
+  // tRPpb of an auto-precharge in the next cycle, bit 2p+q for its phase p and phase q of the
+  // cycle after
+  wire rppb_high_zero = (tp[CHN_TP_TRPPB][CHN_TP_W-1:2] == {(CHN_TP_W - 2) {1'b0}});
+  wire [3:0] rppb_low = {2'b00, tp[CHN_TP_TRPPB][1:0]};
+  wire [3:0] rppb_len;
+  assign rppb_len[0] = rppb_high_zero & (rppb_low <= {2'b00, step_next});
+  assign rppb_len[1] = rppb_high_zero & (rppb_low <= {2'b00, step_next} + 4'd1);
+  assign rppb_len[2] = rppb_high_zero & (rppb_low + 4'd1 <= {2'b00, step_next});
+  assign rppb_len[3] = rppb_high_zero & (rppb_low <= {2'b00, step_next});
+
+  wire [1:0] base_mask_ahead = {rate_6400, ~(rate_1600 & ~odd_next)};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,8 +312,16 @@ module chn_timing #(
 
   // Remaining CK from the start of the next cycle, per phase of issue. A step is at most 2 CK,
   // so the ready flags test the low bits alone and stay off the carry chains.
-  wire [2:0] step_lo = {1'b0, step};
-  wire [2:0] step_hi = {1'b0, step} + 3'd1;
+  // The parameter-against-step flags are registered from the next cycle's step, because the
+  // block of the held command reads them in front of the pick. The timing set changes only at
+  // a swap, whose next cycle carries no command.
+  wire [2:0] step_lo = {1'b0, step_next};
+  wire [2:0] step_hi = {1'b0, step_next} + 3'd1;
+  wire [2*NV-1:0] le0_d;
+  wire [2*NV-1:0] le1_d;
+  reg [2*NV-1:0] le0_q;
+  reg [2*NV-1:0] le1_q;
+  reg [1:0] xdsm_le0_q;
 
   generate
     for (g = 0; g < NV; g = g + 1) begin : g_adj
@@ -270,10 +330,10 @@ module chn_timing #(
       wire [W-1:0] step_w = {{(W - 2) {1'b0}}, step};
       wire high_zero = (tp[g][CHN_TP_W-1:2] == {(CHN_TP_W - 2) {1'b0}});
       wire [2:0] low = {1'b0, tp[g][1:0]};
-      assign val0[g*W+:W] = (sum0 > step_w) ? (sum0 - step_w) : {W{1'b0}};
-      assign val1[g*W+:W] = (sum1 > step_w) ? (sum1 - step_w) : {W{1'b0}};
-      assign le0[2*g+:2]  = {high_zero & (low < step_lo), high_zero & (low <= step_lo)};
-      assign le1[2*g+:2]  = {high_zero & (low <= step_lo), high_zero & (low <= step_hi)};
+      assign val0[g*W+:W]  = (sum0 > step_w) ? (sum0 - step_w) : {W{1'b0}};
+      assign val1[g*W+:W]  = (sum1 > step_w) ? (sum1 - step_w) : {W{1'b0}};
+      assign le0_d[2*g+:2] = {high_zero & (low < step_lo), high_zero & (low <= step_lo)};
+      assign le1_d[2*g+:2] = {high_zero & (low <= step_lo), high_zero & (low <= step_hi)};
     end
   endgenerate
 
@@ -299,8 +359,23 @@ module chn_timing #(
   wire xdsm_zero = (tp[CHN_TP_TXDSM] == {CHN_TP_W{1'b0}});
   assign xdsm_val0 = (xdsm_sum0 > step_any) ? (xdsm_sum0 - step_any) : {WL_ANY{1'b0}};
   assign xdsm_val1 = (xdsm_sum1 > step_any) ? (xdsm_sum1 - step_any) : {WL_ANY{1'b0}};
-  assign xdsm_le0  = {xdsm_zero & (step != 2'd0), xdsm_zero};
   assign xdsm_le1  = {xdsm_zero, xdsm_zero};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      le0_q <= {2 * NV{1'b0}};
+      le1_q <= {2 * NV{1'b0}};
+      xdsm_le0_q <= 2'b00;
+    end else begin
+      le0_q <= le0_d;
+      le1_q <= le1_d;
+      xdsm_le0_q <= {xdsm_zero & (step_next != 2'd0), xdsm_zero};
+    end
+  end
+
+  assign le0 = le0_q;
+  assign le1 = le1_q;
+  assign xdsm_le0 = xdsm_le0_q;
 
   // Decode the issued commands
   generate
@@ -329,7 +404,30 @@ module chn_timing #(
 
   // Phase 1 of the next command cycle is lost to the second half of an ACT
   assign spill_next = (rate_6400 ? hit_act[1] : hit_act[0]) | (spill_q & ~cmd_cycle);
-  assign mask_next  = {base_mask_next[1], base_mask_next[0] & ~spill_next};
+
+  // An ACT's second half reaches the cycle after next only across a cycle without a CK edge
+  wire [1:0] mask_ahead = {base_mask_ahead[1], base_mask_ahead[0] & ~(spill_next & odd_next)};
+
+  // The command held in the issue register, for the block it puts on the next cycle
+  wire [1:0] bank_class;
+  wire [NB-1:0] hold_bank;
+  assign bank_class[0] = hit_act[0] | hit_rd[0] | hit_wr[0] | is_cmd[0][CHN_CMD_PRE] |
+      is_cmd[0][CHN_CMD_REFPB] | is_cmd[0][CHN_CMD_RFMPB];
+  assign bank_class[1] = hit_act[1] | hit_rd[1] | hit_wr[1] | is_cmd[1][CHN_CMD_PRE] |
+      is_cmd[1][CHN_CMD_REFPB] | is_cmd[1][CHN_CMD_RFMPB];
+  wire hold_v = |hit_any;
+  wire hold_all = |(hit_any & ~bank_class);
+  wire hold_act = |hit_act;
+  wire hold_spill = rate_6400 ? hit_act[1] : hit_act[0];
+
+  generate
+    for (g = 0; g < NB; g = g + 1) begin : g_hold
+      localparam integer BANK_ADDR = g * BANK_STEP;
+      assign hold_bank[g] =
+          (bank_class[0] & (cmd_bank[0+:CHN_BANK_W] == BANK_ADDR[CHN_BANK_W-1:0])) |
+          (bank_class[1] & (cmd_bank[CHN_BANK_W+:CHN_BANK_W] == BANK_ADDR[CHN_BANK_W-1:0]));
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -399,6 +497,7 @@ module chn_timing #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .val0(val0),
       .val1(val1),
       .le0(le0),
@@ -429,7 +528,16 @@ module chn_timing #(
       .pbr_rdy(pbr_rdy),
       .wck_rdy(wck_rdy),
       .span_rdy(span_rdy),
-      .faw_rdy(faw_rdy)
+      .faw_rdy(faw_rdy),
+      .faw_rdy2(faw_rdy2),
+      .span_now(span_now),
+      .any_blk(any_blk),
+      .mrd_blk(mrd_blk),
+      .rrd_blk(rrd_blk),
+      .pbr_blk(pbr_blk),
+      .wck_now(wck_now),
+      .wck_blk(wck_blk),
+      .span_blk(span_blk)
   );
 
   // Data-bus slot maps at the device and at the DFI
@@ -451,6 +559,7 @@ module chn_timing #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .rl(tp[CHN_TP_RL]),
       .wl(tp[CHN_TP_WL]),
       .hit_rd(hit_rd),
@@ -462,13 +571,17 @@ module chn_timing #(
       .mrr_rdy(dev_mrr_rdy),
       .empty_next(bus_empty_next),
       .slots(bus_slots),
-      .lost(dev_lost)
+      .lost(dev_lost),
+      .rd_blk(dev_rd_blk),
+      .wr_blk(dev_wr_blk),
+      .mrr_blk()
   );
 
   chn_timing_bus u_dfi_bus (
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .rl(tp[CHN_TP_PHYRDEN]),
       .wl(tp[CHN_TP_PHYWRDATA]),
       .hit_rd(hit_rd),
@@ -480,7 +593,10 @@ module chn_timing #(
       .mrr_rdy(dfi_mrr_rdy),
       .empty_next(dfi_empty_next),
       .slots(dfi_slots),
-      .lost(dfi_lost)
+      .lost(dfi_lost),
+      .rd_blk(dfi_rd_blk),
+      .wr_blk(dfi_wr_blk),
+      .mrr_blk()
   );
 
   assign bus_rd_rdy = dev_rd_rdy & dfi_rd_rdy;
@@ -490,7 +606,7 @@ module chn_timing #(
 
   // Block column commands until a burst missing from the map has passed
   reg  bus_lost_q;
-  wire bus_lost_next = bus_lost | (bus_lost_q & ~span_rdy[0]);
+  wire bus_lost_next = bus_lost | (bus_lost_q & ~span_now[0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -510,7 +626,10 @@ module chn_timing #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .rate_mask(rate_mask),
+      .rate_mask_next(rate_mask_next),
+      .rppb_len(rppb_len),
       .val0(val0),
       .val1(val1),
       .le0(le0),
@@ -532,15 +651,24 @@ module chn_timing #(
       .open_next(open_next),
       .idle_next(idle_next),
       .closing_next(closing_next),
+      .idle_ahead(idle_ahead),
+      .closing_ahead(closing_ahead),
       .act_rdy(act_rdy),
       .prech_rdy(prech_rdy),
       .busy_rdy(busy_rdy),
       .rcd_rdy(rcd_rdy),
-      .pre_rdy(pre_rdy)
+      .pre_rdy(pre_rdy),
+      .rdbg_blk(rdbg_blk),
+      .wrbg_blk(wrbg_blk),
+      .act_blk(act_blk),
+      .prech_blk(prech_blk),
+      .busy_blk(busy_blk),
+      .rcd_blk(rcd_blk),
+      .pre_blk(pre_blk)
   );
 
   // WCK runs from CAS-WS until the idle time passes without data
-  assign wck_stop = wck_on_q & tm_wck_synced & bus_empty_next & ~bus_lost_next & ~|hit_rd & ~|hit_wr &
+  assign wck_stop = wck_on_q & wck_synced_q & bus_empty_next & ~bus_lost_next & ~|hit_rd & ~|hit_wr &
       (wck_idle_q >= cfg_pwr[CHN_CW_WCK_IDLE+:CHN_CW_WCK_IDLE_W]);
   assign wck_on_next = ~(|(is_cmd[0][CHN_CMD_PDE] | is_cmd[0][CHN_CMD_SRE] | is_cmd[0][CHN_CMD_DSE]) |
                          |(is_cmd[1][CHN_CMD_PDE] | is_cmd[1][CHN_CMD_SRE] | is_cmd[1][CHN_CMD_DSE])) &
@@ -551,12 +679,14 @@ module chn_timing #(
       wck_on_q <= 1'b0;
       wck_idle_q <= {CHN_CW_WCK_IDLE_W{1'b0}};
       tm_wck_on <= 1'b0;
-      tm_wck_synced <= 1'b0;
+      wck_synced_q <= 1'b0;
+      wck_ahead_q <= 1'b0;
     end else begin
       wck_on_q <= wck_on_next;
       tm_wck_on <= wck_on_next;
-      tm_wck_synced <= wck_on_next & wck_rdy[0];
-      if (!tm_wck_synced || !bus_empty_next || bus_lost_next || (|hit_rd) || (|hit_wr) ||
+      wck_synced_q <= wck_on_next & wck_now[0];
+      wck_ahead_q <= wck_rdy[0];
+      if (!wck_synced_q || !bus_empty_next || bus_lost_next || (|hit_rd) || (|hit_wr) ||
           is_cmd[0][CHN_CMD_CASWS] || is_cmd[1][CHN_CMD_CASWS]) begin
         wck_idle_q <= {CHN_CW_WCK_IDLE_W{1'b0}};
       end else if (wck_idle_q != {CHN_CW_WCK_IDLE_W{1'b1}}) begin
@@ -564,6 +694,9 @@ module chn_timing #(
       end
     end
   end
+
+  // WCK is synced for the pick when it runs in the next cycle and tWCKENL ends by then
+  assign tm_wck_synced = wck_ahead_q & wck_on_next & ~wck_blk[0];
 
   // Readiness tables of the next cycle
   chn_timing_ready #(
@@ -576,7 +709,7 @@ module chn_timing #(
       .cur_rate(cur_rate),
       .rate_6400(rate_6400),
       .odd_next(odd_next),
-      .mask_next(mask_next),
+      .mask_next(mask_ahead),
       .pst_next(pst_next),
       .any_rdy(any_rdy),
       .mrd_rdy(mrd_rdy),
@@ -593,6 +726,7 @@ module chn_timing #(
       .wck_rdy(wck_rdy),
       .wck_on_next(wck_on_next),
       .bus_lost_next(bus_lost_next),
+      .lost_blk(bus_lost | (bus_lost_q & span_blk[0])),
       .bus_rd_rdy(bus_rd_rdy),
       .bus_wr_rdy(bus_wr_rdy),
       .bus_mrr_rdy(bus_mrr_rdy),
@@ -600,13 +734,34 @@ module chn_timing #(
       .rdbg_rdy(rdbg_rdy),
       .wrbg_rdy(wrbg_rdy),
       .bank_open_next(open_next),
-      .bank_idle_next(idle_next),
-      .bank_closing_next(closing_next),
+      .bank_idle_next(idle_ahead),
+      .bank_closing_next(closing_ahead),
+      .bank_state_closing(closing_next),
       .bank_act_rdy(act_rdy),
       .bank_prech_rdy(prech_rdy),
       .bank_busy_rdy(busy_rdy),
       .bank_rcd_rdy(rcd_rdy),
       .bank_pre_rdy(pre_rdy),
+      .faw_rdy2(faw_rdy2),
+      .any_blk(any_blk),
+      .mrd_blk(mrd_blk),
+      .rrd_blk(rrd_blk),
+      .pbr_blk(pbr_blk),
+      .bus_rd_blk(dev_rd_blk | dfi_rd_blk),
+      .bus_wr_blk(dev_wr_blk | dfi_wr_blk),
+      .rdbg_blk(rdbg_blk),
+      .wrbg_blk(wrbg_blk),
+      .bank_act_blk(act_blk),
+      .bank_prech_blk(prech_blk),
+      .bank_busy_blk(busy_blk),
+      .bank_rcd_blk(rcd_blk),
+      .bank_pre_blk(pre_blk),
+      .hold_v(hold_v),
+      .hold_all(hold_all),
+      .hold_act(hold_act),
+      .hold_spill(hold_spill),
+      .hold_bank(hold_bank),
+      .swap(sw_swap),
       .tm_act_ok(tm_act_ok),
       .tm_rd_ok(tm_rd_ok),
       .tm_wr_ok(tm_wr_ok),
@@ -619,5 +774,7 @@ module chn_timing #(
       .tm_data_slots(tm_data_slots),
       .banks_closed(banks_closed)
   );
+
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

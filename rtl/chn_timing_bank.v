@@ -7,7 +7,10 @@ module chn_timing_bank #(
     clk,
     rst_n,
     step,
+    step_next,
     rate_mask,
+    rate_mask_next,
+    rppb_len,
     cmd_v,
     cmd_code,
     cmd_bank,
@@ -24,12 +27,22 @@ module chn_timing_bank #(
     open_next,
     idle_next,
     closing_next,
+    idle_ahead,
+    closing_ahead,
     act_rdy,
     prech_rdy,
     busy_rdy,
     rcd_rdy,
-    pre_rdy
+    pre_rdy,
+    act_blk,
+    prech_blk,
+    busy_blk,
+    rcd_blk,
+    pre_blk
 );
+
+  // Counters leave unused the readiness form that the block does not read
+  /* verilator lint_off PINCONNECTEMPTY */
 
   `include "chn_defs.vh"
 
@@ -49,7 +62,10 @@ module chn_timing_bank #(
   input wire clk;
   input wire rst_n;
   input wire [1:0] step;
+  input wire [1:0] step_next;
   input wire [1:0] rate_mask;
+  input wire [1:0] rate_mask_next;
+  input wire [3:0] rppb_len;
   input wire [1:0] cmd_v;
   input wire [2*CHN_CMD_W-1:0] cmd_code;
   input wire [2*CHN_BANK_W-1:0] cmd_bank;
@@ -66,11 +82,18 @@ module chn_timing_bank #(
   output wire open_next;
   output wire idle_next;
   output wire closing_next;
+  output wire idle_ahead;
+  output wire closing_ahead;
   output wire [1:0] act_rdy;
   output wire [1:0] prech_rdy;
   output wire [1:0] busy_rdy;
   output wire [1:0] rcd_rdy;
   output wire [1:0] pre_rdy;
+  output wire [1:0] act_blk;
+  output wire [1:0] prech_blk;
+  output wire [1:0] busy_blk;
+  output wire [1:0] rcd_blk;
+  output wire [1:0] pre_blk;
 
   wire [1:0] mine;
   wire [1:0] act;
@@ -84,6 +107,7 @@ module chn_timing_bank #(
   wire [1:0] col_ap;
   wire [1:0] apev;
   reg  [1:0] pre_rdy_q;
+  wire [1:0] pre_now;
   genvar q;
 
   // Decode both phases for this bank
@@ -126,7 +150,7 @@ module chn_timing_bank #(
     end else begin
       bank_open <= open_next;
       bank_closing <= closing_next;
-      pre_rdy_q <= pre_rdy;
+      pre_rdy_q <= pre_now;
       if (act[1]) begin
         bank_row <= cmd_row[CHN_ROW_W+:CHN_ROW_W];
       end else if (act[0]) begin
@@ -134,6 +158,19 @@ module chn_timing_bank #(
       end
     end
   end
+
+  // An auto-precharge that fires in the next cycle, which the tables of the cycle after it
+  // must see; a command of the next cycle to this bank is blocked beside the tables
+  wire [1:0] prech_cnt;
+  wire [1:0] apev_next;
+  assign apev_next[0] = closing_next & pre_now[0] & rate_mask_next[0];
+  assign apev_next[1] = closing_next & ~apev_next[0] & pre_now[1] & rate_mask_next[1];
+  assign idle_ahead = idle_next | (|apev_next);
+  assign closing_ahead = closing_next & ~|apev_next;
+  assign prech_rdy[0] = prech_cnt[0] & ~(apev_next[0] & ~rppb_len[0]) &
+      ~(apev_next[1] & ~rppb_len[2]);
+  assign prech_rdy[1] = prech_cnt[1] & ~(apev_next[0] & ~rppb_len[1]) &
+      ~(apev_next[1] & ~rppb_len[3]);
 
   // ACT to ACT of this bank, refresh of another bank to ACT
   chn_timing_cnt #(
@@ -143,13 +180,16 @@ module chn_timing_bank #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0({val0[S_PBR2ACT*W+:W], val0[S_RC*W+:W]}),
       .src_val1({val1[S_PBR2ACT*W+:W], val1[S_RC*W+:W]}),
       .src_le0({le0[2*S_PBR2ACT+:2], le0[2*S_RC+:2]}),
       .src_le1({le1[2*S_PBR2ACT+:2], le1[2*S_RC+:2]}),
       .src_hit0({refpb_other[0], act[0]}),
       .src_hit1({refpb_other[1], act[1]}),
-      .rdy_next(act_rdy)
+      .rdy_next(),
+      .rdy_ahead(act_rdy),
+      .hold_blk(act_blk)
   );
 
   // Precharge to ACT or refresh
@@ -160,13 +200,16 @@ module chn_timing_bank #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0({val0[S_RPAB*W+:W], val0[S_RPPB*W+:W]}),
       .src_val1({val1[S_RPAB*W+:W], val1[S_RPPB*W+:W]}),
       .src_le0({le0[2*S_RPAB+:2], le0[2*S_RPPB+:2]}),
       .src_le1({le1[2*S_RPAB+:2], le1[2*S_RPPB+:2]}),
       .src_hit0({prech_ab[0], prech_pb[0]}),
       .src_hit1({prech_ab[1], prech_pb[1]}),
-      .rdy_next(prech_rdy)
+      .rdy_next(),
+      .rdy_ahead(prech_cnt),
+      .hold_blk(prech_blk)
   );
 
   // Per-bank refresh and RFM busy time
@@ -177,13 +220,16 @@ module chn_timing_bank #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0({val0[S_RFMPB*W+:W], val0[S_RFCPB*W+:W]}),
       .src_val1({val1[S_RFMPB*W+:W], val1[S_RFCPB*W+:W]}),
       .src_le0({le0[2*S_RFMPB+:2], le0[2*S_RFCPB+:2]}),
       .src_le1({le1[2*S_RFMPB+:2], le1[2*S_RFCPB+:2]}),
       .src_hit0({rfm[0], refpb[0]}),
       .src_hit1({rfm[1], refpb[1]}),
-      .rdy_next(busy_rdy)
+      .rdy_next(),
+      .rdy_ahead(busy_rdy),
+      .hold_blk(busy_blk)
   );
 
   // ACT to column command
@@ -194,13 +240,16 @@ module chn_timing_bank #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0(val0[S_RCD*W+:W]),
       .src_val1(val1[S_RCD*W+:W]),
       .src_le0(le0[2*S_RCD+:2]),
       .src_le1(le1[2*S_RCD+:2]),
       .src_hit0(act[0]),
       .src_hit1(act[1]),
-      .rdy_next(rcd_rdy)
+      .rdy_next(),
+      .rdy_ahead(rcd_rdy),
+      .hold_blk(rcd_blk)
   );
 
   // ACT, RD and WR to precharge
@@ -211,13 +260,18 @@ module chn_timing_bank #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0({val0[S_WRPRE*W+:W], val0[S_RTP*W+:W], val0[S_RAS*W+:W]}),
       .src_val1({val1[S_WRPRE*W+:W], val1[S_RTP*W+:W], val1[S_RAS*W+:W]}),
       .src_le0({le0[2*S_WRPRE+:2], le0[2*S_RTP+:2], le0[2*S_RAS+:2]}),
       .src_le1({le1[2*S_WRPRE+:2], le1[2*S_RTP+:2], le1[2*S_RAS+:2]}),
       .src_hit0({wr[0], rd[0], act[0]}),
       .src_hit1({wr[1], rd[1], act[1]}),
-      .rdy_next(pre_rdy)
+      .rdy_next(pre_now),
+      .rdy_ahead(pre_rdy),
+      .hold_blk(pre_blk)
   );
+
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

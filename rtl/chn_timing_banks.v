@@ -9,7 +9,10 @@ module chn_timing_banks #(
     clk,
     rst_n,
     step,
+    step_next,
     rate_mask,
+    rate_mask_next,
+    rppb_len,
     val0,
     val1,
     le0,
@@ -31,12 +34,24 @@ module chn_timing_banks #(
     open_next,
     idle_next,
     closing_next,
+    idle_ahead,
+    closing_ahead,
     act_rdy,
     prech_rdy,
     busy_rdy,
     rcd_rdy,
-    pre_rdy
+    pre_rdy,
+    rdbg_blk,
+    wrbg_blk,
+    act_blk,
+    prech_blk,
+    busy_blk,
+    rcd_blk,
+    pre_blk
 );
+
+  // Counters leave unused the readiness form that the block does not read
+  /* verilator lint_off PINCONNECTEMPTY */
 
   `include "chn_defs.vh"
   `include "chn_regs.vh"
@@ -48,7 +63,10 @@ module chn_timing_banks #(
   input wire clk;
   input wire rst_n;
   input wire [1:0] step;
+  input wire [1:0] step_next;
   input wire [1:0] rate_mask;
+  input wire [1:0] rate_mask_next;
+  input wire [3:0] rppb_len;
   // Channel-wide parameters are not used here
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NV*W-1:0] val0;
@@ -74,11 +92,20 @@ module chn_timing_banks #(
   output wire [NB-1:0] open_next;
   output wire [NB-1:0] idle_next;
   output wire [NB-1:0] closing_next;
+  output wire [NB-1:0] idle_ahead;
+  output wire [NB-1:0] closing_ahead;
   output wire [2*NB-1:0] act_rdy;
   output wire [2*NB-1:0] prech_rdy;
   output wire [2*NB-1:0] busy_rdy;
   output wire [2*NB-1:0] rcd_rdy;
   output wire [2*NB-1:0] pre_rdy;
+  output wire [2*NBG-1:0] rdbg_blk;
+  output wire [2*NBG-1:0] wrbg_blk;
+  output wire [2*NB-1:0] act_blk;
+  output wire [2*NB-1:0] prech_blk;
+  output wire [2*NB-1:0] busy_blk;
+  output wire [2*NB-1:0] rcd_blk;
+  output wire [2*NB-1:0] pre_blk;
 
   genvar g;
   genvar b;
@@ -97,6 +124,7 @@ module chn_timing_banks #(
           .clk(clk),
           .rst_n(rst_n),
           .step(step),
+          .step_next(step_next),
           .src_val0({
             val0[CHN_TP_TWTRS*W+:W],
             val0[CHN_TP_TWTRL*W+:W],
@@ -127,7 +155,9 @@ module chn_timing_banks #(
           .src_hit1({
             hit_wr[1] & ~same[1], hit_wr[1] & same[1], hit_rd[1] & ~same[1], hit_rd[1] & same[1]
           }),
-          .rdy_next(rdbg_rdy[2*g+:2])
+          .rdy_next(),
+          .rdy_ahead(rdbg_rdy[2*g+:2]),
+          .hold_blk(rdbg_blk[2*g+:2])
       );
 
       chn_timing_cnt #(
@@ -137,13 +167,16 @@ module chn_timing_banks #(
           .clk(clk),
           .rst_n(rst_n),
           .step(step),
+          .step_next(step_next),
           .src_val0({val0[CHN_TP_TRTW*W+:W], val0[CHN_TP_TCCDS*W+:W], val0[CHN_TP_TCCDL*W+:W]}),
           .src_val1({val1[CHN_TP_TRTW*W+:W], val1[CHN_TP_TCCDS*W+:W], val1[CHN_TP_TCCDL*W+:W]}),
           .src_le0({le0[2*CHN_TP_TRTW+:2], le0[2*CHN_TP_TCCDS+:2], le0[2*CHN_TP_TCCDL+:2]}),
           .src_le1({le1[2*CHN_TP_TRTW+:2], le1[2*CHN_TP_TCCDS+:2], le1[2*CHN_TP_TCCDL+:2]}),
           .src_hit0({hit_rd[0] | hit_mrr[0], hit_wr[0] & ~same[0], hit_wr[0] & same[0]}),
           .src_hit1({hit_rd[1] | hit_mrr[1], hit_wr[1] & ~same[1], hit_wr[1] & same[1]}),
-          .rdy_next(wrbg_rdy[2*g+:2])
+          .rdy_next(),
+          .rdy_ahead(wrbg_rdy[2*g+:2]),
+          .hold_blk(wrbg_blk[2*g+:2])
       );
     end
   endgenerate
@@ -205,6 +238,11 @@ module chn_timing_banks #(
       wire [1:0] bz_rdy;
       wire [1:0] rc_rdy;
       wire [1:0] pr_rdy;
+      wire [1:0] a_blk;
+      wire [1:0] pc_blk;
+      wire [1:0] bz_blk;
+      wire [1:0] rc_blk;
+      wire [1:0] pr_blk;
 
       chn_timing_bank #(
           .BANK_ID(b * BANK_STEP),
@@ -213,7 +251,10 @@ module chn_timing_banks #(
           .clk(clk),
           .rst_n(rst_n),
           .step(step),
+          .step_next(step_next),
           .rate_mask(rate_mask),
+          .rate_mask_next(rate_mask_next),
+          .rppb_len(rppb_len),
           .cmd_v(cmd_v),
           .cmd_code(cmd_code),
           .cmd_bank(cmd_bank),
@@ -230,11 +271,18 @@ module chn_timing_banks #(
           .open_next(open_next[b]),
           .idle_next(idle_next[b]),
           .closing_next(closing_next[b]),
+          .idle_ahead(idle_ahead[b]),
+          .closing_ahead(closing_ahead[b]),
           .act_rdy(a_rdy),
           .prech_rdy(pc_rdy),
           .busy_rdy(bz_rdy),
           .rcd_rdy(rc_rdy),
-          .pre_rdy(pr_rdy)
+          .pre_rdy(pr_rdy),
+          .act_blk(a_blk),
+          .prech_blk(pc_blk),
+          .busy_blk(bz_blk),
+          .rcd_blk(rc_blk),
+          .pre_blk(pr_blk)
       );
 
       assign act_rdy[b] = a_rdy[0];
@@ -247,7 +295,19 @@ module chn_timing_banks #(
       assign rcd_rdy[NB+b] = rc_rdy[1];
       assign pre_rdy[b] = pr_rdy[0];
       assign pre_rdy[NB+b] = pr_rdy[1];
+      assign act_blk[b] = a_blk[0];
+      assign act_blk[NB+b] = a_blk[1];
+      assign prech_blk[b] = pc_blk[0];
+      assign prech_blk[NB+b] = pc_blk[1];
+      assign busy_blk[b] = bz_blk[0];
+      assign busy_blk[NB+b] = bz_blk[1];
+      assign rcd_blk[b] = rc_blk[0];
+      assign rcd_blk[NB+b] = rc_blk[1];
+      assign pre_blk[b] = pr_blk[0];
+      assign pre_blk[NB+b] = pr_blk[1];
     end
   endgenerate
+
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

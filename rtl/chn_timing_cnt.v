@@ -7,18 +7,22 @@ module chn_timing_cnt #(
     clk,
     rst_n,
     step,
+    step_next,
     src_val0,
     src_val1,
     src_le0,
     src_le1,
     src_hit0,
     src_hit1,
-    rdy_next
+    rdy_next,
+    rdy_ahead,
+    hold_blk
 );
 
   input wire clk;
   input wire rst_n;
   input wire [1:0] step;
+  input wire [1:0] step_next;
   input wire [NSRC*W-1:0] src_val0;
   input wire [NSRC*W-1:0] src_val1;
   input wire [2*NSRC-1:0] src_le0;
@@ -26,6 +30,8 @@ module chn_timing_cnt #(
   input wire [NSRC-1:0] src_hit0;
   input wire [NSRC-1:0] src_hit1;
   output wire [1:0] rdy_next;
+  output wire [1:0] rdy_ahead;
+  output wire [1:0] hold_blk;
 
   reg [W-1:0] remain_q;
   reg [W-1:0] remain_next;
@@ -102,5 +108,40 @@ module chn_timing_cnt #(
   wire [2:0] low = {1'b0, remain_q[1:0]};
   assign rdy_next[0] = high_zero & (low <= {1'b0, step}) & ~block0;
   assign rdy_next[1] = high_zero & (low <= {1'b0, step} + 3'd1) & ~block1;
+
+  // A command of this cycle blocks the next cycle's phases by itself, which the pick reads
+  // beside the look-ahead tables
+  assign hold_blk = {block1, block0};
+
+  // Readiness of the cycle after next, from the time left and this cycle's commands. Two steps
+  // are at most 4 CK, so three low bits compare.
+  wire [3:0] reach = {2'b00, step} + {2'b00, step_next};
+  wire ahead_zero = (remain_q[W-1:3] == {(W - 3) {1'b0}});
+  wire [3:0] ahead_low = {1'b0, remain_q[2:0]};
+  reg [1:0] block_ahead;
+  reg src_zero;
+  reg [3:0] src_low;
+  integer n;
+
+  always @(*) begin
+    block_ahead = 2'b00;
+    for (n = 0; n < NSRC; n = n + 1) begin
+      src_zero = (src_val0[n*W+3+:W-3] == {(W - 3) {1'b0}});
+      src_low  = {1'b0, src_val0[n*W+:3]};
+      if (take0[n]) begin
+        block_ahead[0] = block_ahead[0] | ~src_zero | (src_low > {2'b00, step_next});
+        block_ahead[1] = block_ahead[1] | ~src_zero | (src_low > {2'b00, step_next} + 4'd1);
+      end
+      src_zero = (src_val1[n*W+3+:W-3] == {(W - 3) {1'b0}});
+      src_low  = {1'b0, src_val1[n*W+:3]};
+      if (src_hit1[n]) begin
+        block_ahead[0] = block_ahead[0] | ~src_zero | (src_low > {2'b00, step_next});
+        block_ahead[1] = block_ahead[1] | ~src_zero | (src_low > {2'b00, step_next} + 4'd1);
+      end
+    end
+  end
+
+  assign rdy_ahead[0] = ahead_zero & (ahead_low <= reach) & ~block_ahead[0];
+  assign rdy_ahead[1] = ahead_zero & (ahead_low <= reach + 4'd1) & ~block_ahead[1];
 
 endmodule

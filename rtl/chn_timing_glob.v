@@ -10,6 +10,7 @@ module chn_timing_glob #(
     clk,
     rst_n,
     step,
+    step_next,
     val0,
     val1,
     le0,
@@ -40,14 +41,27 @@ module chn_timing_glob #(
     pbr_rdy,
     wck_rdy,
     span_rdy,
-    faw_rdy
+    faw_rdy,
+    faw_rdy2,
+    span_now,
+    any_blk,
+    mrd_blk,
+    rrd_blk,
+    pbr_blk,
+    wck_now,
+    wck_blk,
+    span_blk
 );
+
+  // Counters leave unused the readiness form that the block does not read
+  /* verilator lint_off PINCONNECTEMPTY */
 
   `include "chn_defs.vh"
 
   input wire clk;
   input wire rst_n;
   input wire [1:0] step;
+  input wire [1:0] step_next;
   // Latencies, spans of other units and per-bank parameters are not used here
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NV*W-1:0] val0;
@@ -82,6 +96,15 @@ module chn_timing_glob #(
   output wire [1:0] wck_rdy;
   output wire [1:0] span_rdy;
   output wire [1:0] faw_rdy;
+  output wire [1:0] faw_rdy2;
+  output wire [1:0] span_now;
+  output wire [1:0] any_blk;
+  output wire [1:0] mrd_blk;
+  output wire [1:0] rrd_blk;
+  output wire [1:0] pbr_blk;
+  output wire [1:0] wck_now;
+  output wire [1:0] wck_blk;
+  output wire [1:0] span_blk;
 
   wire [CHN_NUM_CMDS-1:0] cmd0 = cmd_flat[0+:CHN_NUM_CMDS];
   wire [CHN_NUM_CMDS-1:0] cmd1 = cmd_flat[CHN_NUM_CMDS+:CHN_NUM_CMDS];
@@ -100,6 +123,7 @@ module chn_timing_glob #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0({
         xdsm_val0,
         4'd0,
@@ -158,7 +182,9 @@ module chn_timing_glob #(
         cmd1[CHN_CMD_MRR],
         cmd1[CHN_CMD_REFAB]
       }),
-      .rdy_next(any_rdy)
+      .rdy_next(),
+      .rdy_ahead(any_rdy),
+      .hold_blk(any_blk)
   );
 
   // Single-source counters
@@ -169,13 +195,16 @@ module chn_timing_glob #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0(val0[CHN_TP_TMRD*W+:W]),
       .src_val1(val1[CHN_TP_TMRD*W+:W]),
       .src_le0(le0[2*CHN_TP_TMRD+:2]),
       .src_le1(le1[2*CHN_TP_TMRD+:2]),
       .src_hit0(hit_mrw[0]),
       .src_hit1(hit_mrw[1]),
-      .rdy_next(mrd_rdy)
+      .rdy_next(),
+      .rdy_ahead(mrd_rdy),
+      .hold_blk(mrd_blk)
   );
 
   chn_timing_cnt #(
@@ -185,13 +214,16 @@ module chn_timing_glob #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0(val0[CHN_TP_TMRW*W+:W]),
       .src_val1(val1[CHN_TP_TMRW*W+:W]),
       .src_le0(le0[2*CHN_TP_TMRW+:2]),
       .src_le1(le1[2*CHN_TP_TMRW+:2]),
       .src_hit0(hit_mrw[0]),
       .src_hit1(hit_mrw[1]),
-      .rdy_next(mrw_rdy)
+      .rdy_next(),
+      .rdy_ahead(mrw_rdy),
+      .hold_blk()
   );
 
   chn_timing_cnt #(
@@ -201,13 +233,16 @@ module chn_timing_glob #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0(val0[CHN_TP_TZQCAL*W+:W]),
       .src_val1(val1[CHN_TP_TZQCAL*W+:W]),
       .src_le0(le0[2*CHN_TP_TZQCAL+:2]),
       .src_le1(le1[2*CHN_TP_TZQCAL+:2]),
       .src_hit0(cmd0[CHN_CMD_ZQSTART]),
       .src_hit1(cmd1[CHN_CMD_ZQSTART]),
-      .rdy_next(zq_rdy)
+      .rdy_next(),
+      .rdy_ahead(zq_rdy),
+      .hold_blk()
   );
 
   chn_timing_cnt #(
@@ -217,13 +252,16 @@ module chn_timing_glob #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0(val0[CHN_TP_TCKE*W+:W]),
       .src_val1(val1[CHN_TP_TCKE*W+:W]),
       .src_le0(le0[2*CHN_TP_TCKE+:2]),
       .src_le1(le1[2*CHN_TP_TCKE+:2]),
       .src_hit0(cmd0[CHN_CMD_PDE]),
       .src_hit1(cmd1[CHN_CMD_PDE]),
-      .rdy_next(cke_rdy)
+      .rdy_next(),
+      .rdy_ahead(cke_rdy),
+      .hold_blk()
   );
 
   chn_timing_cnt #(
@@ -233,13 +271,16 @@ module chn_timing_glob #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0(val0[CHN_TP_TSR*W+:W]),
       .src_val1(val1[CHN_TP_TSR*W+:W]),
       .src_le0(le0[2*CHN_TP_TSR+:2]),
       .src_le1(le1[2*CHN_TP_TSR+:2]),
       .src_hit0(cmd0[CHN_CMD_SRE]),
       .src_hit1(cmd1[CHN_CMD_SRE]),
-      .rdy_next(sr_rdy)
+      .rdy_next(),
+      .rdy_ahead(sr_rdy),
+      .hold_blk()
   );
 
   chn_timing_cnt #(
@@ -249,13 +290,16 @@ module chn_timing_glob #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0(val0[CHN_TP_TFC*W+:W]),
       .src_val1(val1[CHN_TP_TFC*W+:W]),
       .src_le0(le0[2*CHN_TP_TFC+:2]),
       .src_le1(le1[2*CHN_TP_TFC+:2]),
       .src_hit0(hit_fc[0]),
       .src_hit1(hit_fc[1]),
-      .rdy_next(fc_rdy)
+      .rdy_next(),
+      .rdy_ahead(fc_rdy),
+      .hold_blk()
   );
 
   // The SRX and ZQLATCH of a switch are timed with the old set at the old rate, although the
@@ -270,13 +314,16 @@ module chn_timing_glob #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0({swap_cmdpd, val0[CHN_TP_TCMDPD*W+:W]}),
       .src_val1({swap_cmdpd, val1[CHN_TP_TCMDPD*W+:W]}),
       .src_le0({swap_cmdpd_le0, le0[2*CHN_TP_TCMDPD+:2]}),
       .src_le1({swap_cmdpd_le1, le1[2*CHN_TP_TCMDPD+:2]}),
       .src_hit0({swap, hit_any[0] & ~hit_any[1]}),
       .src_hit1({1'b0, hit_any[1]}),
-      .rdy_next(cmdpd_rdy)
+      .rdy_next(),
+      .rdy_ahead(cmdpd_rdy),
+      .hold_blk()
   );
 
   chn_timing_cnt #(
@@ -286,13 +333,16 @@ module chn_timing_glob #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0(val0[CHN_TP_TRRD*W+:W]),
       .src_val1(val1[CHN_TP_TRRD*W+:W]),
       .src_le0(le0[2*CHN_TP_TRRD+:2]),
       .src_le1(le1[2*CHN_TP_TRRD+:2]),
       .src_hit0(hit_act[0]),
       .src_hit1(hit_act[1]),
-      .rdy_next(rrd_rdy)
+      .rdy_next(),
+      .rdy_ahead(rrd_rdy),
+      .hold_blk(rrd_blk)
   );
 
   chn_timing_cnt #(
@@ -302,13 +352,16 @@ module chn_timing_glob #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0(val0[CHN_TP_TPBR2PBR*W+:W]),
       .src_val1(val1[CHN_TP_TPBR2PBR*W+:W]),
       .src_le0(le0[2*CHN_TP_TPBR2PBR+:2]),
       .src_le1(le1[2*CHN_TP_TPBR2PBR+:2]),
       .src_hit0(cmd0[CHN_CMD_REFPB]),
       .src_hit1(cmd1[CHN_CMD_REFPB]),
-      .rdy_next(pbr_rdy)
+      .rdy_next(),
+      .rdy_ahead(pbr_rdy),
+      .hold_blk(pbr_blk)
   );
 
   chn_timing_cnt #(
@@ -318,13 +371,16 @@ module chn_timing_glob #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0(val0[CHN_TP_TWCKENL*W+:W]),
       .src_val1(val1[CHN_TP_TWCKENL*W+:W]),
       .src_le0(le0[2*CHN_TP_TWCKENL+:2]),
       .src_le1(le1[2*CHN_TP_TWCKENL+:2]),
       .src_hit0(cmd0[CHN_CMD_CASWS]),
       .src_hit1(cmd1[CHN_CMD_CASWS]),
-      .rdy_next(wck_rdy)
+      .rdy_next(wck_now),
+      .rdy_ahead(wck_rdy),
+      .hold_blk(wck_blk)
   );
 
   // Track data in flight at the device or the DFI
@@ -335,13 +391,16 @@ module chn_timing_glob #(
       .clk(clk),
       .rst_n(rst_n),
       .step(step),
+      .step_next(step_next),
       .src_val0({val0[TP_WRSPAN*W+:W], val0[TP_RDSPAN*W+:W]}),
       .src_val1({val1[TP_WRSPAN*W+:W], val1[TP_RDSPAN*W+:W]}),
       .src_le0({le0[2*TP_WRSPAN+:2], le0[2*TP_RDSPAN+:2]}),
       .src_le1({le1[2*TP_WRSPAN+:2], le1[2*TP_RDSPAN+:2]}),
       .src_hit0({hit_wr[0], hit_rd[0] | hit_mrr[0]}),
       .src_hit1({hit_wr[1], hit_rd[1] | hit_mrr[1]}),
-      .rdy_next(span_rdy)
+      .rdy_next(span_now),
+      .rdy_ahead(span_rdy),
+      .hold_blk(span_blk)
   );
 
   // Four-activate window, one counter per remembered ACT
@@ -357,18 +416,25 @@ module chn_timing_glob #(
           .clk(clk),
           .rst_n(rst_n),
           .step(step),
+          .step_next(step_next),
           .src_val0(val0[CHN_TP_TFAW*W+:W]),
           .src_val1(val1[CHN_TP_TFAW*W+:W]),
           .src_le0(le0[2*CHN_TP_TFAW+:2]),
           .src_le1(le1[2*CHN_TP_TFAW+:2]),
           .src_hit0(hit_act[0] & ~hit_act[1] & mine),
           .src_hit1(hit_act[1] & mine),
-          .rdy_next(faw_slot_rdy[2*g+:2])
+          .rdy_next(),
+          .rdy_ahead(faw_slot_rdy[2*g+:2]),
+          .hold_blk()
       );
     end
   endgenerate
 
   assign faw_rdy = faw_slot_rdy[2*faw_ptr_next+:2];
+
+  // Window of the ACT after next, for an ACT held in the issue register
+  wire [1:0] faw_ptr_after = faw_ptr_next + 2'd1;
+  assign faw_rdy2 = faw_slot_rdy[2*faw_ptr_after+:2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,5 +443,7 @@ module chn_timing_glob #(
       faw_ptr <= faw_ptr_next;
     end
   end
+
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -27,6 +27,7 @@ module chn_timing_ready #(
     wck_rdy,
     wck_on_next,
     bus_lost_next,
+    lost_blk,
     bus_rd_rdy,
     bus_wr_rdy,
     bus_mrr_rdy,
@@ -36,11 +37,32 @@ module chn_timing_ready #(
     bank_open_next,
     bank_idle_next,
     bank_closing_next,
+    bank_state_closing,
     bank_act_rdy,
     bank_prech_rdy,
     bank_busy_rdy,
     bank_rcd_rdy,
     bank_pre_rdy,
+    faw_rdy2,
+    any_blk,
+    mrd_blk,
+    rrd_blk,
+    pbr_blk,
+    bus_rd_blk,
+    bus_wr_blk,
+    rdbg_blk,
+    wrbg_blk,
+    bank_act_blk,
+    bank_prech_blk,
+    bank_busy_blk,
+    bank_rcd_blk,
+    bank_pre_blk,
+    hold_v,
+    hold_all,
+    hold_act,
+    hold_spill,
+    hold_bank,
+    swap,
     tm_act_ok,
     tm_rd_ok,
     tm_wr_ok,
@@ -83,6 +105,7 @@ module chn_timing_ready #(
   input wire [1:0] wck_rdy;
   input wire wck_on_next;
   input wire bus_lost_next;
+  input wire lost_blk;
   input wire [1:0] bus_rd_rdy;
   input wire [1:0] bus_wr_rdy;
   input wire [1:0] bus_mrr_rdy;
@@ -92,11 +115,32 @@ module chn_timing_ready #(
   input wire [NK-1:0] bank_open_next;
   input wire [NK-1:0] bank_idle_next;
   input wire [NK-1:0] bank_closing_next;
+  input wire [NK-1:0] bank_state_closing;
   input wire [2*NK-1:0] bank_act_rdy;
   input wire [2*NK-1:0] bank_prech_rdy;
   input wire [2*NK-1:0] bank_busy_rdy;
   input wire [2*NK-1:0] bank_rcd_rdy;
   input wire [2*NK-1:0] bank_pre_rdy;
+  input wire [1:0] faw_rdy2;
+  input wire [1:0] any_blk;
+  input wire [1:0] mrd_blk;
+  input wire [1:0] rrd_blk;
+  input wire [1:0] pbr_blk;
+  input wire [1:0] bus_rd_blk;
+  input wire [1:0] bus_wr_blk;
+  input wire [2*NBG-1:0] rdbg_blk;
+  input wire [2*NBG-1:0] wrbg_blk;
+  input wire [2*NK-1:0] bank_act_blk;
+  input wire [2*NK-1:0] bank_prech_blk;
+  input wire [2*NK-1:0] bank_busy_blk;
+  input wire [2*NK-1:0] bank_rcd_blk;
+  input wire [2*NK-1:0] bank_pre_blk;
+  input wire hold_v;
+  input wire hold_all;
+  input wire hold_act;
+  input wire hold_spill;
+  input wire [NK-1:0] hold_bank;
+  input wire swap;
   output wire [2*NK-1:0] tm_act_ok;
   output wire [2*NK-1:0] tm_rd_ok;
   output wire [2*NK-1:0] tm_wr_ok;
@@ -128,8 +172,14 @@ module chn_timing_ready #(
   reg [2*NB-1:0] tm_rfm_ok_q;
   reg [2*CHN_NUM_CMDS-1:0] tm_cmd_ok_q;
   reg [1:0] tm_phase_mask_q;
+  reg [1:0] faw1_q;
+  reg [1:0] faw2_q;
   reg [CHN_RATE_W-1:0] rate_q;
   wire rate_changed = (cur_rate != rate_q);
+
+  // The tables are for the cycle after next. The swap cycle's pick would issue at the new rate
+  // from tables counted at the old one, so it is blocked as well.
+  wire table_off = rate_changed | swap;
 
   // Bank state by address, with an idle, closed bank at an address between two banks
   wire [NB-1:0] open_next;
@@ -140,6 +190,38 @@ module chn_timing_ready #(
   wire [2*NB-1:0] busy_rdy;
   wire [2*NB-1:0] rcd_rdy;
   wire [2*NB-1:0] pre_rdy;
+
+  // Block of the command held in the issue register on the next cycle. A held command that
+  // has a bank blocks every command to that bank, and one without a bank blocks every command.
+  // Column commands of other banks follow the bank-group counters and the data-bus clash, ACTs
+  // tRRD and the window of the ACT after the held one, and refresh tpbR2pbR and tpbR2act.
+  wire [1:0] common_blk = any_blk | mrd_blk | {2{hold_all}} | {1'b0, hold_spill};
+  wire [1:0] faw_sel = hold_act ? faw2_q : faw1_q;
+  reg [2*NK-1:0] act_blk;
+  reg [2*NK-1:0] rd_blk;
+  reg [2*NK-1:0] wr_blk;
+  reg [2*NK-1:0] pre_blk;
+  reg [2*NK-1:0] rfm_blk;
+  reg [2*NK-1:0] refpb_blk;
+  integer hq;
+  integer hk;
+
+  always @(*) begin
+    for (hq = 0; hq < 2; hq = hq + 1) begin
+      for (hk = 0; hk < NK; hk = hk + 1) begin
+        act_blk[hq*NK+hk] = common_blk[hq] | hold_bank[hk] | bank_act_blk[hq*NK+hk] |
+            bank_prech_blk[hq*NK+hk] | bank_busy_blk[hq*NK+hk] | rrd_blk[hq] | ~faw_sel[hq];
+        rd_blk[hq*NK+hk] = common_blk[hq] | hold_bank[hk] | bank_rcd_blk[hq*NK+hk] |
+            rdbg_blk[2*((hk*BANK_STEP)/4)+hq] | bus_rd_blk[hq];
+        wr_blk[hq*NK+hk] = common_blk[hq] | hold_bank[hk] | bank_rcd_blk[hq*NK+hk] |
+            wrbg_blk[2*((hk*BANK_STEP)/4)+hq] | bus_wr_blk[hq];
+        pre_blk[hq*NK+hk] = common_blk[hq] | hold_bank[hk] | bank_pre_blk[hq*NK+hk];
+        rfm_blk[hq*NK+hk] = common_blk[hq] | hold_bank[hk] | bank_prech_blk[hq*NK+hk] |
+            bank_busy_blk[hq*NK+hk];
+        refpb_blk[hq*NK+hk] = rfm_blk[hq*NK+hk] | pbr_blk[hq];
+      end
+    end
+  end
 
   // Map banks to addresses, and block every command in the first cycle after a rate change
   generate
@@ -154,12 +236,18 @@ module chn_timing_ready #(
           assign busy_rdy[p*NB+a] = bank_busy_rdy[p*NK+a/BANK_STEP];
           assign rcd_rdy[p*NB+a] = bank_rcd_rdy[p*NK+a/BANK_STEP];
           assign pre_rdy[p*NB+a] = bank_pre_rdy[p*NK+a/BANK_STEP];
-          assign tm_act_ok[p*NK+a/BANK_STEP] = tm_act_ok_q[p*NB+a] & ~rate_changed;
-          assign tm_rd_ok[p*NK+a/BANK_STEP] = tm_rd_ok_q[p*NB+a] & ~rate_changed;
-          assign tm_wr_ok[p*NK+a/BANK_STEP] = tm_wr_ok_q[p*NB+a] & ~rate_changed;
-          assign tm_pre_ok[p*NK+a/BANK_STEP] = tm_pre_ok_q[p*NB+a] & ~rate_changed;
-          assign tm_refpb_ok[p*NK+a/BANK_STEP] = tm_refpb_ok_q[p*NB+a] & ~rate_changed;
-          assign tm_rfm_ok[p*NK+a/BANK_STEP] = tm_rfm_ok_q[p*NB+a] & ~rate_changed;
+          assign tm_act_ok[p*NK+a/BANK_STEP] = tm_act_ok_q[p*NB+a] & ~table_off &
+              ~act_blk[p*NK+a/BANK_STEP];
+          assign tm_rd_ok[p*NK+a/BANK_STEP] = tm_rd_ok_q[p*NB+a] & ~table_off &
+              ~rd_blk[p*NK+a/BANK_STEP] & wck_on_next & ~lost_blk;
+          assign tm_wr_ok[p*NK+a/BANK_STEP] = tm_wr_ok_q[p*NB+a] & ~table_off &
+              ~wr_blk[p*NK+a/BANK_STEP] & wck_on_next & ~lost_blk;
+          assign tm_pre_ok[p*NK+a/BANK_STEP] = tm_pre_ok_q[p*NB+a] & ~table_off &
+              ~pre_blk[p*NK+a/BANK_STEP];
+          assign tm_refpb_ok[p*NK+a/BANK_STEP] = tm_refpb_ok_q[p*NB+a] & ~table_off &
+              ~refpb_blk[p*NK+a/BANK_STEP];
+          assign tm_rfm_ok[p*NK+a/BANK_STEP] = tm_rfm_ok_q[p*NB+a] & ~table_off &
+              ~rfm_blk[p*NK+a/BANK_STEP];
         end
       end else begin : g_gap
         assign open_next[a] = 1'b0;
@@ -179,7 +267,14 @@ module chn_timing_ready #(
     end
   endgenerate
 
-  assign tm_cmd_ok = tm_cmd_ok_q & {2 * CHN_NUM_CMDS{~rate_changed}};
+  // A held command blocks every command without a bank in the next cycle
+  wire [CHN_NUM_CMDS-1:0] cmd_blk0 = {{(CHN_NUM_CMDS - 1) {hold_v | common_blk[0]}}, 1'b0};
+  wire [CHN_NUM_CMDS-1:0] cmd_blk1 = {{(CHN_NUM_CMDS - 1) {hold_v | common_blk[1]}}, 1'b0};
+  // WCK state of the next cycle follows this cycle's commands and idle stop, which the column
+  // commands and CAS-WS read here rather than from the tables
+  wire [CHN_NUM_CMDS-1:0] wck_need = {{(CHN_NUM_CMDS - 12) {1'b0}}, wck_on_next, {11{1'b0}}};
+  assign tm_cmd_ok = tm_cmd_ok_q & {2 * CHN_NUM_CMDS{~table_off}} & ~{cmd_blk1, cmd_blk0} &
+      ~{wck_need, wck_need};
 
   // Register no readiness for the cycle after a rate change, because the engine decodes the
   // rate one cycle late
@@ -209,6 +304,9 @@ module chn_timing_ready #(
   reg [1:0] rdbg_all;
   reg [1:0] bus_idle_next;
   reg [1:0] wck_ready;
+
+  // A burst missing from the map blocks the data bus until its span ends
+  wire lost_ahead = bus_lost_next & ~span_rdy[0];
   integer q;
   integer bg;
 
@@ -222,7 +320,7 @@ module chn_timing_ready #(
     for (q = 0; q < 2; q = q + 1) begin
       cmd_ok_ph[q] = {CHN_NUM_CMDS{1'b0}};
       common[q] = mask_live[q] & any_rdy[q] & mrd_rdy[q];
-      wck_ready[q] = wck_on_next & wck_rdy[q] & ~bus_lost_next;
+      wck_ready[q] = wck_rdy[q] & ~lost_ahead;
       bus_idle_next[q] = span_rdy[q];
       all_idle[q] = 1'b1;
       prea_fit[q] = 1'b1;
@@ -232,7 +330,7 @@ module chn_timing_ready #(
         all_idle[q] = all_idle[q] & idle_next[i] & prech_rdy[q*NB+i] & busy_rdy[q*NB+i];
         prea_fit[q] = prea_fit[q] & (~(open_next[i] | closing_next[i]) | pre_rdy[q*NB+i]);
         act_ok_next[q*NB+i] = common[q] & st_active & idle_next[i] & act_rdy[q*NB+i] &
-            prech_rdy[q*NB+i] & busy_rdy[q*NB+i] & rrd_rdy[q] & faw_rdy[q];
+            prech_rdy[q*NB+i] & busy_rdy[q*NB+i] & rrd_rdy[q];
         rd_ok_next[q*NB+i] = common[q] & st_active & open_next[i] & rcd_rdy[q*NB+i] &
             rdbg_rdy[2*bg+q] & bus_rd_rdy[q] & wck_ready[q];
         wr_ok_next[q*NB+i] = common[q] & st_active & open_next[i] & rcd_rdy[q*NB+i] &
@@ -250,8 +348,8 @@ module chn_timing_ready #(
       cmd_ok_ph[q][CHN_CMD_REFAB] = common[q] & st_active & all_idle[q];
       cmd_ok_ph[q][CHN_CMD_MRW] = mask_live[q] & any_rdy[q] & mrw_rdy[q] & (st_active | st_sr);
       cmd_ok_ph[q][CHN_CMD_MRR] = common[q] & (st_active | st_sr) & rdbg_all[q] &
-          bus_mrr_rdy[q] & ~bus_lost_next;
-      cmd_ok_ph[q][CHN_CMD_CASWS] = common[q] & st_active & ~wck_on_next;
+          bus_mrr_rdy[q] & ~lost_ahead;
+      cmd_ok_ph[q][CHN_CMD_CASWS] = common[q] & st_active;
       cmd_ok_ph[q][CHN_CMD_PDE] = common[q] & cmdpd_rdy[q] & bus_idle_next[q] &
           (st_active | (st_sr & sr_rdy[q]));
       cmd_ok_ph[q][CHN_CMD_PDX] = common[q] & st_pd & cke_rdy[q];
@@ -277,6 +375,8 @@ module chn_timing_ready #(
       tm_rfm_ok_q <= {2 * NB{1'b0}};
       tm_cmd_ok_q <= {2 * CHN_NUM_CMDS{1'b0}};
       tm_phase_mask_q <= 2'b00;
+      faw1_q <= 2'b00;
+      faw2_q <= 2'b00;
       tm_bus_idle <= 1'b1;
       tm_data_slots <= 2'b00;
       banks_closed <= 1'b1;
@@ -289,9 +389,11 @@ module chn_timing_ready #(
       tm_rfm_ok_q <= rfm_ok_next;
       tm_cmd_ok_q <= cmd_ok_next;
       tm_phase_mask_q <= mask_live;
+      faw1_q <= faw_rdy;
+      faw2_q <= faw_rdy2;
       tm_bus_idle <= bus_idle_next[0];
       tm_data_slots <= {bus_slots[1] & rate_6400, bus_slots[0] & ~odd_next};
-      banks_closed <= ~|(open_next | closing_next);
+      banks_closed <= ~|(bank_open_next | bank_state_closing);
     end
   end
 
