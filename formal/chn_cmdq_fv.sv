@@ -47,6 +47,7 @@ module chn_cmdq_fv #(
     tm_phase_mask,
     tm_wck_synced,
     rrb_avail,
+    rrb_avail2,
     wd_rd_en,
     wd_rd_row,
     wd_release,
@@ -107,6 +108,7 @@ module chn_cmdq_fv #(
   input wire [1:0] tm_phase_mask;
   input wire tm_wck_synced;
   input wire rrb_avail;
+  input wire rrb_avail2;
   input wire wd_rd_en;
   input wire [WD_ROW_W-1:0] wd_rd_row;
   input wire wd_release;

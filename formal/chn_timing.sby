@@ -17,14 +17,14 @@ cover_group_1600
 
 [options]
 prove: mode prove
-prove_6400: depth 3
-prove_3200: depth 3
-prove_1600: depth 4
-prove_same_group: depth 3
-prove_same_group_3200: depth 3
-prove_same_group_1600: depth 4
-prove_swap: depth 3
-prove_swap_group: depth 3
+prove_6400: depth 4
+prove_3200: depth 4
+prove_1600: depth 5
+prove_same_group: depth 4
+prove_same_group_3200: depth 4
+prove_same_group_1600: depth 5
+prove_swap: depth 4
+prove_swap_group: depth 4
 cover: mode cover
 cover: depth 30
 cover_swap: mode cover

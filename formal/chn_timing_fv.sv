@@ -221,7 +221,35 @@ module chn_timing_fv #(
   wire [1:0] step = (cur_rate == CHN_RATE_6400) ? 2'd2 :
       ((cur_rate == CHN_RATE_1600) && odd_q) ? 2'd0 : 2'd1;
 
-  // Decode the offered commands
+  // Decode the picked commands, which the issue register below holds for the next cycle
+  wire [1:0] pv;
+  wire [CHN_CMD_W-1:0] pcmd[0:1];
+  wire [CHN_BANK_W-1:0] pbank_full[0:1];
+  wire [BI_W-1:0] pbank[0:1];
+  reg [2*CHN_CD_W-1:0] hold_cd;
+  genvar gq;
+  generate
+    for (gq = 0; gq < 2; gq = gq + 1) begin : g_pick
+      wire [CHN_CD_W-1:0] cd = env_cd[gq*CHN_CD_W+:CHN_CD_W];
+      assign pv[gq] = cd[CHN_CD_V] & (cd[CHN_CD_CMD+:CHN_CMD_W] != CHN_CMD_NOP);
+      assign pcmd[gq] = cd[CHN_CD_CMD+:CHN_CMD_W];
+      assign pbank_full[gq] = cd[CHN_CD_BANK+:CHN_BANK_W];
+      wire [CHN_BANK_W-1:0] index = cd[CHN_CD_BANK+:CHN_BANK_W] / BANK_STEP;
+      assign pbank[gq] = index[BI_W-1:0];
+    end
+  endgenerate
+
+  // Issue register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_cd <= {2 * CHN_CD_W{1'b0}};
+    end else begin
+      hold_cd <= {pv[1] ? env_cd[CHN_CD_W+:CHN_CD_W] : {CHN_CD_W{1'b0}},
+                  pv[0] ? env_cd[0+:CHN_CD_W] : {CHN_CD_W{1'b0}}};
+    end
+  end
+
+  // Decode the issued commands
   wire [1:0] v;
   wire [CHN_CMD_W-1:0] cmd[0:1];
   wire [CHN_BANK_W-1:0] bank_full[0:1];
@@ -230,10 +258,9 @@ module chn_timing_fv #(
   wire [1:0] ap;
   wire [1:0] bl16;
   wire [CHN_MA_W-1:0] ma[0:1];
-  genvar gq;
   generate
     for (gq = 0; gq < 2; gq = gq + 1) begin : g_dec
-      wire [CHN_CD_W-1:0] cd = env_cd[gq*CHN_CD_W+:CHN_CD_W];
+      wire [CHN_CD_W-1:0] cd = hold_cd[gq*CHN_CD_W+:CHN_CD_W];
       assign v[gq] = cd[CHN_CD_V] & (cd[CHN_CD_CMD+:CHN_CMD_W] != CHN_CMD_NOP);
       assign cmd[gq] = cd[CHN_CD_CMD+:CHN_CMD_W];
       assign bank_full[gq] = cd[CHN_CD_BANK+:CHN_BANK_W];
@@ -243,7 +270,7 @@ module chn_timing_fv #(
       assign ap[gq] = cd[CHN_CD_AP];
       assign bl16[gq] = cd[CHN_CD_BL16];
       assign ma[gq] = cd[CHN_CD_MA+:CHN_MA_W];
-      assign iss_cd[gq*CHN_CD_W+:CHN_CD_W] = v[gq] ? cd : {CHN_CD_W{1'b0}};
+      assign iss_cd[gq*CHN_CD_W+:CHN_CD_W] = cd;
     end
   endgenerate
 
@@ -258,31 +285,32 @@ module chn_timing_fv #(
     is_row = (c == CHN_CMD_ACT) | (c == CHN_CMD_PRE) | (c == CHN_CMD_REFPB) | (c == CHN_CMD_RFMPB);
   endfunction
 
-  // Issue only what the engine declares ready, with the scheduler's same-cycle pair rules
+  // Pick only what the engine declares ready for the next cycle, with the scheduler's
+  // same-cycle pair rules; the pick issues from the issue register
   integer q;
   reg [1:0] ready;
   always @(*) begin
     for (q = 0; q < 2; q = q + 1) begin
-      case (cmd[q])
-        CHN_CMD_ACT: ready[q] = tm_act_ok[q*NB+bank[q]];
-        CHN_CMD_RD: ready[q] = tm_rd_ok[q*NB+bank[q]];
-        CHN_CMD_WR: ready[q] = tm_wr_ok[q*NB+bank[q]];
-        CHN_CMD_PRE: ready[q] = tm_pre_ok[q*NB+bank[q]];
-        CHN_CMD_REFPB: ready[q] = tm_refpb_ok[q*NB+bank[q]];
-        CHN_CMD_RFMPB: ready[q] = tm_rfm_ok[q*NB+bank[q]];
-        default: ready[q] = (cmd[q] < CHN_NUM_CMDS) ? tm_cmd_ok[q*CHN_NUM_CMDS+cmd[q]] : 1'b0;
+      case (pcmd[q])
+        CHN_CMD_ACT: ready[q] = tm_act_ok[q*NB+pbank[q]];
+        CHN_CMD_RD: ready[q] = tm_rd_ok[q*NB+pbank[q]];
+        CHN_CMD_WR: ready[q] = tm_wr_ok[q*NB+pbank[q]];
+        CHN_CMD_PRE: ready[q] = tm_pre_ok[q*NB+pbank[q]];
+        CHN_CMD_REFPB: ready[q] = tm_refpb_ok[q*NB+pbank[q]];
+        CHN_CMD_RFMPB: ready[q] = tm_rfm_ok[q*NB+pbank[q]];
+        default: ready[q] = (pcmd[q] < CHN_NUM_CMDS) ? tm_cmd_ok[q*CHN_NUM_CMDS+pcmd[q]] : 1'b0;
       endcase
-      if (v[q]) begin
+      if (pv[q]) begin
         assume (ready[q]);
-        if (is_bank_cmd(cmd[q]))
-          assume (bank_full[q] / BANK_STEP < NB && bank_full[q] % BANK_STEP == 0);
+        if (is_bank_cmd(pcmd[q]))
+          assume (pbank_full[q] / BANK_STEP < NB && pbank_full[q] % BANK_STEP == 0);
       end
     end
-    if (v[0] && v[1]) begin
-      assume ((is_col(cmd[0]) && is_row(cmd[1])) || (is_row(cmd[0]) && is_col(cmd[1])));
-      assume (cmd[0] == CHN_CMD_CASWS || cmd[1] == CHN_CMD_CASWS || bank[0] != bank[1]);
+    if (pv[0] && pv[1]) begin
+      assume ((is_col(pcmd[0]) && is_row(pcmd[1])) || (is_row(pcmd[0]) && is_col(pcmd[1])));
+      assume (pcmd[0] == CHN_CMD_CASWS || pcmd[1] == CHN_CMD_CASWS || pbank[0] != pbank[1]);
       // ACT takes two phases
-      assume (cmd[0] != CHN_CMD_ACT);
+      assume (pcmd[0] != CHN_CMD_ACT);
     end
   end
 

@@ -60,9 +60,16 @@ module chn_phy_if_chk #(
 
   wire any_cmd = iss_cd[CHN_CD_V] | iss_cd[CHN_CD_W+CHN_CD_V];
 
-  // No command inside an update window
+  // No command inside an update window. A command issues from the issue register in the cycle
+  // after its pick, which the hold stops from its first cycle on.
+  logic upd_hold_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) upd_hold_q <= 1'b0;
+    else upd_hold_q <= upd_hold;
+  end
+
   a_no_cmd_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_hold |-> !any_cmd)
+  assert property (@(posedge clk) disable iff (!rst_n) upd_hold_q |-> !any_cmd)
   else $error("phy_if: command issued while upd_hold");
 
   // A read is issued only with a free return line, and the buffer never overflows

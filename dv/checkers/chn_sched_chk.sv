@@ -16,6 +16,9 @@ module chn_sched_chk #(
     tm_phase_mask,
     tm_wck_synced,
     rrb_avail,
+    rrb_avail2,
+    iss_cd,
+    held_rd,
     active_sel,
     sch_iss_rd_en,
     sch_iss_rd_slot,
@@ -57,6 +60,9 @@ module chn_sched_chk #(
   input wire [1:0] tm_phase_mask;
   input wire tm_wck_synced;
   input wire rrb_avail;
+  input wire rrb_avail2;
+  input wire [2*CHN_CD_W-1:0] iss_cd;
+  input wire held_rd;
   input wire active_sel;
   input wire sch_iss_rd_en;
   input wire [RQ_IDX_W-1:0] sch_iss_rd_slot;
@@ -162,9 +168,62 @@ module chn_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) spill_q |-> !valid[0])
   else $error("sched: command on the slot of a spilled ACT");
 
+  // A read held in the issue register has not taken its line yet, so a read is picked only
+  // while one line is left beside it
   a_rd_rrb :
-  assert property (@(posedge clk) disable iff (!rst_n) rd != 2'b00 |-> rrb_avail)
-  else $error("sched: read issued without read return space");
+  assert property (@(posedge clk) disable iff (!rst_n) rd != 2'b00 |-> (held_rd ? rrb_avail2 : rrb_avail))
+  else $error("sched: read picked without read return space");
+
+  // The issue register holds the previous cycle's pick
+  a_issue_register :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 iss_cd == $past(sch_cd))
+  else $error("sched: issue register differs from the previous pick");
+
+  // No bank command of the pick goes to a bank held in the issue register or held in the cycle
+  // before, whose stage-1 candidates are stale
+  function automatic logic [NB-1:0] banks_of(input [2*CHN_CD_W-1:0] cds);
+    logic [NB-1:0] m;
+    logic [CHN_CD_W-1:0] cd;
+    m = '0;
+    for (int q = 0; q < 2; q++) begin
+      cd = cds[q*CHN_CD_W+:CHN_CD_W];
+      if (cd[CHN_CD_V]) begin
+        if (cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_PREA) m = '1;
+        else if (is_bank_row(
+                cd[CHN_CD_CMD+:CHN_CMD_W]
+            ) || cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_RD || cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_WR)
+          m[cd[CHN_CD_BANK+:CHN_BANK_W]] = 1'b1;
+      end
+    end
+    return m;
+  endfunction
+
+  logic [NB-1:0] held_before_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_before_q <= '0;
+    else held_before_q <= banks_of(iss_cd);
+  end
+
+  // ACT, RD and WR come from stage 1 alone; a maintenance PRE or refresh is checked by timing
+  function automatic logic [NB-1:0] stage1_banks(input [2*CHN_CD_W-1:0] cds);
+    logic [NB-1:0] m;
+    logic [CHN_CD_W-1:0] cd;
+    m = '0;
+    for (int q = 0; q < 2; q++) begin
+      cd = cds[q*CHN_CD_W+:CHN_CD_W];
+      if (cd[CHN_CD_V] && (cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_ACT ||
+                           cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_RD || cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_WR))
+        m[cd[CHN_CD_BANK+:CHN_BANK_W]] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  wire [NB-1:0] pick_banks = stage1_banks(sch_cd);
+  wire [NB-1:0] stale_banks = banks_of(iss_cd) | held_before_q;
+
+  a_stale_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) (pick_banks & stale_banks) == '0)
+  else $error("sched: command picked to a bank held in the issue register or the cycle before");
 
   a_wck_synced :
   assert property (@(posedge clk) disable iff (!rst_n) rdwr != 2'b00 |-> tm_wck_synced)
@@ -215,7 +274,7 @@ bind chn_cmdq chn_sched_chk #(
 ) u_sched_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .sch_cd(sch_cd),
+    .sch_cd(u_sched.pick_cd),
     .pwr_hold(pwr_hold),
     .upd_hold(upd_hold),
     .seq_req_valid(seq_req_valid),
@@ -223,15 +282,18 @@ bind chn_cmdq chn_sched_chk #(
     .tm_phase_mask(tm_phase_mask),
     .tm_wck_synced(tm_wck_synced),
     .rrb_avail(rrb_avail),
+    .rrb_avail2(rrb_avail2),
+    .iss_cd(sch_cd),
+    .held_rd(sch_iss_rd_en),
     .active_sel(active_sel_q),
-    .sch_iss_rd_en(sch_iss_rd_en),
-    .sch_iss_rd_slot(sch_iss_rd_slot),
-    .sch_iss_wr_en(sch_iss_wr_en),
-    .sch_iss_wr_slot(sch_iss_wr_slot),
+    .sch_iss_rd_en(u_sched.pick_rd_en),
+    .sch_iss_rd_slot(u_sched.pick_rd_slot),
+    .sch_iss_wr_en(u_sched.pick_wr_en),
+    .sch_iss_wr_slot(u_sched.pick_wr_slot),
     .copy_rd_valid(copy_rd_valid),
     .copy_wr_valid(copy_wr_valid),
-    .rd_issue(rd_issue),
-    .wr_issue(wr_issue),
+    .rd_issue(u_sched.pick_rd_issue),
+    .wr_issue(u_sched.pick_wr_issue),
     .batch_wr(u_sched.batch_wr_q),
     .s1_fresh(s1_fresh),
     .s1_rd_v(s1_rd_v),

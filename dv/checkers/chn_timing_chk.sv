@@ -55,6 +55,38 @@ module chn_timing_chk #(
   // Cleared by a testbench that issues illegal commands on purpose
   bit issue_check_en = 1'b1;
 
+  // Readiness of the previous cycle, which is the one for the commands of this cycle because a
+  // command issues from the issue register one cycle after its pick
+  logic [2*NB-1:0] act_ok_q;
+  logic [2*NB-1:0] rd_ok_q;
+  logic [2*NB-1:0] wr_ok_q;
+  logic [2*NB-1:0] pre_ok_q;
+  logic [2*NB-1:0] refpb_ok_q;
+  logic [2*NB-1:0] rfm_ok_q;
+  logic [2*CHN_NUM_CMDS-1:0] cmd_ok_q;
+  logic [1:0] phase_mask_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_ok_q <= '0;
+      rd_ok_q <= '0;
+      wr_ok_q <= '0;
+      pre_ok_q <= '0;
+      refpb_ok_q <= '0;
+      rfm_ok_q <= '0;
+      cmd_ok_q <= '0;
+      phase_mask_q <= '0;
+    end else begin
+      act_ok_q <= tm_act_ok;
+      rd_ok_q <= tm_rd_ok;
+      wr_ok_q <= tm_wr_ok;
+      pre_ok_q <= tm_pre_ok;
+      refpb_ok_q <= tm_refpb_ok;
+      rfm_ok_q <= tm_rfm_ok;
+      cmd_ok_q <= tm_cmd_ok;
+      phase_mask_q <= tm_phase_mask;
+    end
+  end
+
   function automatic bit cmd_ready(input int q);
     logic [CHN_CD_W-1:0] cd;
     int bank;
@@ -67,13 +99,13 @@ module chn_timing_chk #(
                        code == CHN_CMD_PRE || code == CHN_CMD_REFPB || code == CHN_CMD_RFMPB))
       return 1'b0;
     case (code)
-      CHN_CMD_ACT: return tm_act_ok[q*NB+bank];
-      CHN_CMD_RD: return tm_rd_ok[q*NB+bank];
-      CHN_CMD_WR: return tm_wr_ok[q*NB+bank];
-      CHN_CMD_PRE: return tm_pre_ok[q*NB+bank];
-      CHN_CMD_REFPB: return tm_refpb_ok[q*NB+bank];
-      CHN_CMD_RFMPB: return tm_rfm_ok[q*NB+bank];
-      default: return tm_cmd_ok[q*CHN_NUM_CMDS+code];
+      CHN_CMD_ACT: return act_ok_q[q*NB+bank];
+      CHN_CMD_RD: return rd_ok_q[q*NB+bank];
+      CHN_CMD_WR: return wr_ok_q[q*NB+bank];
+      CHN_CMD_PRE: return pre_ok_q[q*NB+bank];
+      CHN_CMD_REFPB: return refpb_ok_q[q*NB+bank];
+      CHN_CMD_RFMPB: return rfm_ok_q[q*NB+bank];
+      default: return cmd_ok_q[q*CHN_NUM_CMDS+code];
     endcase
   endfunction
 
@@ -99,7 +131,7 @@ module chn_timing_chk #(
   // Nothing on a phase the rate does not carry
   a_phase_mask :
   assert property (@(posedge clk) disable iff (!rst_n || !issue_check_en)
-      !(iss_cd[CHN_CD_V] && !tm_phase_mask[0]) && !(iss_cd[CHN_CD_W+CHN_CD_V] && !tm_phase_mask[1]))
+      !(iss_cd[CHN_CD_V] && !phase_mask_q[0]) && !(iss_cd[CHN_CD_W+CHN_CD_V] && !phase_mask_q[1]))
   else $error("timing: command on a masked phase");
 
   // An ACT on phase 0 at 6400 takes phase 1 as well

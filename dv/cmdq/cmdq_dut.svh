@@ -21,6 +21,7 @@
   wire [11:0] q_oldest_age;
   wire q_latcrit_pending;
   wire q_busy;
+  wire iss_busy;
 
   chn_cmdq #(
       .NUM_PORTS(NUM_PORTS),
@@ -76,6 +77,7 @@
       .tm_phase_mask(tm_phase_mask),
       .tm_wck_synced(tm_wck_synced),
       .rrb_avail(rrb_avail),
+      .rrb_avail2(rrb_avail2),
       .wd_rd_en(wd_rd_en),
       .wd_rd_row(wd_rd_row),
       .wd_rd_data(wd_rd_data),
@@ -89,5 +91,6 @@
       .q_count(q_count),
       .q_oldest_age(q_oldest_age),
       .q_latcrit_pending(q_latcrit_pending),
-      .q_busy(q_busy)
+      .q_busy(q_busy),
+      .iss_busy(iss_busy)
   );

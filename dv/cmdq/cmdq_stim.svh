@@ -40,6 +40,7 @@
   reg [1:0] tm_phase_mask = 2'b11;
   reg tm_wck_synced = 1'b1;
   reg rrb_avail = 1'b1;
+  reg rrb_avail2 = 1'b1;
   reg wd_rd_en = 1'b0;
   reg [WD_ROW_W-1:0] wd_rd_row = '0;
   reg wd_release = 1'b0;

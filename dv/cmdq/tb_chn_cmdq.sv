@@ -258,7 +258,7 @@ module tb_chn_cmdq;
         m_t_act_any = c + T_RRD;
         m_act2_ck = c + 1;
         act_count[b]++;
-        last_act_cyc[b] = cyc;
+        last_act_cyc[b] = cyc + 1;
         last_act_row[b] = m_row[b];
         if (knob_rate == 0 && phase == 1) cov_act_ph1++;
       end
@@ -366,15 +366,15 @@ module tb_chn_cmdq;
     line_q[key].pop_front();
     req_issued[id] = 1;
     req_iss_cyc[id] = cyc;
-    last_line_issue[key] = cyc;
+    last_line_issue[key] = cyc + 1;
     outstanding--;
     issued_total++;
     last_progress = cyc;
     if (!wr) begin
       rd_slot_id[port][req_slot[id]] = -1;
-      if (rd_issue != (1 << port)) fail("read token take does not match the port");
+      exp_rd_take = exp_rd_take | (1 << port);
     end else begin
-      if (wr_issue != (1 << port)) fail("write token take does not match the port");
+      exp_wr_take = exp_wr_take | (1 << port);
       wd_due.push_back(cyc + knob_rel_min + $urandom_range(0, knob_rel_max - knob_rel_min));
       wd_row_q.push_back(cd[CHN_CD_TAG+:WD_ROW_W]);
       wd_id_q.push_back(id);
@@ -423,6 +423,15 @@ module tb_chn_cmdq;
     make_cd[CHN_CD_MA+:CHN_MA_W] = 8'd4;
   endfunction
 
+  // Picks of the ending cycle and of the one before, and the state before the picks
+  reg [2*CHN_CD_W-1:0] pick_cd = '0;
+  reg [2*CHN_CD_W-1:0] pick_q = '0;
+  bit open_before[NB];
+  int row_before[NB];
+  int held_rd = 0;
+  longint exp_rd_take = 0;
+  longint exp_wr_take = 0;
+
   // Main cycle process: check the ending cycle, then drive the next
   int en_wait = 0;
   int idle_cycles = 0;
@@ -434,21 +443,30 @@ module tb_chn_cmdq;
     if (rst_n) begin
       cyc++;
 
-      // Commands of the ending cycle
+      // The power manager's command of the ending cycle goes straight to the device, and the
+      // scheduler's picks of the ending cycle issue from the issue register in the next one
       if (pwr_cd[CHN_CD_V]) apply_cmd(pwr_cd, 0, 0);
-      for (int p = 0; p < 2; p++) begin
-        if (sch_cd[p*CHN_CD_W+CHN_CD_V]) apply_cmd(sch_cd[p*CHN_CD_W+:CHN_CD_W], p, 1);
-      end
-      if (sch_cd[CHN_CD_V] && sch_cd[CHN_CD_W+CHN_CD_V] && knob_rate == 0) cov_pair6400++;
+      pick_cd = dut.u_sched.pick_cd;
+      if (pwr_cd[CHN_CD_V] && (sch_cd[CHN_CD_V] || sch_cd[CHN_CD_W+CHN_CD_V]))
+        fail("power command while the issue register holds a command");
+      if (sch_cd !== pick_q) fail("issue register differs from the previous pick");
+      pick_q = pick_cd;
+      if (pick_cd[CHN_CD_V] && pick_cd[CHN_CD_W+CHN_CD_V] && knob_rate == 0) cov_pair6400++;
       for (int p = 0; p < 2; p++) begin
         int cmd;
-        cmd = sch_cd[p*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W];
-        if (sch_cd[p*CHN_CD_W+CHN_CD_V] && is_alone(cmd)) cov_alone++;
-        if (sch_cd[p*CHN_CD_W+CHN_CD_V] && (cmd == CHN_CMD_REFPB || cmd == CHN_CMD_RFMPB))
+        cmd = pick_cd[p*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W];
+        if (pick_cd[p*CHN_CD_W+CHN_CD_V] && is_alone(cmd)) cov_alone++;
+        if (pick_cd[p*CHN_CD_W+CHN_CD_V] && (cmd == CHN_CMD_REFPB || cmd == CHN_CMD_RFMPB))
           cov_bank_maint++;
       end
       if (rd_issue != '0 && !(sch_cd[CHN_CD_V] || sch_cd[CHN_CD_W+CHN_CD_V]))
         fail("token take without a command");
+
+      // Token takes come from the issue register, for the picks of the cycle before
+      if (rd_issue != exp_rd_take) fail("read token take does not match the port");
+      if (wr_issue != exp_wr_take) fail("write token take does not match the port");
+      exp_rd_take = 0;
+      exp_wr_take = 0;
 
       // Maintenance handshakes
       if (seq_req_valid && seq_req_ready) begin
@@ -520,6 +538,20 @@ module tb_chn_cmdq;
       if (knob_rate != 2) m_slow_en = 1;
       m_idle++;
       if (knob_wck_idle != 0 && m_idle > knob_wck_idle) m_synced = 0;
+
+      // Bank state before the picked commands, as the timing engine shows it, then the picked
+      // commands at the CK of the cycle in which they issue
+      for (int b = 0; b < NB; b++) begin
+        open_before[b] = m_open[b];
+        row_before[b]  = m_row[b];
+      end
+      held_rd = 0;
+      for (int p = 0; p < 2; p++) begin
+        if (pick_cd[p*CHN_CD_W+CHN_CD_V]) begin
+          apply_cmd(pick_cd[p*CHN_CD_W+:CHN_CD_W], p, 1);
+          if (pick_cd[p*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_RD) held_rd = 1;
+        end
+      end
       while (rrb_ret.size() > 0 && rrb_ret[0] <= cyc) begin
         void'(rrb_ret.pop_front());
         rrb_free++;
@@ -542,12 +574,15 @@ module tb_chn_cmdq;
     end
   end
 
+  // A handshake takes the request into the issue register
   function automatic bit cd_on_bus(input [CHN_CD_W-1:0] cd);
-    return (sch_cd[0+:CHN_CD_W] == (cd | 1)) || (sch_cd[CHN_CD_W+:CHN_CD_W] == (cd | 1));
+    return (pick_cd[0+:CHN_CD_W] == (cd | 1)) || (pick_cd[CHN_CD_W+:CHN_CD_W] == (cd | 1));
   endfunction
 
   // Drive the inputs of the next cycle
   task automatic drive_next();
+    longint ck_save;
+    bit slow_save;
     reg [1:0] mask;
     longint c;
     reg [2*NB-1:0] act_ok;
@@ -590,7 +625,16 @@ module tb_chn_cmdq;
       end
     end
 
-    // Timing readiness, registered and reflecting the ending cycle
+    // Timing readiness for the cycle after the next, as the pick of the next cycle reads it,
+    // reflecting the commands held in the issue register
+    ck_save   = ck_now;
+    slow_save = m_slow_en;
+    if (knob_rate == 0) ck_now += 2;
+    else if (knob_rate == 1) ck_now += 1;
+    else begin
+      if (m_slow_en) ck_now += 1;
+      m_slow_en = !m_slow_en;
+    end
     mask = phase_mask();
     for (int p = 0; p < 2; p++) begin
       c = ck_of(p);
@@ -605,9 +649,11 @@ module tb_chn_cmdq;
       end
       for (int k = 0; k < CHN_NUM_CMDS; k++) cmd_ok[p*CHN_NUM_CMDS+k] = mask[p] && ok_cmd(k, c);
     end
+    ck_now = ck_save;
+    m_slow_en = slow_save;
     for (int b = 0; b < NB; b++) begin
-      open[b] = m_open[b];
-      rows[b*CHN_ROW_W+:CHN_ROW_W] = m_row[b];
+      open[b] = open_before[b];
+      rows[b*CHN_ROW_W+:CHN_ROW_W] = row_before[b];
     end
     tm_act_ok <= act_ok;
     tm_rd_ok <= rd_ok;
@@ -619,8 +665,11 @@ module tb_chn_cmdq;
     tm_bank_open <= open;
     tm_bank_row <= rows;
     tm_phase_mask <= mask;
-    tm_wck_synced <= m_synced;
-    rrb_avail <= (rrb_free > 0) && !knob_rrb_zero;
+    // WCK as it runs in the cycle after the next, past an idle stop at the next edge
+    tm_wck_synced <= m_synced && !(knob_wck_idle != 0 && m_idle + 1 > knob_wck_idle);
+    // The return buffer has not counted a read held in the issue register
+    rrb_avail <= (rrb_free + held_rd > 0) && !knob_rrb_zero;
+    rrb_avail2 <= (rrb_free + held_rd > 1) && !knob_rrb_zero;
 
     // Write-data reads and releases
     wd_rd_en <= 1'b0;
@@ -1049,9 +1098,11 @@ module tb_chn_cmdq;
       knob_blk_wr = 1;
       a = new_req(k % 2, 0, 4, 6, 10 + k);
       step(40);
-      // Release the issue and present the next request of the line in the same edge
+      // Release the pick, and present the next request of the line one edge later, so that it
+      // is admitted while the first one leaves the issue register
       knob_blk_rd = 0;
       knob_blk_wr = 0;
+      step(1);
       bb = new_req((k / 2) % 2, 1, 4, 6, 10 + k);
       drain(3000);
     end
@@ -1066,8 +1117,9 @@ module tb_chn_cmdq;
       knob_blk_act = 1;
       a = new_req(0, 0, b, 20 + k, 1);
       step(40);
-      acts_before = act_count[b];
+      acts_before  = act_count[b];
       knob_blk_act = 0;
+      step(1);
       bb = new_req(k % 2, 1, b, 20 + k, 2);
       drain(3000);
       if (act_count[b] != acts_before + 1)

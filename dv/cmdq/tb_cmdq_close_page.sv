@@ -139,6 +139,7 @@ module tb_cmdq_close_page;
       .tm_phase_mask(tm_phase_mask),
       .tm_wck_synced(1'b1),
       .rrb_avail(1'b1),
+      .rrb_avail2(1'b1),
       .wd_rd_en(1'b0),
       .wd_rd_row({WD_ROW_W{1'b0}}),
       .wd_rd_data(wd_rd_data),

@@ -36,6 +36,9 @@ module tb_power;
   reg upd_hold = 1'b0;
   wire [2*CHN_CD_W-1:0] iss_cd;
   reg [2*CHN_NUM_CMDS-1:0] tm_cmd_ok = '0;
+  reg [2*CHN_NUM_CMDS-1:0] tm_cmd_ok_q = '0;
+  reg pwr_hold_q = 1'b0;
+  reg upd_hold_q = 1'b0;
   reg [NB-1:0] tm_bank_open = '0;
   reg tm_bus_idle = 1'b1;
   wire [CHN_CD_W-1:0] pwr_cd;
@@ -128,17 +131,22 @@ module tb_power;
         fail("scheduler clock off with work due and the device up");
       end
 
-      // Random timing readiness, every command alike
-      tm_cmd_ok <= {2 * CHN_NUM_CMDS{($urandom % 4) != 0}};
+      // Random timing readiness, every command alike. A command issues in the cycle after its
+      // decision, whose readiness and holds it was decided on.
+      tm_cmd_ok   <= {2 * CHN_NUM_CMDS{($urandom % 4) != 0}};
+      tm_cmd_ok_q <= tm_cmd_ok;
+      pwr_hold_q  <= pwr_hold;
+      upd_hold_q  <= upd_hold;
 
       // Apply and check an issued power command
       if (pwr_cd[CHN_CD_V]) begin
         integer cmd;
         cmd = pwr_cd[CHN_CD_CMD+:CHN_CMD_W];
         cmd_count[cmd]++;
-        if (!pwr_hold) fail($sformatf("command %0d issued while the scheduler was not held", cmd));
-        if (!tm_cmd_ok[cmd]) fail($sformatf("command %0d issued without timing readiness", cmd));
-        if (upd_hold) fail("command issued during an update hold");
+        if (!pwr_hold_q)
+          fail($sformatf("command %0d issued while the scheduler was not held", cmd));
+        if (!tm_cmd_ok_q[cmd]) fail($sformatf("command %0d issued without timing readiness", cmd));
+        if (upd_hold_q) fail("command issued during an update hold");
         if (dfi_lp_req || dfi_lp_ack) fail("command issued inside the low-power handshake");
         case (cmd)
           CHN_CMD_PDE: begin

@@ -451,7 +451,8 @@ module tb_switch;
           fail($sformatf(
                "ch%0d SRX %0d cycles after the FSP-OP write, before tFC", c, cyc - t_fspop[c]));
         end
-        if (u_dut.target_q == CHN_RATE_1600 && (cyc % 2) != 0) begin
+        // The command issues from the issue register in the cycle after its handshake
+        if (u_dut.target_q == CHN_RATE_1600 && ((cyc + 1) % 2) != 0) begin
           fail($sformatf("ch%0d SRX on an odd cycle at 1600", c));
         end
         pst[c]   = CHN_PST_ACTIVE;
@@ -474,7 +475,7 @@ module tb_switch;
           if (cyc - t_srx[c] < cycles(prof_tp[u_dut.target_q][CHN_TP_TXSR], u_dut.target_q)) begin
             fail($sformatf("ch%0d ZQLATCH before tXSR", c));
           end
-          if (u_dut.target_q == CHN_RATE_1600 && (cyc % 2) != 0) begin
+          if (u_dut.target_q == CHN_RATE_1600 && ((cyc + 1) % 2) != 0) begin
             fail($sformatf("ch%0d ZQLATCH on an odd cycle at 1600", c));
           end
         end

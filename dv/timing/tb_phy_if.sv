@@ -91,6 +91,8 @@ module tb_phy_if;
       .wd_release(wd_release),
       .wd_release_row(wd_release_row),
       .rrb_avail(rrb_avail),
+      .rrb_avail2(),
+      .iss_busy(1'b0),
       .osc_req_valid(osc_req_valid),
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
@@ -269,12 +271,17 @@ module tb_phy_if;
   int stim_mode;
   bit osc_taken;
 
+  // The stand-in's commands are those of the issue register, picked in the cycle before, which
+  // an update hold of that cycle stopped
+  bit upd_hold_q = 1'b0;
+  always @(posedge clk) upd_hold_q <= upd_hold;
+
   task automatic drive_cycle();
     int q, b, row, k, first, lat;
     bit bl16, half;
     iss_cd = '0;
     osc_req_ready = 1'b0;
-    if (!cmd_cyc || upd_hold) return;
+    if (!cmd_cyc || upd_hold || upd_hold_q) return;
     q = (cur_rate == CHN_RATE_6400) ? $urandom_range(0, 1) : 0;
 
     // Oscillator requests go first when present
@@ -534,9 +541,18 @@ module tb_phy_if;
   int retrain_delay;
   bit slow_ctrl;
 
+  // The PHY draws its update requests from a stream of its own, so that they do not move with
+  // the number of draws of the scheduler stand-in
+  int unsigned phy_rng = 1;
+
+  function automatic int unsigned phy_draw(int unsigned range);
+    phy_rng = phy_rng * 32'd1664525 + 32'd1013904223;
+    return (phy_rng >> 8) % range;
+  endfunction
+
   task automatic phy_handshakes();
     // PHY update: data must be idle when acknowledged
-    if (!dfi_phyupd_req && phyupd_timer == 0 && $urandom_range(0, 1999) == 0) begin
+    if (!dfi_phyupd_req && phyupd_timer == 0 && phy_draw(2000) == 0) begin
       dfi_phyupd_req = 1'b1;
     end
     if (dfi_phyupd_req && dfi_phyupd_ack) begin
@@ -699,6 +715,7 @@ module tb_phy_if;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    phy_rng = seed;
     for (int s = 0; s < 6; s++) begin
       run_segment(s, (s % 3 == 0) ? CHN_RATE_6400 : ((s % 3 == 1) ? CHN_RATE_3200 : CHN_RATE_1600));
     end

@@ -274,6 +274,30 @@ module tb_timing;
     return ok;
   endfunction
 
+  // The command held in the issue register blocks, in the next cycle, every command to its bank,
+  // every command after one without a bank, and every command without a bank
+  logic [2*CHN_CD_W-1:0] hold_cd;
+  int hold_cmd[2];
+  int hold_bank[2];
+  int hold_row[2];
+  bit hold_ap[2];
+  bit hold_bl16[2];
+  int hold_ma[2];
+
+  function automatic bit held_block(int cmd, int b);
+    for (int p = 0; p < 2; p++) begin
+      if (hold_cmd[p] != CHN_CMD_NOP) begin
+        if (!is_bank_cmd(hold_cmd[p]) || !is_bank_cmd(cmd)) return 1;
+        if (hold_bank[p] == b) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit allowed(int cmd, int b, int q);
+    return legal(cmd, b, q) && !held_block(cmd, b);
+  endfunction
+
   // Commands a PRE-like event at CK t applies to the model
   task automatic model_issue(int cmd, int b, int q, int r, bit ap, bit bl16, int ma);
     longint t;
@@ -496,7 +520,7 @@ module tb_timing;
       for (int cmd = 1; cmd < CHN_NUM_CMDS; cmd++) begin
         nb = is_bank_cmd(cmd) ? NB : 1;
         for (int b = 0; b < nb; b++) begin
-          m = legal(cmd, b, q);
+          m = allowed(cmd, b, q);
           d = dut_ok(cmd, b, q);
           checks++;
           if (d && !m) begin
@@ -554,6 +578,32 @@ module tb_timing;
       end
     end
 
+    // WCK sync for the pick, in the next cycle after the held command
+    checks++;
+    if (tm_wck_synced !== (wck_on && now_ck >= l_casws + tp[CHN_TP_TWCKENL])) begin
+      errors++;
+      if (errors < 20)
+        $display("ERROR cycle %0d: wck synced %b model %b", cyc, tm_wck_synced, wck_on);
+    end
+  endtask
+
+  // Choose up to one row command and one column command for this cycle
+  int pick_cmd [2];
+  int pick_bank[2];
+  int pick_row [2];
+  bit pick_ap  [2];
+  bit pick_bl16[2];
+  int pick_ma  [2];
+
+  // Status of this cycle, before the held command; the bus, WCK sync and phase mask are those
+  // of the next cycle, for the pick
+  task automatic compare_status();
+    longint next_ck;
+    bit next_cmd;
+    if (cur_rate == CHN_RATE_6400) next_ck = now_ck + 2;
+    else if (cur_rate == CHN_RATE_3200) next_ck = now_ck + 1;
+    else next_ck = cmd_cyc ? now_ck + 1 : now_ck;
+    next_cmd = (cur_rate != CHN_RATE_1600) || ((cyc + 1) % 2 == 0);
     // Bank and bus status
     for (int b = 0; b < NB; b++) begin
       checks++;
@@ -564,7 +614,7 @@ module tb_timing;
       end
     end
     checks++;
-    if (tm_bus_idle !== (now_ck >= span_ready())) begin
+    if (tm_bus_idle !== (next_ck >= span_ready())) begin
       errors++;
       if (errors < 20) $display("ERROR cycle %0d: bus idle %0b", cyc, tm_bus_idle);
     end
@@ -578,13 +628,12 @@ module tb_timing;
       if (errors < 20) $display("ERROR cycle %0d: data slots %b", cyc, tm_data_slots);
     end
     checks++;
-    if (tm_wck_on !== wck_on || tm_wck_synced !== (wck_on && now_ck >= l_casws + tp[CHN_TP_TWCKENL])) begin
+    if (tm_wck_on !== wck_on) begin
       errors++;
-      if (errors < 20)
-        $display("ERROR cycle %0d: wck %b %b model %b", cyc, tm_wck_on, tm_wck_synced, wck_on);
+      if (errors < 20) $display("ERROR cycle %0d: wck %b model %b", cyc, tm_wck_on, wck_on);
     end
     checks++;
-    if (tm_phase_mask !== {phase_open(1), phase_open(0)}) begin
+    if (tm_phase_mask !== {cur_rate == CHN_RATE_6400 && next_cmd, next_cmd && next_ck != last_act_ck + 1}) begin
       errors++;
       if (errors < 20) $display("ERROR cycle %0d: phase mask %b", cyc, tm_phase_mask);
     end
@@ -604,14 +653,6 @@ module tb_timing;
       end
     end
   endtask
-
-  // Choose up to one row command and one column command for this cycle
-  int pick_cmd [2];
-  int pick_bank[2];
-  int pick_row [2];
-  bit pick_ap  [2];
-  bit pick_bl16[2];
-  int pick_ma  [2];
 
   task automatic choose(int illegal_pct);
     int c, b, q, tries;
@@ -652,11 +693,11 @@ module tb_timing;
       c = row_cmds[$urandom_range(0, row_cmds.size()-1)];
       b = $urandom_range(0, NB - 1);
       q = (cur_rate == CHN_RATE_6400) ? $urandom_range(0, 1) : 0;
-      if (legal(c, b, q) || (want_illegal && phase_open(q) && c != CHN_CMD_RD)) begin
+      if (allowed(c, b, q) || (want_illegal && phase_open(q) && c != CHN_CMD_RD)) begin
         if (c == CHN_CMD_ACT && !bank_idle(b, now_ck + q)) continue;
         if ((c == CHN_CMD_PRE) && !open[b]) continue;
-        if (!legal(c, b, q) && !(pst == CHN_PST_ACTIVE)) continue;
-        if (!legal(
+        if (!allowed(c, b, q) && !(pst == CHN_PST_ACTIVE)) continue;
+        if (!allowed(
                 c, b, q
             ) && (c == CHN_CMD_PDE || c == CHN_CMD_PDX || c == CHN_CMD_SRE || c == CHN_CMD_SRX ||
                   c == CHN_CMD_DSE || c == CHN_CMD_DSX || c == CHN_CMD_CASWS || c ==
@@ -685,7 +726,7 @@ module tb_timing;
       if (pick_cmd[q] != CHN_CMD_NOP) continue;
       if (pick_cmd[1-q] != CHN_CMD_NOP && pick_bank[1-q] == b) continue;
       if (!open[b]) continue;
-      if (legal(c, b, q) || (want_illegal && phase_open(q) && pst == CHN_PST_ACTIVE)) begin
+      if (allowed(c, b, q) || (want_illegal && phase_open(q) && pst == CHN_PST_ACTIVE)) begin
         pick_cmd[q]  = c;
         pick_bank[q] = b;
         pick_row[q]  = 0;
@@ -777,16 +818,38 @@ module tb_timing;
     #0.1;
     if (rate == CHN_RATE_1600 && dut.odd_q) @(posedge clk);
     cmd_cyc = 1;
+    hold_cmd[0] = CHN_CMD_NOP;
+    hold_cmd[1] = CHN_CMD_NOP;
+    hold_cd = '0;
     for (int n = 0; n < CYCLES; n++) begin
+      // The issue register holds the commands chosen in the cycle before, which issue now, and
+      // the readiness of this cycle is for the next one
       #0.1;
+      iss_cd = hold_cd;
+      #0.1;
+      compare_status();
+      for (int q = 0; q < 2; q++) begin
+        pick_cmd[q]  = hold_cmd[q];
+        pick_bank[q] = hold_bank[q];
+        pick_row[q]  = hold_row[q];
+        pick_ap[q]   = hold_ap[q];
+        pick_bl16[q] = hold_bl16[q];
+        pick_ma[q]   = hold_ma[q];
+      end
+      for (int q = 0; q < 2; q++) begin
+        if (pick_cmd[q] != CHN_CMD_NOP)
+          model_issue(pick_cmd[q], pick_bank[q], q, pick_row[q], pick_ap[q], pick_bl16[q],
+                      pick_ma[q]);
+      end
+      model_next_cycle();
       compare_all();
       choose(illegal_pct);
-      iss_cd = '0;
+      hold_cd = '0;
       for (int q = 0; q < 2; q++) begin
         if (pick_cmd[q] != CHN_CMD_NOP) begin
           if (verbose)
             $display(
-                "  cycle %0d ck %0d issue cmd %0d bank %0d phase %0d legal %0b",
+                "  cycle %0d ck %0d pick cmd %0d bank %0d phase %0d legal %0b",
                 cyc,
                 now_ck + q,
                 pick_cmd[q],
@@ -799,19 +862,19 @@ module tb_timing;
           if (!legal(pick_cmd[q], pick_bank[q], q)) illegal_issued++;
           issued++;
           per_cmd[pick_cmd[q]]++;
-          iss_cd[q*CHN_CD_W+:CHN_CD_W] =
+          hold_cd[q*CHN_CD_W+:CHN_CD_W] =
               make_cd(pick_cmd[q], pick_bank[q], pick_row[q], pick_ap[q], pick_bl16[q], pick_ma[q]);
         end
-      end
-      for (int q = 0; q < 2; q++) begin
-        if (pick_cmd[q] != CHN_CMD_NOP)
-          model_issue(pick_cmd[q], pick_bank[q], q, pick_row[q], pick_ap[q], pick_bl16[q],
-                      pick_ma[q]);
+        hold_cmd[q]  = pick_cmd[q];
+        hold_bank[q] = pick_bank[q];
+        hold_row[q]  = pick_row[q];
+        hold_ap[q]   = pick_ap[q];
+        hold_bl16[q] = pick_bl16[q];
+        hold_ma[q]   = pick_ma[q];
       end
       if ($urandom_range(0, 9) == 0) scribble_free_set();
       else tset_wr_en <= 1'b0;
       @(posedge clk);
-      model_next_cycle();
       if (errors - errors_at_start > 40) break;
     end
     iss_cd <= '0;
