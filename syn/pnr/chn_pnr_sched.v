@@ -37,6 +37,7 @@ module chn_pnr_sched #(
     tm_phase_mask,
     tm_wck_synced,
     rrb_avail,
+    rrb_avail2,
     sch_cd,
     iss_rd_en,
     iss_rd_slot,
@@ -44,7 +45,7 @@ module chn_pnr_sched #(
     iss_wr_slot,
     rd_issue,
     wr_issue,
-    pwr_cd,
+    iss_busy,
     rd_valid,
     rd_linked,
     rd_follow,
@@ -127,6 +128,7 @@ module chn_pnr_sched #(
   input wire [1:0] tm_phase_mask;
   input wire tm_wck_synced;
   input wire rrb_avail;
+  input wire rrb_avail2;
   output wire [2*CHN_CD_W-1:0] sch_cd;
   output wire iss_rd_en;
   output wire [RQ_IDX_W-1:0] iss_rd_slot;
@@ -134,7 +136,7 @@ module chn_pnr_sched #(
   output wire [WQ_IDX_W-1:0] iss_wr_slot;
   output wire [NUM_PORTS-1:0] rd_issue;
   output wire [NUM_PORTS-1:0] wr_issue;
-  input wire [CHN_CD_W-1:0] pwr_cd;
+  output wire iss_busy;
   input wire [RQ-1:0] rd_valid;
   input wire [RQ-1:0] rd_linked;
   input wire [RQ-1:0] rd_follow;
@@ -231,7 +233,7 @@ module chn_pnr_sched #(
   reg [1:0] tm_phase_mask_q;
   reg tm_wck_synced_q;
   reg rrb_avail_q;
-  reg [CHN_CD_W-1:0] pwr_cd_q;
+  reg rrb_avail2_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,7 +263,7 @@ module chn_pnr_sched #(
       tm_phase_mask_q <= 2'd0;
       tm_wck_synced_q <= 1'b0;
       rrb_avail_q <= 1'b0;
-      pwr_cd_q <= {CHN_CD_W{1'b0}};
+      rrb_avail2_q <= 1'b0;
     end else begin
       cfg_sched_q <= cfg_sched;
       sw_armed_q <= sw_armed;
@@ -289,7 +291,7 @@ module chn_pnr_sched #(
       tm_phase_mask_q <= tm_phase_mask;
       tm_wck_synced_q <= tm_wck_synced;
       rrb_avail_q <= rrb_avail;
-      pwr_cd_q <= pwr_cd;
+      rrb_avail2_q <= rrb_avail2;
     end
   end
 
@@ -431,9 +433,6 @@ module chn_pnr_sched #(
     wr_open_q,
     wr_hit_q
   } = wr_entry;
-
-  // Issued command, as the channel merges it
-  wire [2*CHN_CD_W-1:0] iss_cd = {sch_cd[CHN_CD_W+:CHN_CD_W], sch_cd[0+:CHN_CD_W] | pwr_cd_q};
 
   // Stage 1
   chn_sched_stage1 #(
@@ -579,7 +578,7 @@ module chn_pnr_sched #(
       .tm_phase_mask(tm_phase_mask_q),
       .tm_wck_synced(tm_wck_synced_q),
       .rrb_avail(rrb_avail_q),
-      .iss_cd(iss_cd),
+      .rrb_avail2(rrb_avail2_q),
       .sch_cd(sch_cd),
       .iss_rd_en(iss_rd_en),
       .iss_rd_slot(iss_rd_slot),
@@ -587,7 +586,8 @@ module chn_pnr_sched #(
       .iss_wr_slot(iss_wr_slot),
       .rd_issue(rd_issue),
       .wr_issue(wr_issue),
-      .batch_wr_next(batch_wr_next)
+      .batch_wr_next(batch_wr_next),
+      .iss_busy(iss_busy)
   );
 
 endmodule
