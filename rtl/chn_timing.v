@@ -726,6 +726,7 @@ module chn_timing #(
       .wck_rdy(wck_rdy),
       .wck_on_next(wck_on_next),
       .bus_lost_next(bus_lost_next),
+      .span_now(span_now[0]),
       .lost_blk(bus_lost | (bus_lost_q & span_blk[0])),
       .bus_rd_rdy(bus_rd_rdy),
       .bus_wr_rdy(bus_wr_rdy),

@@ -27,6 +27,7 @@ module chn_timing_ready #(
     wck_rdy,
     wck_on_next,
     bus_lost_next,
+    span_now,
     lost_blk,
     bus_rd_rdy,
     bus_wr_rdy,
@@ -105,6 +106,7 @@ module chn_timing_ready #(
   input wire [1:0] wck_rdy;
   input wire wck_on_next;
   input wire bus_lost_next;
+  input wire span_now;
   input wire lost_blk;
   input wire [1:0] bus_rd_rdy;
   input wire [1:0] bus_wr_rdy;
@@ -391,7 +393,7 @@ module chn_timing_ready #(
       tm_phase_mask_q <= mask_live;
       faw1_q <= faw_rdy;
       faw2_q <= faw_rdy2;
-      tm_bus_idle <= bus_idle_next[0];
+      tm_bus_idle <= span_now;
       tm_data_slots <= {bus_slots[1] & rate_6400, bus_slots[0] & ~odd_next};
       banks_closed <= ~|(bank_open_next | bank_state_closing);
     end

@@ -614,7 +614,7 @@ module tb_timing;
       end
     end
     checks++;
-    if (tm_bus_idle !== (next_ck >= span_ready())) begin
+    if (tm_bus_idle !== (now_ck >= span_ready())) begin
       errors++;
       if (errors < 20) $display("ERROR cycle %0d: bus idle %0b", cyc, tm_bus_idle);
     end
