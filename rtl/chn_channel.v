@@ -573,9 +573,20 @@ module chn_channel #(
       {seq_cmd_ok1[seq_cmd], seq_cmd_ok0[seq_cmd]};
   assign seq_timing_ok = |(seq_ok & tm_phase_mask);
 
-  // Release the refresh freeze on REFAB readiness of a phase in use, as the sequencer checks
+  // Release the refresh freeze on REFAB readiness of a phase in use. The readiness is for the
+  // cycle after, so it is registered to say whether a REFAB could issue in this cycle.
   wire [1:0] refab_ok = {seq_cmd_ok1[CHN_CMD_REFAB], seq_cmd_ok0[CHN_CMD_REFAB]};
-  assign tm_ref_ok = |(refab_ok & tm_phase_mask);
+  reg refab_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refab_ok_q <= 1'b0;
+    end else begin
+      refab_ok_q <= |(refab_ok & tm_phase_mask);
+    end
+  end
+
+  assign tm_ref_ok = refab_ok_q;
 
   assign ref_late = iss_cd[CHN_CD_W+CHN_CD_V] &
       ((iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB) |

@@ -18,9 +18,15 @@ module chn_refresh_freeze_chk (
   input wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
   input wire [1:0] tm_phase_mask;
 
-  // REFAB readiness on a phase that the rate uses
-  wire refab_slot = (tm_cmd_ok[CHN_CMD_REFAB] & tm_phase_mask[0]) |
+  // REFAB readiness on a phase that the rate uses, in this cycle. The timing engine's readiness
+  // is for the cycle after the one that shows it, so it is taken from the cycle before.
+  wire refab_next = (tm_cmd_ok[CHN_CMD_REFAB] & tm_phase_mask[0]) |
       (tm_cmd_ok[CHN_NUM_CMDS+CHN_CMD_REFAB] & tm_phase_mask[1]);
+  logic refab_slot;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) refab_slot <= 1'b0;
+    else refab_slot <= refab_next;
+  end
 
   a_freeze_end_slot :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(self_hold_q) |-> $past(refab_slot))
