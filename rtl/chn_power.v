@@ -345,17 +345,28 @@ module chn_power #(
   // Register the command, decided in a cycle whose issue register is empty and whose pick the
   // hold cancels, because readiness is for the next cycle
   reg [CHN_CD_W-1:0] cd;
+  reg entry_q;
+  reg sre_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cd <= {CHN_CD_W{1'b0}};
+      entry_q <= 1'b0;
+      sre_q <= 1'b0;
     end else begin
       cd <= {CHN_CD_W{1'b0}};
       cd[CHN_CD_V] <= issue;
       cd[CHN_CD_CMD+:CHN_CMD_W] <= issue ? step_cmd : CHN_CMD_NOP;
+      entry_q <= issue & (step_cmd != CHN_CMD_PREA) & step_entry;
+      sre_q <= issue & (step_cmd == CHN_CMD_SRE);
     end
   end
 
-  assign pwr_cd = cd;
+  // Drop an entry in the cycle it would issue when a wake or a refresh tick appears in it, as
+  // in the cycle of the decision
+  wire entry_drop = (entry_q & (maint_wake | ~q_empty | sw_own_power | upd_hold)) |
+      (sre_q & ref_sr_block);
+
+  assign pwr_cd = {cd[CHN_CD_W-1:1], cd[CHN_CD_V] & ~entry_drop};
   assign pwr_hold = hold_q & ~passive;
   assign pstate = pstate_q;
   assign dfi_lp_req = lp_req_q;
