@@ -158,6 +158,7 @@ module chn_switch #(
   reg [CHN_RATE_W-1:0] target_q;
   reg fsp_q;
   reg init_done_q;
+  reg init_zq_q;
   reg reset_n_q;
   reg init_start_q;
   reg [CHN_RATE_W-1:0] freq_q;
@@ -359,7 +360,7 @@ module chn_switch #(
       rate_q <= CHN_RATE_6400;
       target_q <= CHN_RATE_6400;
       fsp_q <= 1'b0;
-      init_done_q <= 1'b0;
+      init_zq_q <= 1'b0;
       reset_n_q <= 1'b0;
       init_start_q <= 1'b0;
       freq_q <= CHN_RATE_6400;
@@ -526,7 +527,7 @@ module chn_switch #(
 
         ST_INIT_ZQLATCH: begin
           if (step_done) begin
-            init_done_q <= 1'b1;
+            init_zq_q <= 1'b1;
             init_mode_q <= 1'b0;
             fsp_q <= 1'b0;
             state_q <= ST_IDLE;
@@ -535,7 +536,7 @@ module chn_switch #(
 
         // Take the latest request, at once if it names the current rate
         ST_IDLE: begin
-          if (req_pend_q && !(req_in && req_in_ok)) begin
+          if (req_pend_q && !(req_in && req_in_ok) && init_done_q) begin
             if (req_noop) begin
               req_pend_q <= 1'b0;
               done_q <= 1'b1;
@@ -729,6 +730,16 @@ module chn_switch #(
   assign tset_wr_en = tset_en_q;
   assign tset_wr_idx = tset_idx_q;
   assign tset_wr_data = tset_data_q;
+  // Initialization is done once its ZQLATCH has issued from the issue register, a cycle after
+  // the sequencer's request was taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else if (init_zq_q) begin
+      init_done_q <= 1'b1;
+    end
+  end
+
   assign init_done = init_done_q;
   assign sw_busy = own_q;
   assign sw_armed = armed_q;
