@@ -795,7 +795,8 @@ All DFI handshakes are level based and run per channel.
        one refresh before it stops issuing. The PHY drops
        the request, then the controller drops the acknowledge and resumes.
    * - Controller update
-     - Every PHY_CTRLUPD cycles the controller stops issuing, waits until the
+     - PHY_CTRLUPD cycles after the previous controller update began (after
+       INIT_DONE for the first) the controller stops issuing, waits until the
        bus is idle and raises ``dfi_ctrlupd_req``. A refresh that is near or
        urgent is paid first, as for a PHY update. The PHY raises
        ``dfi_ctrlupd_ack``, the controller drops the request and the PHY drops

@@ -129,7 +129,11 @@ module chn_phy_upd (
         ctl_timer   <= {TW{1'b0}};
         ctl_pending <= 1'b0;
       end else begin
-        if (ctl_timer >= ctrlupd_interval - 1'b1) begin
+        // Count the interval from the start of the previous window, because paying a near
+        // refresh first can hold a window back for longer than the wait for an idle bus
+        if (ctl_pending) begin
+          ctl_timer <= {TW{1'b0}};
+        end else if (ctl_timer >= ctrlupd_interval - 1'b1) begin
           ctl_timer   <= {TW{1'b0}};
           ctl_pending <= 1'b1;
         end else begin
