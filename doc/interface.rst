@@ -716,7 +716,8 @@ the cycle after it:
 Commands that do not come from the pick take the same pipeline or wait for
 an empty register. The power manager decides a power-state command only in a
 cycle whose issue register is empty and holds the scheduler in that cycle, and
-the command then issues from its own register in the next cycle. An update
+the command then issues from its own register in the next cycle, unless it is
+an entry and a wake or a refresh tick appears in that cycle. An update
 window (``dfi_ctrlupd_req`` or ``dfi_phyupd_ack``) begins only from a cycle
 whose issue register is empty, with the scheduler held. The start of a
 frequency change (``dfi_init_start``) also waits for an empty issue register,
