@@ -9,6 +9,9 @@ to DR17), which were also fixed in the plan before the units were frozen.
 The rows from DR18 on are faults found in the RTL by its own tests, by the
 top-level tests and by reading the units after they ran together. Each was
 fixed in the RTL, or its remaining part is a known issue of the README.
+DR64 to DR67 come from a reading of the plan after the scheduler gained an
+issue register between the global pick and every unit that follows the
+commands, which the scheduler needs to close 2.5 ns at the shipped depth.
 
 The last column names the tests and model runs that exercise each case. Unit
 tests are named by unit and section, top-level tests by their test name, and
@@ -837,3 +840,62 @@ run plants the failing case and must be caught.
        and RFM go on as before.
      - Top-level test ``top_mixed_small_b`` under Verilator (seed 54; the
        software request's 40,000-cycle bound)
+   * - DR64
+     - Readiness is still judged for the cycle of the pick while the command
+       issues a cycle later. Every timing-limited gap grows by a cycle: paired
+       BL32 reads come every 5 cycles instead of 4 (about 80%) and ACTs 3
+       cycles apart (about 67% for random reads). At 1600 MT/s the command
+       leaves the register in a cycle without a CK edge.
+     - high
+     - The readiness that the pick reads is for the cycle of issue. The timing
+       engine compares its counters one cycle's CK advance ahead, a parameter
+       that expires in the middle of that cycle allows phase 1 only, and at
+       1600 MT/s the pick runs in the cycle before each cycle with a CK edge.
+       The command held in the register adds its own block from the register
+       and the programmed parameters, exact for other banks' column commands,
+       ACTs and per-bank refresh.
+     - Timing unit test (every command, bank and phase of every cycle against
+       the reference model, both ways, at each rate). Timing proofs, whose
+       harness picks into an issue register. Top-level tests
+       ``top_seq_read_util``, ``top_rand_read_util``, ``top_rw_util``
+   * - DR65
+     - The power manager's power-down entry goes out in the cycle in which a
+       pulled-in REFPB or an MRR sits in the issue register, so two commands
+       share the cycle and tCMDPD is broken. The sequencer's SRE follows a
+       drain REFPB by one cycle. The scheduler's clock gate closes on a held
+       command, which then issues again in every cycle.
+     - high
+     - Power-state commands, update windows and the start of the
+       frequency-change handshake come only from a cycle whose issue register
+       is empty, with the pick of that cycle held. A power-state entry issues
+       from the power manager's own register in the next cycle and is dropped
+       there if a wake or a refresh tick appears. The scheduler's clock
+       enable stays on while the register holds a command.
+     - Power unit test. Command queue tests (no power command beside a held
+       command, the register against the previous pick). PHY interface unit
+       test and checker (no command after an update hold). The power checker
+       in every top-level test (no entry with refresh due or owed). Top-level
+       tests ``top_low_power``, ``top_low_power_seed35``,
+       ``top_phy_maintenance_1600``, ``top_sr_exit_due_pb``
+   * - DR66
+     - With one free line in the read return buffer, read A is picked in one
+       cycle and read B in the next. Both see the free line, because A
+       reserves it only from the register, and B's data has no line.
+     - high
+     - A read is picked only while the free lines, less a read held in the
+       register, leave one.
+     - Command queue tests (return-space knob), the scheduler checker in
+       every test that runs the scheduler, the PHY interface checker (no
+       reservation without a line)
+   * - DR67
+     - In a switch the first command at the new rate reaches the DFI a cycle
+       later, and sequencer steps that advance on seeing their own command in
+       the register add a cycle each, against a margin of one cycle on the
+       DFI.
+     - high
+     - The sequencer paces its steps from the readiness for the cycle of
+       issue and from cycle counts that start at its pick, never from the
+       register. The first pick at the new rate reaches the register as
+       tZQLAT ends, and at 1600 MT/s the SRX and ZQLATCH are picked in the
+       cycle before a CK edge so that the new rate keeps their CK parity.
+     - Switch unit tests. The blackout watch of every top-level switch test
