@@ -203,6 +203,8 @@ module chn_timing #(
   wire [1:0] span_blk;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [CHN_CW_WCK_IDLE_W-1:0] wck_idle_q;
+  reg [CHN_CW_WCK_IDLE_W-1:0] wck_idle_d;
+  reg wck_idle_done_q;
   wire wck_stop;
 
 
@@ -286,7 +288,8 @@ module chn_timing #(
   // CK of the next cycle, for the tables of the cycle after it, which the pick of the next
   // cycle reads. At 1600 the cycle after next carries a CK edge when the next one does not.
   wire odd_reg_next = (cur_rate == CHN_RATE_1600) & ~odd_q;
-  wire two_ck_next = (cur_rate == CHN_RATE_6400) & ~sw_swap;
+  // The swap cycle's tables are never used, so the swap does not enter the next step here
+  wire two_ck_next = (cur_rate == CHN_RATE_6400);
   wire [1:0] step_next = two_ck_next ? 2'd2 : (odd_reg_next ? 2'd0 : 2'd1);
   wire [1:0] rate_mask_next = {cur_rate == CHN_RATE_6400, ~odd_reg_next};
 
@@ -669,7 +672,7 @@ module chn_timing #(
 
   // WCK runs from CAS-WS until the idle time passes without data
   assign wck_stop = wck_on_q & wck_synced_q & bus_empty_next & ~bus_lost_next & ~|hit_rd & ~|hit_wr &
-      (wck_idle_q >= cfg_pwr[CHN_CW_WCK_IDLE+:CHN_CW_WCK_IDLE_W]);
+      wck_idle_done_q;
   assign wck_on_next = ~(|(is_cmd[0][CHN_CMD_PDE] | is_cmd[0][CHN_CMD_SRE] | is_cmd[0][CHN_CMD_DSE]) |
                          |(is_cmd[1][CHN_CMD_PDE] | is_cmd[1][CHN_CMD_SRE] | is_cmd[1][CHN_CMD_DSE])) &
       ((is_cmd[0][CHN_CMD_CASWS] | is_cmd[1][CHN_CMD_CASWS]) | (wck_on_q & ~wck_stop));
@@ -678,6 +681,7 @@ module chn_timing #(
     if (!rst_n) begin
       wck_on_q <= 1'b0;
       wck_idle_q <= {CHN_CW_WCK_IDLE_W{1'b0}};
+      wck_idle_done_q <= 1'b0;
       tm_wck_on <= 1'b0;
       wck_synced_q <= 1'b0;
       wck_ahead_q <= 1'b0;
@@ -686,12 +690,20 @@ module chn_timing #(
       tm_wck_on <= wck_on_next;
       wck_synced_q <= wck_on_next & wck_now[0];
       wck_ahead_q <= wck_rdy[0];
-      if (!wck_synced_q || !bus_empty_next || bus_lost_next || (|hit_rd) || (|hit_wr) ||
-          is_cmd[0][CHN_CMD_CASWS] || is_cmd[1][CHN_CMD_CASWS]) begin
-        wck_idle_q <= {CHN_CW_WCK_IDLE_W{1'b0}};
-      end else if (wck_idle_q != {CHN_CW_WCK_IDLE_W{1'b1}}) begin
-        wck_idle_q <= wck_idle_q + 1'b1;
-      end
+      wck_idle_q <= wck_idle_d;
+      wck_idle_done_q <= (wck_idle_d >= cfg_pwr[CHN_CW_WCK_IDLE+:CHN_CW_WCK_IDLE_W]);
+    end
+  end
+
+  // Idle count of the next cycle, whose compare with the idle time is registered because the
+  // stop reads it in front of the pick
+  always @(*) begin
+    wck_idle_d = wck_idle_q;
+    if (!wck_synced_q || !bus_empty_next || bus_lost_next || (|hit_rd) || (|hit_wr) ||
+        is_cmd[0][CHN_CMD_CASWS] || is_cmd[1][CHN_CMD_CASWS]) begin
+      wck_idle_d = {CHN_CW_WCK_IDLE_W{1'b0}};
+    end else if (wck_idle_q != {CHN_CW_WCK_IDLE_W{1'b1}}) begin
+      wck_idle_d = wck_idle_q + 1'b1;
     end
   end
 

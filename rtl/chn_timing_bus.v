@@ -61,8 +61,8 @@ module chn_timing_bus #(
   wire [H-1:0] mask_wr32;
   wire [H-1:0] mask_wr16;
   reg [H-1:0] mask_new;
-  wire rl_fits;
-  wire wr_fits;
+  reg rl_fits;
+  reg wr_fits;
   wire signed [DW-1:0] lat_delta;
   wire signed [DW-1:0] step_s;
   wire signed [DW-1:0] one_s;
@@ -98,8 +98,17 @@ module chn_timing_bus #(
     end
   endfunction
 
-  assign rl_fits = (rl <= LMAX[CHN_TP_W-1:0]);
-  assign wr_fits = (wl <= LMAX[CHN_TP_W-1:0]);
+  // The latencies change only at a swap, whose next cycle carries no command, so their range
+  // checks are registered off the paths into the pick
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rl_fits <= 1'b0;
+      wr_fits <= 1'b0;
+    end else begin
+      rl_fits <= (rl <= LMAX[CHN_TP_W-1:0]);
+      wr_fits <= (wl <= LMAX[CHN_TP_W-1:0]);
+    end
+  end
   assign lat_delta = $signed({2'b00, rl}) - $signed({2'b00, wl});
   assign step_s = $signed({{(DW - 2) {1'b0}}, step});
   assign one_s = $signed({{(DW - 1) {1'b0}}, 1'b1});
