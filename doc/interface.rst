@@ -3367,8 +3367,8 @@ bank group, an ACT at exactly tRRD after an ACT to the other bank of its bank
 group, and an ACT after a swap from 6400 MT/s at exactly tRC of the old set,
 which is longer than that of the new one. Two more cover runs reach the three
 covers of one bank group with the rate held at 3200 MT/s
-(``timing_cover_group_3200``, 12 cycles) and at 1600 MT/s
-(``timing_cover_group_1600``, 20 cycles).
+(``timing_cover_group_3200``, 14 cycles) and at 1600 MT/s
+(``timing_cover_group_1600``, 22 cycles).
 
 Every proof holds these settings:
 
@@ -3405,7 +3405,7 @@ armed and swapped at any time the sequencer could, with the active copy
 empty at the swap. The proof runs with two ports (``cmdq``) and with one
 (``cmdq_one_port``).
 
-The proofs are unbounded, by k-induction in 5 steps. The induction is
+The proofs are unbounded, by k-induction in 7 steps. The induction is
 strengthened with invariants that are proved along with the properties:
 
 - Each copy's read and write counts equal its valid entries.

@@ -8,9 +8,9 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 5
+prove: depth 7
 prove_one_port: mode prove
-prove_one_port: depth 5
+prove_one_port: depth 7
 cover: mode cover
 cover: depth 30
 

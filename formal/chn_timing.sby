@@ -28,11 +28,11 @@ prove_swap_group: depth 4
 cover: mode cover
 cover: depth 30
 cover_swap: mode cover
-cover_swap: depth 12
+cover_swap: depth 14
 cover_group_3200: mode cover
-cover_group_3200: depth 12
+cover_group_3200: depth 14
 cover_group_1600: mode cover
-cover_group_1600: depth 20
+cover_group_1600: depth 22
 
 [engines]
 prove_6400: smtbmc yices
