@@ -309,6 +309,7 @@ module chn_refresh_fv #(
           a_count_now : assert (progress_q >= PROGRESS_MAX || count_now <= progress_q);
           a_count_then : assert (progress_q >= PROGRESS_MAX || count_then <= progress_q);
           a_period : assert (period == 18'd0 || period == period_then);
+          a_tick_end : assert (dut.tick_end_q == (count >= period - 18'd1));
         end
       end
     end else if (TICK_BOUND == 1) begin : g_tick_bound

@@ -202,21 +202,31 @@ module chn_refresh #(
   wire tick_run = cfg_enable & init_done & (period_q != {PERIOD_W{1'b0}});
   wire rate_up;
   wire [2:0] rate_step;
-  wire tick = tick_run & ~cfg_change & ~rate_up & (tick_count_q >= period_q - 1'b1);
+  // The interval compare is registered from the next count, because the tick reaches the power
+  // manager's command in its issue cycle
+  reg tick_end_q;
+  reg [PERIOD_W-1:0] tick_count_d;
+  wire tick = tick_run & ~cfg_change & ~rate_up & tick_end_q;
+
+  always @(*) begin
+    if (!tick_run || tick || cfg_change) begin
+      tick_count_d = {PERIOD_W{1'b0}};
+    end else if (rate_up) begin
+      tick_count_d = tick_count_q >> rate_step;
+    end else begin
+      tick_count_d = tick_count_q + 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       period_q <= {PERIOD_W{1'b0}};
       tick_count_q <= {PERIOD_W{1'b0}};
+      tick_end_q <= 1'b0;
     end else begin
       period_q <= period_d;
-      if (!tick_run || tick || cfg_change) begin
-        tick_count_q <= {PERIOD_W{1'b0}};
-      end else if (rate_up) begin
-        tick_count_q <= tick_count_q >> rate_step;
-      end else begin
-        tick_count_q <= tick_count_q + 1'b1;
-      end
+      tick_count_q <= tick_count_d;
+      tick_end_q <= (tick_count_d >= period_d - 1'b1);
     end
   end
 
