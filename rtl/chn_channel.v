@@ -256,6 +256,9 @@ module chn_channel #(
 
   // Read return space
   wire rrb_avail;
+  wire rrb_avail2;
+  wire iss_busy;
+  wire phy_if_idle;
 
   // MRR data
   wire mrr_valid;
@@ -281,7 +284,8 @@ module chn_channel #(
   wire q_latcrit_pending;
   wire q_busy;
 
-  // Merge scheduler and power-manager commands
+  // Merge the issue register and the power manager's registered command, which goes only in a
+  // cycle whose issue register is empty
   assign iss_cd = {sch_cd[CHN_CD_W+:CHN_CD_W], sch_cd[0+:CHN_CD_W] | pwr_cd};
 
   // Block every bank while the sequencer holds the scheduler for its PREA and REFAB
@@ -343,6 +347,7 @@ module chn_channel #(
       .tm_phase_mask(tm_phase_mask),
       .tm_wck_synced(tm_wck_synced),
       .rrb_avail(rrb_avail),
+      .rrb_avail2(rrb_avail2),
       .wd_rd_en(wd_rd_en),
       .wd_rd_row(wd_rd_row),
       .wd_rd_data(wd_rd_data),
@@ -357,7 +362,8 @@ module chn_channel #(
       .q_count(q_count),
       .q_oldest_age(q_oldest_age),
       .q_latcrit_pending(q_latcrit_pending),
-      .q_busy(q_busy)
+      .q_busy(q_busy),
+      .iss_busy(iss_busy)
   );
 
   // Timing engine
@@ -416,6 +422,8 @@ module chn_channel #(
       .wd_release(wd_release),
       .wd_release_row(wd_release_row),
       .rrb_avail(rrb_avail),
+      .rrb_avail2(rrb_avail2),
+      .iss_busy(iss_busy),
       .osc_req_valid(osc_req_valid),
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
@@ -425,7 +433,7 @@ module chn_channel #(
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
       .mrr_data(mrr_data),
-      .phy_idle(phy_idle),
+      .phy_idle(phy_if_idle),
       .drift_alarm(drift_alarm),
       .hs_timeout(phy_hs_timeout),
       .ret_valid(ret_valid),
@@ -543,6 +551,9 @@ module chn_channel #(
   assign mrr_seq_valid = mrr_valid & (mrr_tag == CHN_MRR_DST_SEQ);
   assign mrr_seq_data = mrr_data;
   assign banks_open = |tm_bank_open;
+
+  // The frequency-change handshake starts only with the issue register empty
+  assign phy_idle = phy_if_idle & ~iss_busy;
   assign data_busy = |tm_data_slots;
 
   // Timing readiness of the sequencer's command on a phase of this cycle
@@ -565,9 +576,20 @@ module chn_channel #(
       {seq_cmd_ok1[seq_cmd], seq_cmd_ok0[seq_cmd]};
   assign seq_timing_ok = |(seq_ok & tm_phase_mask);
 
-  // Release the refresh freeze on REFAB readiness of a phase in use, as the sequencer checks
+  // Release the refresh freeze on REFAB readiness of a phase in use. The readiness is for the
+  // cycle after, so it is registered to say whether a REFAB could issue in this cycle.
   wire [1:0] refab_ok = {seq_cmd_ok1[CHN_CMD_REFAB], seq_cmd_ok0[CHN_CMD_REFAB]};
-  assign tm_ref_ok = |(refab_ok & tm_phase_mask);
+  reg refab_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refab_ok_q <= 1'b0;
+    end else begin
+      refab_ok_q <= |(refab_ok & tm_phase_mask);
+    end
+  end
+
+  assign tm_ref_ok = refab_ok_q;
 
   assign ref_late = iss_cd[CHN_CD_W+CHN_CD_V] &
       ((iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB) |

@@ -331,7 +331,8 @@ module chn_power #(
   reg hold_q;
   wire step_ok = tm_cmd_ok[{1'b0, step_cmd}] & ~upd_hold & lp_clear &
       (~step_entry | (q_empty & tm_bus_idle & ~sw_own_power & ~maint_wake));
-  wire issue = hold_q & ~passive & (step_cmd != CHN_CMD_NOP) & step_ok;
+  wire iss_empty = ~iss_cd[CHN_CD_V] & ~iss_cd[CHN_CD_W+CHN_CD_V];
+  wire issue = hold_q & ~passive & (step_cmd != CHN_CMD_NOP) & step_ok & iss_empty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,14 +342,31 @@ module chn_power #(
     end
   end
 
+  // Register the command, decided in a cycle whose issue register is empty and whose pick the
+  // hold cancels, because readiness is for the next cycle
   reg [CHN_CD_W-1:0] cd;
-  always @(*) begin
-    cd = {CHN_CD_W{1'b0}};
-    cd[CHN_CD_V] = issue;
-    cd[CHN_CD_CMD+:CHN_CMD_W] = issue ? step_cmd : CHN_CMD_NOP;
+  reg entry_q;
+  reg sre_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cd <= {CHN_CD_W{1'b0}};
+      entry_q <= 1'b0;
+      sre_q <= 1'b0;
+    end else begin
+      cd <= {CHN_CD_W{1'b0}};
+      cd[CHN_CD_V] <= issue;
+      cd[CHN_CD_CMD+:CHN_CMD_W] <= issue ? step_cmd : CHN_CMD_NOP;
+      entry_q <= issue & (step_cmd != CHN_CMD_PREA) & step_entry;
+      sre_q <= issue & (step_cmd == CHN_CMD_SRE);
+    end
   end
 
-  assign pwr_cd = cd;
+  // Drop an entry in the cycle it would issue when a wake or a refresh tick appears in it, as
+  // in the cycle of the decision
+  wire entry_drop = (entry_q & (maint_wake | ~q_empty | sw_own_power | upd_hold)) |
+      (sre_q & ref_sr_block);
+
+  assign pwr_cd = {cd[CHN_CD_W-1:1], cd[CHN_CD_V] & ~entry_drop};
   assign pwr_hold = hold_q & ~passive;
   assign pstate = pstate_q;
   assign dfi_lp_req = lp_req_q;

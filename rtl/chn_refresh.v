@@ -204,21 +204,31 @@ module chn_refresh #(
   wire tick_run = cfg_enable & init_done & (period_q != {PERIOD_W{1'b0}});
   wire rate_up;
   wire [2:0] rate_step;
-  wire tick = tick_run & ~cfg_change & ~rate_up & (tick_count_q >= period_q - 1'b1);
+  // The interval compare is registered from the next count, because the tick reaches the power
+  // manager's command in its issue cycle
+  reg tick_end_q;
+  reg [PERIOD_W-1:0] tick_count_d;
+  wire tick = tick_run & ~cfg_change & ~rate_up & tick_end_q;
+
+  always @(*) begin
+    if (!tick_run || tick || cfg_change) begin
+      tick_count_d = {PERIOD_W{1'b0}};
+    end else if (rate_up) begin
+      tick_count_d = tick_count_q >> rate_step;
+    end else begin
+      tick_count_d = tick_count_q + 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       period_q <= {PERIOD_W{1'b0}};
       tick_count_q <= {PERIOD_W{1'b0}};
+      tick_end_q <= 1'b0;
     end else begin
       period_q <= period_d;
-      if (!tick_run || tick || cfg_change) begin
-        tick_count_q <= {PERIOD_W{1'b0}};
-      end else if (rate_up) begin
-        tick_count_q <= tick_count_q >> rate_step;
-      end else begin
-        tick_count_q <= tick_count_q + 1'b1;
-      end
+      tick_count_q <= tick_count_d;
+      tick_end_q <= (tick_count_d >= period_d - 1'b1);
     end
   end
 
@@ -386,6 +396,18 @@ module chn_refresh #(
 
   wire job_issue = ref_req_valid & ref_req_ready;
 
+  // A job's command reaches the issue register a cycle after its handshake, and the debt, bank
+  // pointer and bank state follow it from there, so no new job starts in that cycle
+  reg job_issue_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_issue_q <= 1'b0;
+    end else begin
+      job_issue_q <= job_issue;
+    end
+  end
+
   // Advance the per-bank pointer past the bank just refreshed
   wire [BI_W-1:0] rr_bank_d = ~refpb_hit[rr_bank_q] ? rr_bank_q :
       (rr_bank_q == LAST_BANK) ? {BI_W{1'b0}} : rr_bank_q + 1'b1;
@@ -434,7 +456,7 @@ module chn_refresh #(
     job_all_d = job_all_q;
     if (!can_start || job_done || job_cancel) begin
       job_d = JOB_NONE;
-    end else if (job_q == JOB_NONE) begin
+    end else if ((job_q == JOB_NONE) && !job_issue_q) begin
       if (mandatory) begin
         job_d = JOB_REF;
         job_bank_d = rr_bank_q;
