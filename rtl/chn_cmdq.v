@@ -616,7 +616,9 @@ module chn_cmdq #(
 
   assign active_empty = ~active_nonempty;
   assign active_banks = s1_bank_busy;
-  assign q_busy = (|copy_nonempty) | (|wd_held_q) | iss_busy;
+  // A held RD or WR keeps its entry until it leaves the issue register, so a held maintenance
+  // command, which is no request, does not make the channel busy
+  assign q_busy = (|copy_nonempty) | (|wd_held_q);
   assign q_empty = ~(|copy_nonempty) & ~(|rd_req_valid) & ~(|wr_req_valid);
   assign q_count = (|active_count[15:8]) ? 8'hFF : active_count[7:0];
   assign q_oldest_age = active_nonempty ? s1_oldest_age : {AGE_W{1'b0}};
