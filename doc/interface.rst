@@ -3155,6 +3155,46 @@ bound for any relock.
        round, so that the first pull-in of the drain falls close to its end.
        At least one switch must pull refresh in during its drain, and every
        switch is held to the budget of the requirements with no allowance.
+   * - ``top_slice_reset_ready_large``, ``top_slice_reset_ready_small``
+     - large, small
+     - Every port presents AW, W and AR from the first cycle of a reset of
+       both domains, through its release and until initialization is done,
+       and again after a ``clk`` reset alone in mid-traffic, once the
+       masters have dropped their open bursts. Every ready must be low in
+       each reset cycle. No AW, W or AR may be accepted before the ZQLATCH
+       of initialization or earlier than two cycles before the INIT_DONE
+       interrupt, each must be accepted within 8 cycles of the interrupt,
+       and the written lines must read back. After a ``pclk`` reset alone in
+       mid-traffic, a write and a read presented in the first cycle after
+       the release must complete with the right data, and the first APB
+       read must complete normally.
+   * - ``top_slice_quiesce_map_large``, ``top_slice_quiesce_map_small``
+     - large, small
+     - On each port in turn, a write whose AW is accepted and whose W beats
+       are held keeps STATUS.QUIESCENT at 0. A write of any MAP register
+       must get PSLVERR and leave the register unchanged, and once the write
+       has completed and QUIESCENT is 1 again the same writes must take
+       effect. Then 52 trials present an AW without its W, or an AR, from
+       9 cycles before to 16 cycles after the ``pclk`` edge that samples
+       PENABLE high for a MAP_CAPACITY write. The register file takes the
+       write two to four cycles after that edge, so a request accepted up to
+       one cycle after the edge must make it refuse the write, a read only
+       while its RD is still to come 10 cycles after the edge. A request
+       accepted five or more cycles after the edge must not. MAP_CAPACITY
+       must read back the value that the response implies.
+   * - ``top_slice_full_rate``
+     - large
+     - Every port holds AW, W and AR valid with back-to-back single-beat
+       writes and reads that alternate between the channels, first all
+       ports at once and then each port alone. AW must be accepted in every
+       cycle in which fewer than four accepted write bursts lack their last
+       W beat. With one port alone, AR must be accepted in every cycle in
+       which the port's accepted and unreturned read lines leave 64 reorder
+       lines free and its lines accepted to each channel, less that
+       channel's RD commands, stay three or more below its cap. W must be
+       accepted likewise, counted on WR commands, while its beats follow
+       accepted AWs without a gap. The test prints the handshakes against
+       those cycles, and every read must match the memory model.
 
 Cover points
 ~~~~~~~~~~~~

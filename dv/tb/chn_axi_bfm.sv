@@ -123,7 +123,7 @@ module chn_axi_bfm #(
         aw_cur = null;
       end
       @(negedge clk);
-      if (!rst_n) begin
+      if (!rst_n && !ph.present_in_reset) begin
         drop_all();
         continue;
       end
@@ -171,7 +171,7 @@ module chn_axi_bfm #(
         w_gap = draw_gap();
       end
       @(negedge clk);
-      if (!rst_n) begin
+      if (!rst_n && !ph.present_in_reset) begin
         drop_all();
         w_fired = 1'b0;
         continue;
@@ -255,7 +255,7 @@ module chn_axi_bfm #(
         ar_cur = null;
       end
       @(negedge clk);
-      if (!rst_n) begin
+      if (!rst_n && !ph.present_in_reset) begin
         drop_all();
         continue;
       end

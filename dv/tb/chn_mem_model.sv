@@ -73,6 +73,7 @@ package chn_tb_pkg;
     bit hold_b = 0;
     bit hold_w = 0;
     bit hold_r = 0;
+    bit present_in_reset = 0;
     bit keep_completed = 0;
     int unsigned rd_beats = 0;
     int unsigned wr_beats = 0;

@@ -2152,6 +2152,7 @@ module tb_top #(
   `include "tests_switch_arm.svh"
   `include "tests_refresh_room.svh"
   `include "tests_switch_mr4.svh"
+  `include "tests_slice.svh"
 
   // Test selection
   initial begin
@@ -2215,6 +2216,9 @@ module tb_top #(
       "switch_fast_mr4": test_switch_fast_mr4();
       "switch_long_drain": test_switch_long_drain();
       "switch_pull_in_edge": test_switch_pull_in_edge();
+      "slice_reset_ready": test_slice_reset_ready();
+      "slice_quiesce_map": test_slice_quiesce_map();
+      "slice_full_rate": test_slice_full_rate();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
