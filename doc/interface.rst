@@ -3195,6 +3195,31 @@ bound for any relock.
        accepted likewise, counted on WR commands, while its beats follow
        accepted AWs without a gap. The test prints the handshakes against
        those cycles, and every read must match the memory model.
+   * - ``top_pair_bg_6400``, ``top_pair_bg_1600``
+     - large
+     - Booted at 6400 or 1600 MT/s, every port reads sequential lines, which
+       alternate bank groups and wrap over 2,048 written lines, then random
+       lines, then eight rounds of one read to a new row in every bank of
+       both channels on an idle block. RD commands to other bank groups must
+       follow each other tCCD_S apart, an ACT must follow another tRRD apart
+       in the rounds, every command at 1600 MT/s must lie on phase 0 of
+       cycles of one parity, and the device model and checkers must flag
+       nothing. At 6400 MT/s the sequential part must keep each channel's
+       data bus at least 90% busy and the random part at least 70%. The
+       test prints both figures at each rate.
+   * - ``top_rrb_one_line``, ``top_rrb_one_line_small``
+     - large, small
+     - Booted at 3200 MT/s with RL and PHYRDEN 44 CK above the README's set
+       (53 and 51 CK), so that the reads one channel can have in flight
+       outnumber the lines of its read return buffer. With R held on the
+       last port for 4,000 cycles, that port must accept at least 128 and at
+       most 132 read lines, and reads of another port on the same channels
+       must complete meanwhile. Then ports 0 and 1 read 2,400 half lines of
+       channel 0, bank groups in turn, so that each RD could follow the one
+       before tCCD_S apart if the buffer had a free line. Every read must
+       return the right data within the bound of the test, channel 0 must
+       issue one RD per read, and at some point it must hold 31 or more reads
+       issued and not yet returned on R, with R always ready.
 
 Cover points
 ~~~~~~~~~~~~

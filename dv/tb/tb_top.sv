@@ -2153,6 +2153,7 @@ module tb_top #(
   `include "tests_refresh_room.svh"
   `include "tests_switch_mr4.svh"
   `include "tests_slice.svh"
+  `include "tests_issue.svh"
 
   // Test selection
   initial begin
@@ -2219,6 +2220,8 @@ module tb_top #(
       "slice_reset_ready": test_slice_reset_ready();
       "slice_quiesce_map": test_slice_quiesce_map();
       "slice_full_rate": test_slice_full_rate();
+      "pair_bg": test_pair_bg();
+      "rrb_one_line": test_rrb_one_line();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
