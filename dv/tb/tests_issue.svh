@@ -5,10 +5,10 @@
   localparam int RRB_LINES_SPEC = 32;
   localparam bit [35:0] PBG_SEQ_BASE = 36'h0400_0000;
   localparam int PBG_SEQ_LINES = 2048;
-  localparam int ROB_READS = 2400;
-  localparam int ROB_HOLD_CYCLES = 4000;
-  localparam int ROB_EXTRA_RL = 44;
-  localparam int ROB_PORTS = 2;
+  localparam int RRL_READS = 2400;
+  localparam int RRL_HOLD_CYCLES = 4000;
+  localparam int RRL_EXTRA_RL = 44;
+  localparam int RRL_PORTS = 2;
 
   // DFI watch of RD pairs and ACT spacing, in CK of the active rate
   bit pbg_on = 0;
@@ -190,22 +190,22 @@
   // Reads of ports 0 and 1 carry their channel in ID bit 0, so the last R beat tells the
   // channel, and the other ID bits change from read to read, so that few lines wait in the
   // reorder buffer for an older read of their ID
-  int rob_posted[NC];
-  bit rob_on = 0;
-  longint rob_rd_cmds[NC];
-  longint rob_returned[NC];
-  longint rob_held_max[NC];
-  longint rob_cycles = 0;
+  int rrl_posted[NC];
+  bit rrl_on = 0;
+  longint rrl_rd_cmds[NC];
+  longint rrl_returned[NC];
+  longint rrl_held_max[NC];
+  longint rrl_cycles = 0;
 
   always @(posedge clk) begin
-    if (rob_on && rst_n) begin
-      rob_cycles++;
+    if (rrl_on && rst_n) begin
+      rrl_cycles++;
       for (int c = 0; c < NC; c++) begin
         for (int ph = 0; ph < 2; ph++)
-          if (dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_RD) rob_rd_cmds[c]++;
-        for (int p = 0; p < ROB_PORTS; p++)
-          if (s_axi_rvalid[p] && s_axi_rready[p] && s_axi_rlast[p] && int'(s_axi_rid[p*8]) == c) rob_returned[c]++;
-        if (rob_rd_cmds[c] - rob_returned[c] > rob_held_max[c]) rob_held_max[c] = rob_rd_cmds[c] - rob_returned[c];
+          if (dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_RD) rrl_rd_cmds[c]++;
+        for (int p = 0; p < RRL_PORTS; p++)
+          if (s_axi_rvalid[p] && s_axi_rready[p] && s_axi_rlast[p] && int'(s_axi_rid[p*8]) == c) rrl_returned[c]++;
+        if (rrl_rd_cmds[c] - rrl_returned[c] > rrl_held_max[c]) rrl_held_max[c] = rrl_rd_cmds[c] - rrl_returned[c];
       end
     end
   end
@@ -224,31 +224,31 @@
     // Boot at 3200 MT/s with RL and PHYRDEN 44 CK above the test set, so that one channel's
     // reads in flight outnumber its read return buffer lines and reads wait for a free line
     chn_dv_pkg::ensure_sets();
-    chn_dv_pkg::set_latency(rate, chn_dv_pkg::tset[rate][CHN_TP_RL] + ROB_EXTRA_RL,
+    chn_dv_pkg::set_latency(rate, chn_dv_pkg::tset[rate][CHN_TP_RL] + RRL_EXTRA_RL,
                             chn_dv_pkg::tset[rate][CHN_TP_WL]);
     $display("[%0t] rrb_one_line: RL %0d and PHYRDEN %0d CK at rate code %0d", $time,
              chn_dv_pkg::tset[rate][CHN_TP_RL], chn_dv_pkg::tset[rate][CHN_TP_PHYRDEN], rate);
     pbg_boot(rate);
     set_traffic_knobs(0, 100, 100000);
-    fill_region(0, base, ROB_READS * 64);
+    fill_region(0, base, RRL_READS * 64);
     fill_region(held, region_base(held), 16384);
     if (other != held) fill_region(other, region_base(other), 16384);
     wait_idle(400000, "fill");
 
     // Hold R on one port until its reorder buffer stops AR, while another port reads on the same
     // channels
-    $display("[%0t] rrb_one_line: R held on port %0d for %0d cycles", $time, held, ROB_HOLD_CYCLES);
+    $display("[%0t] rrb_one_line: R held on port %0d for %0d cycles", $time, held, RRL_HOLD_CYCLES);
     ports[held].hold_r = 1;
     for (int i = 0; i < 200; i++)
       post(make_txn(0, held, 8'(i % 4), region_base(held) + 36'(i % 256) * 36'd64, 8'd1, 3'd5, BURST_INCR));
-    wait_cycles(ROB_HOLD_CYCLES / 2);
+    wait_cycles(RRL_HOLD_CYCLES / 2);
     if (other != held)
       for (int i = 0; i < 64; i++) begin
         chn_axi_txn t = make_txn(0, other, 8'(i % 4), region_base(other) + 36'(i) * 36'd64, 8'd1, 3'd5, BURST_INCR);
         post(t);
         other_reads.push_back(t);
       end
-    wait_cycles(ROB_HOLD_CYCLES / 2);
+    wait_cycles(RRL_HOLD_CYCLES / 2);
     accepted_lines = sfr_rob_reserved(held);
     foreach (other_reads[i]) if (other_reads[i].done) other_done++;
     $display("[%0t] rrb_one_line: port %0d holds %0d accepted read lines with R low, %0d of %0d reads of port %0d done",
@@ -261,43 +261,43 @@
     foreach (other_reads[i])
       if (!other_reads[i].done)
         report_error($sformatf("rrb_one_line: port %0d read %0d not done %0d cycles after it was posted, behind port %0d's held R",
-                               other, i, ROB_HOLD_CYCLES / 2, held));
+                               other, i, RRL_HOLD_CYCLES / 2, held));
     ports[held].hold_r = 0;
     wait_idle(100000, "held reads");
 
     // Two ports read half lines of channel 0, bank groups in turn, so that reads pair on
     // consecutive cycles and come faster than one port's reorder rule lets it take them
-    $display("[%0t] rrb_one_line: %0d half-line reads on ports 0 and 1 to channel 0", $time, ROB_READS);
+    $display("[%0t] rrb_one_line: %0d half-line reads on ports 0 and 1 to channel 0", $time, RRL_READS);
     for (int c = 0; c < NC; c++) begin
-      rob_posted[c] = 0;
-      rob_rd_cmds[c] = 0;
-      rob_returned[c] = 0;
-      rob_held_max[c] = 0;
+      rrl_posted[c] = 0;
+      rrl_rd_cmds[c] = 0;
+      rrl_returned[c] = 0;
+      rrl_held_max[c] = 0;
     end
-    rob_cycles = 0;
+    rrl_cycles = 0;
     sqm_wait_quiescent("rrb_one_line");
-    rob_on = 1;
+    rrl_on = 1;
     t_start = cycle;
-    for (int i = 0; i < ROB_READS; i++) begin
+    for (int i = 0; i < RRL_READS; i++) begin
       int line = (i / 8) * 4 + i % 4;
       bit [35:0] a = base + 36'(NC > 1 ? (line / 4) * 8 + line % 4 : line) * 36'd64 + 36'((i / 4) % 2) * 36'd32;
       int c = da_channel(a);
-      chn_axi_txn t = make_txn(0, i % ROB_PORTS, {7'(i / ROB_PORTS), 1'(c)}, a, 8'd0, 3'd5, BURST_INCR);
+      chn_axi_txn t = make_txn(0, i % RRL_PORTS, {7'(i / RRL_PORTS), 1'(c)}, a, 8'd0, 3'd5, BURST_INCR);
       post(t);
-      rob_posted[c]++;
+      rrl_posted[c]++;
     end
     wait_idle(200000, "half-line reads");
     wait_cycles(2);
-    rob_on = 0;
+    rrl_on = 0;
     for (int c = 0; c < NC; c++) begin
       $display("MEASURED rrb_one_line ch%0d held %0d reads issued and not yet returned at most, %0d RD in %0d cycles (%0.2f per cycle)",
-               c, rob_held_max[c], rob_rd_cmds[c], rob_cycles, real'(rob_rd_cmds[c]) / real'(rob_cycles));
-      if (rob_rd_cmds[c] != rob_posted[c] || rob_returned[c] != rob_posted[c])
-        report_error($sformatf("rrb_one_line: %0d RD and %0d returns on channel %0d for %0d reads", rob_rd_cmds[c],
-                               rob_returned[c], c, rob_posted[c]));
+               c, rrl_held_max[c], rrl_rd_cmds[c], rrl_cycles, real'(rrl_rd_cmds[c]) / real'(rrl_cycles));
+      if (rrl_rd_cmds[c] != rrl_posted[c] || rrl_returned[c] != rrl_posted[c])
+        report_error($sformatf("rrb_one_line: %0d RD and %0d returns on channel %0d for %0d reads", rrl_rd_cmds[c],
+                               rrl_returned[c], c, rrl_posted[c]));
     end
-    if (rob_held_max[0] < RRB_LINES_SPEC - 1)
+    if (rrl_held_max[0] < RRB_LINES_SPEC - 1)
       report_error($sformatf("rrb_one_line: channel 0 held at most %0d issued reads, so its return buffer of %0d lines never came within one line of full",
-                             rob_held_max[0], RRB_LINES_SPEC));
+                             rrl_held_max[0], RRB_LINES_SPEC));
     $display("[%0t] rrb_one_line: %0d cycles for the half-line reads", $time, cycle - t_start);
   endtask
