@@ -3380,6 +3380,71 @@ bound for any relock.
        at least one must count. The device model must flag nothing and count
        no debt above DEBT_LIMIT, and the watch holds every switch to its
        limit.
+   * - ``top_slice_reset_ready_large``, ``top_slice_reset_ready_small``
+     - large, small
+     - Every port presents AW, W and AR from the first cycle of a reset of
+       both domains, through its release and until initialization is done,
+       and again after a ``clk`` reset alone in mid-traffic, once the
+       masters have dropped their open bursts. Every ready must be low in
+       each reset cycle. No AW, W or AR may be accepted before the ZQLATCH
+       of initialization or earlier than two cycles before the INIT_DONE
+       interrupt, each must be accepted within 8 cycles of the interrupt,
+       and the written lines must read back. After a ``pclk`` reset alone in
+       mid-traffic, a write and a read presented in the first cycle after
+       the release must complete with the right data, and the first APB
+       read must complete normally.
+   * - ``top_slice_quiesce_map_large``, ``top_slice_quiesce_map_small``
+     - large, small
+     - On each port in turn, a write whose AW is accepted and whose W beats
+       are held keeps STATUS.QUIESCENT at 0. A write of any MAP register
+       must get PSLVERR and leave the register unchanged, and once the write
+       has completed and QUIESCENT is 1 again the same writes must take
+       effect. Then 52 trials present an AW without its W, or an AR, from
+       9 cycles before to 16 cycles after the ``pclk`` edge that samples
+       PENABLE high for a MAP_CAPACITY write. The register file takes the
+       write two to four cycles after that edge, so a request accepted up to
+       one cycle after the edge must make it refuse the write, a read only
+       while its RD is still to come 10 cycles after the edge. A request
+       accepted five or more cycles after the edge must not. MAP_CAPACITY
+       must read back the value that the response implies.
+   * - ``top_slice_full_rate``
+     - large
+     - Every port holds AW, W and AR valid with back-to-back single-beat
+       writes and reads that alternate between the channels, first all
+       ports at once and then each port alone. AW must be accepted in every
+       cycle in which fewer than four accepted write bursts lack their last
+       W beat. With one port alone, AR must be accepted in every cycle in
+       which the port's accepted and unreturned read lines leave 64 reorder
+       lines free and its lines accepted to each channel, less that
+       channel's RD commands, stay three or more below its cap. W must be
+       accepted likewise, counted on WR commands, while its beats follow
+       accepted AWs without a gap. The test prints the handshakes against
+       those cycles, and every read must match the memory model.
+   * - ``top_pair_bg_6400``, ``top_pair_bg_1600``
+     - large
+     - Booted at 6400 or 1600 MT/s, every port reads sequential lines, which
+       alternate bank groups and wrap over 2,048 written lines, then random
+       lines, then eight rounds of one read to a new row in every bank of
+       both channels on an idle block. RD commands to other bank groups must
+       follow each other tCCD_S apart, an ACT must follow another tRRD apart
+       in the rounds, every command at 1600 MT/s must lie on phase 0 of
+       cycles of one parity, and the device model and checkers must flag
+       nothing. At 6400 MT/s the sequential part must keep each channel's
+       data bus at least 90% busy and the random part at least 70%. The
+       test prints both figures at each rate.
+   * - ``top_rrb_one_line``, ``top_rrb_one_line_small``
+     - large, small
+     - Booted at 3200 MT/s with RL and PHYRDEN 44 CK above the README's set
+       (53 and 51 CK), so that the reads one channel can have in flight
+       outnumber the lines of its read return buffer. With R held on the
+       last port for 4,000 cycles, that port must accept at least 128 and at
+       most 132 read lines, and reads of another port on the same channels
+       must complete meanwhile. Then ports 0 and 1 read 2,400 half lines of
+       channel 0, bank groups in turn, so that each RD could follow the one
+       before tCCD_S apart if the buffer had a free line. Every read must
+       return the right data within the bound of the test, channel 0 must
+       issue one RD per read, and at some point it must hold 31 or more reads
+       issued and not yet returned on R, with R always ready.
 
 Cover points
 ~~~~~~~~~~~~

@@ -2167,6 +2167,8 @@ module tb_top #(
   `include "tests_switch_mr4.svh"
   `include "tests_switch_rfm.svh"
   `include "tests_maint_slot.svh"
+  `include "tests_slice.svh"
+  `include "tests_issue.svh"
 
   // Test selection
   initial begin
@@ -2236,6 +2238,11 @@ module tb_top #(
       "pde_after_refpb": test_pde_after_refpb();
       "update_after_mrr": test_update_after_mrr();
       "sre_after_refpb": test_sre_after_refpb();
+      "slice_reset_ready": test_slice_reset_ready();
+      "slice_quiesce_map": test_slice_quiesce_map();
+      "slice_full_rate": test_slice_full_rate();
+      "pair_bg": test_pair_bg();
+      "rrb_one_line": test_rrb_one_line();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
