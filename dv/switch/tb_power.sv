@@ -51,8 +51,10 @@ module tb_power;
   reg dfi_lp_ack = 1'b0;
   wire lp_timeout;
 
-  // The scheduler side issues nothing of its own here, so iss_cd is the power command
+  // The scheduler's issue register holds an MRR now and then, picked in a cycle without the
+  // hold, beside the power command on phase 0
   reg [CHN_CD_W-1:0] sch_cd0 = '0;
+  reg sch_held_q = 1'b0;
   assign iss_cd = {{CHN_CD_W{1'b0}}, sch_cd0 | pwr_cd};
 
   chn_power #(
@@ -133,10 +135,18 @@ module tb_power;
 
       // Random timing readiness, every command alike. A command issues in the cycle after its
       // decision, whose readiness and holds it was decided on.
-      tm_cmd_ok   <= {2 * CHN_NUM_CMDS{($urandom % 4) != 0}};
+      tm_cmd_ok <= {2 * CHN_NUM_CMDS{($urandom % 4) != 0}};
       tm_cmd_ok_q <= tm_cmd_ok;
-      pwr_hold_q  <= pwr_hold;
-      upd_hold_q  <= upd_hold;
+      pwr_hold_q <= pwr_hold;
+      upd_hold_q <= upd_hold;
+
+      // Hold a scheduler command in the issue register after an unheld pick
+      sch_cd0 <= '0;
+      if (init_done && !pwr_hold && dev == CHN_PST_ACTIVE && ($urandom % 8) == 0) begin
+        sch_cd0[CHN_CD_V] <= 1'b1;
+        sch_cd0[CHN_CD_CMD+:CHN_CMD_W] <= CHN_CMD_MRR;
+      end
+      sch_held_q <= sch_cd0[CHN_CD_V];
 
       // Apply and check an issued power command
       if (pwr_cd[CHN_CD_V]) begin
@@ -147,6 +157,9 @@ module tb_power;
           fail($sformatf("command %0d issued while the scheduler was not held", cmd));
         if (!tm_cmd_ok_q[cmd]) fail($sformatf("command %0d issued without timing readiness", cmd));
         if (upd_hold_q) fail("command issued during an update hold");
+        if (sch_held_q) begin
+          fail($sformatf("command %0d decided while the issue register held a command", cmd));
+        end
         if (dfi_lp_req || dfi_lp_ack) fail("command issued inside the low-power handshake");
         case (cmd)
           CHN_CMD_PDE: begin
