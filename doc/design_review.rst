@@ -911,7 +911,8 @@ run plants the failing case and must be caught.
        and the programmed parameters, exact for other banks' column commands,
        ACTs and per-bank refresh.
      - Timing unit test (every command, bank and phase of every cycle against
-       the reference model, both ways, at each rate). Timing proofs, whose
+       the reference model, both ways, at each rate), which catches planted
+       fault 35. Timing proofs, whose
        harness picks into an issue register. Top-level tests
        ``top_seq_read_util``, ``top_rand_read_util``, ``top_rw_util``
    * - DR68
@@ -927,8 +928,10 @@ run plants the failing case and must be caught.
        from the power manager's own register in the next cycle and is dropped
        there if a wake or a refresh tick appears. The scheduler's clock
        enable stays on while the register holds a command.
-     - Power unit test. Command queue tests (no power command beside a held
-       command, the register against the previous pick). PHY interface unit
+     - Power unit test (no power command decided while the issue register
+       holds a scheduler command, which catches planted fault 34). Command
+       queue tests (no power command beside a held command, the register
+       against the previous pick). PHY interface unit
        test and checker (no command after an update hold). The power checker
        in every top-level test (no entry with refresh due or owed). Top-level
        tests ``top_low_power``, ``top_low_power_seed35``,
