@@ -3360,14 +3360,17 @@ bound for any relock.
      - MR4 reads every 600 cycles on idle channels, booted at 6400 MT/s or,
        in ``_small``, 3200 MT/s. The PHY model's update request is placed
        from the next due MR4 read at an offset of -4 to +3, twice each, and
-       the window falls due in the cycle after the request rises. Then
-       PHY_CTRLUPD is one cycle shorter than the period of the MR4 reads,
-       after one MR4 interval that puts the next update due a few cycles
-       after a read, so that for 40 intervals each controller update falls
-       due one cycle earlier against the reads, on a grid of PHY_CTRLUPD
-       cycles. At least one PHY update and one controller update must fall
-       due one or two cycles after an MRR, no MR4 read may be later than
-       T_MR4, and the device model must flag nothing.
+       the window falls due in the cycle after the request rises. A
+       controller update begins in the cycle in which the controller has
+       stopped issuing for it, which on a channel with no data in flight is
+       the cycle its request rises, and the next one falls due PHY_CTRLUPD
+       cycles later. In each of 16 trials, an update placed half an MR4
+       interval from the reads gives the start, and PHY_CTRLUPD is then
+       rewritten to put the next update due at the next MRR plus an offset
+       of -4 to +3, twice each. At least one PHY update and one controller
+       update must fall due one or two cycles after an MRR on the DFI, no
+       controller update request may come before its due cycle, no MR4 read
+       may be later than T_MR4, and the device model must flag nothing.
    * - ``top_sre_after_refpb``, ``top_sre_after_refpb_small``
      - large, small
      - The settings of ``top_switch_refpb_threshold``, so that before each

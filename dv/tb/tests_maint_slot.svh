@@ -508,12 +508,15 @@
 
   // Update windows due in the cycle after an MR4 read. For PHY updates the PHY model's request is
   // placed from the next due MR4 read, so that the acknowledge would rise one cycle after the MRR
-  // plus an offset from -4 to +3, twice each. For controller updates PHY_CTRLUPD is one cycle
-  // shorter than MR4_INTERVAL, so that each request comes one cycle earlier against the MR4
-  // reads than the last, after a phase set by one MR4 interval of another length.
+  // plus an offset from -4 to +3, twice each. For controller updates PHY_CTRLUPD is rewritten in
+  // each trial, at least UP_WRITE_ROOM cycles ahead, to put the update due at the MRR plus such
+  // an offset. UP_SETTLE covers an MR4 read held by the last window, and UP_DATA_SPAN is more
+  // than an MRR's data takes to return.
   localparam int UP_MR4_INTERVAL = 600;
   localparam int UP_TRIALS = 16;
-  localparam int UP_CTRL_PERIODS = 40;
+  localparam int UP_SETTLE = 64;
+  localparam int UP_WRITE_ROOM = 64;
+  localparam int UP_DATA_SPAN = 64;
 
   task automatic up_next_mr4(string who, output longint at);
     longint seen = ms_mr4_at[0];
@@ -528,15 +531,35 @@
     g_ch[NC-1].u_phy.set_phyupd(interval);
   endtask
 
+  // Wait for the window of the last controller update to close and for an MR4 read that it held
+  task automatic up_ctrl_settle(string who);
+    longint t0 = cycle;
+    while ((dfi_ctrlupd_req !== '0 || dfi_ctrlupd_ack !== '0) && cycle - t0 < 2 * UP_MR4_INTERVAL) @(posedge clk);
+    if (dfi_ctrlupd_req !== '0 || dfi_ctrlupd_ack !== '0)
+      report_error($sformatf("%s: a controller update window stayed open for %0d cycles", who, 2 * UP_MR4_INTERVAL));
+    wait_cycles(UP_SETTLE);
+  endtask
+
+  // Wait for one more controller update request on every channel
+  task automatic up_ctrl_wait(string who, int trial, string what);
+    int seen[NC];
+    longint t0 = cycle;
+    for (int c = 0; c < NC; c++) seen[c] = ms_ctrlupd_at[c].size();
+    for (int c = 0; c < NC; c++)
+      while (ms_ctrlupd_at[c].size() == seen[c] && cycle - t0 < 3 * UP_MR4_INTERVAL) @(posedge clk);
+    for (int c = 0; c < NC; c++)
+      if (ms_ctrlupd_at[c].size() == seen[c])
+        report_error($sformatf("%s: controller trial %0d: channel %0d raised no %s request within %0d cycles", who, trial, c,
+                               what, 3 * UP_MR4_INTERVAL));
+  endtask
+
   task automatic test_update_after_mrr();
     string who = "update_after_mrr";
     longint mrr_lag = -1;
     longint req_lag = -1;
     longint ack_lag = -1;
-    longint ctrl_period = -1;
     int coincide_phy = 0;
     int coincide_ctrl = 0;
-    int near_ctrl = 0;
     ms_on = 1;
     $display("[%0t] %s: MR4 reads every %0d cycles on idle channels, PHY and controller updates due after them", $time,
              who, UP_MR4_INTERVAL);
@@ -610,72 +633,107 @@
     $display("MEASURED %s PHY updates: %0d channel trials with the window due one or two cycles after the MRR, offsets%s",
              who, coincide_phy, ms_histogram_text());
 
-    // Controller updates one cycle per MR4 interval earlier against the reads. The interval of
-    // the updates runs on from when each fell due, whatever the wait for an idle bus, so each is
-    // due on a grid of PHY_CTRLUPD cycles anchored on a request that came with its neighbours
-    // exactly one interval away.
+    // Controller updates, each aimed at the MRR expected next. An update begins in the cycle in
+    // which the controller has stopped issuing for it, which on a channel with no data in flight
+    // is the cycle its request rises, and the next one falls due PHY_CTRLUPD cycles later. Each
+    // trial is therefore set up by an update placed half an MR4 interval from the reads, whose
+    // requests give the start, and PHY_CTRLUPD is then rewritten to put the trial's update due
+    // at an offset of -4 to +3 from the MRR, twice each. A request that waits for the MRR's data
+    // begins earlier than it rises, so the set-up update keeps that unknown start out of the aim.
     ms_histogram_clear();
     ms_clear();
-    ctrl_period = UP_MR4_INTERVAL + mrr_lag - 1;
-    u_apb.wr(CHN_REG_PHY_CTRLUPD, 32'(ctrl_period));
+    u_apb.wr(CHN_REG_PHY_CTRLUPD, 32'(UP_MR4_INTERVAL));
     begin
       automatic longint t0 = cycle;
-      automatic longint ctrl;
-      automatic longint mrr;
-      automatic longint ahead;
-      while (ms_ctrlupd_at[0].size() < 2 && cycle - t0 < 4 * UP_MR4_INTERVAL) @(posedge clk);
-      if (ms_ctrlupd_at[0].size() < 2) begin
-        report_error($sformatf("%s: fewer than two controller updates in %0d cycles", who, 4 * UP_MR4_INTERVAL));
-        return;
+      for (int c = 0; c < NC; c++)
+        while (ms_ctrlupd_at[c].size() < 1 && cycle - t0 < 4 * UP_MR4_INTERVAL) @(posedge clk);
+      for (int c = 0; c < NC; c++)
+        if (ms_ctrlupd_at[c].size() < 1) begin
+          report_error($sformatf("%s: channel %0d raised no controller update within %0d cycles of enabling them", who, c,
+                                 4 * UP_MR4_INTERVAL));
+          return;
+        end
+    end
+    for (int trial = 0; trial < UP_TRIALS; trial++) begin
+      automatic int offset = -MS_NEAR + (trial % 8);
+      automatic longint setup[NC];
+      automatic bit clean[NC];
+      automatic longint expected;
+      automatic longint period;
+      automatic longint written;
+
+      // Place the set-up update half an MR4 interval after a read of channel 0
+      begin
+        automatic longint previous = -1;
+        automatic longint prior[NC];
+        automatic longint target;
+        up_ctrl_settle(who);
+        for (int c = 0; c < NC; c++) begin
+          prior[c] = ms_ctrlupd_at[c][$];
+          if (previous < 0 || prior[c] < previous) previous = prior[c];
+        end
+        target = ms_mr4_at[0] + (UP_MR4_INTERVAL + mrr_lag) / 2;
+        while (target < cycle + UP_WRITE_ROOM) target += UP_MR4_INTERVAL + mrr_lag;
+        u_apb.wr(CHN_REG_PHY_CTRLUPD, 32'(target - previous));
+        up_ctrl_wait(who, trial, "set-up");
+        up_ctrl_settle(who);
+
+        // Check the set-up request against a start that no MR4 read's data held back
+        for (int c = 0; c < NC; c++) begin
+          automatic longint mrr = ms_last_before(ms_mr4_reads[c], prior[c] + 1);
+          if ((mrr < 0 || prior[c] - mrr > UP_DATA_SPAN) && ms_ctrlupd_at[c][$] < prior[c] + target - previous)
+            report_error($sformatf("%s: controller trial %0d: channel %0d set-up request at %0d, before its due cycle %0d",
+                                   who, trial, c, ms_ctrlupd_at[c][$], prior[c] + target - previous));
+        end
       end
 
-      // Move the reads so that the next update falls due a few cycles after a read
-      up_next_mr4(who, mrr);
-      ctrl = ms_ctrlupd_at[0][$];
-      while (ctrl + ctrl_period < mrr) ctrl += ctrl_period;
-      ahead = (ctrl + ctrl_period) - (mrr + UP_MR4_INTERVAL + mrr_lag);
-      while (ahead < 0) ahead += ctrl_period;
-      $display("[%0t] %s: controller updates every %0d cycles, the next one due %0d cycles after the next MR4 read",
-               $time, who, ctrl_period, ahead);
-      if (ahead > 2 * MS_NEAR + 4) begin
-        u_apb.wr(CHN_REG_MR4_INTERVAL, 32'(UP_MR4_INTERVAL + ahead - 2 * MS_NEAR - 4));
-        up_next_mr4(who, mrr);
-        u_apb.wr(CHN_REG_MR4_INTERVAL, 32'(UP_MR4_INTERVAL));
+      // Take each channel's start from a set-up request with no MR4 read in flight
+      for (int c = 0; c < NC; c++) begin
+        automatic longint mrr;
+        setup[c] = ms_ctrlupd_at[c][$];
+        mrr = ms_last_before(ms_mr4_reads[c], setup[c] + 1);
+        clean[c] = mrr < 0 || setup[c] - mrr > UP_DATA_SPAN;
       end
-    end
-    ms_clear();
-    wait_cycles(UP_CTRL_PERIODS * UP_MR4_INTERVAL);
-    for (int c = 0; c < NC; c++) begin
-      automatic longint anchor = -1;
-      for (int k = 1; k + 1 < ms_ctrlupd_at[c].size() && anchor < 0; k++)
-        if (ms_ctrlupd_at[c][k] - ms_ctrlupd_at[c][k-1] == ctrl_period &&
-            ms_ctrlupd_at[c][k+1] - ms_ctrlupd_at[c][k] == ctrl_period)
-          anchor = ms_ctrlupd_at[c][k];
-      if (anchor < 0) begin
-        report_error($sformatf("%s: channel %0d has no controller update on its grid of %0d cycles", who, c,
-                               ctrl_period));
+      if (!clean[0]) begin
+        report_error($sformatf("%s: controller trial %0d: the set-up request of channel 0 at %0d came within %0d cycles of an MR4 read",
+                               who, trial, setup[0], UP_DATA_SPAN));
         continue;
       end
-      for (int k = 0; k < ms_ctrlupd_at[c].size(); k++) begin
-        automatic longint req = ms_ctrlupd_at[c][k];
-        automatic longint steps = (req - anchor + ctrl_period * 1000 + ctrl_period / 2) / ctrl_period - 1000;
-        automatic longint due = anchor + steps * ctrl_period;
-        automatic longint previous;
-        automatic longint expected;
-        automatic longint mrr;
-        if (due > req) due -= ctrl_period;
-        previous = ms_last_before(ms_mr4_reads[c], due - UP_MR4_INTERVAL / 2);
-        if (previous < 0) continue;
-        expected = previous + UP_MR4_INTERVAL + mrr_lag;
-        mrr = ms_first_after(ms_mr4_reads[c], previous + 1);
-        if (ms_note(due - expected)) coincide_ctrl++;
-        if (due - expected >= -MS_NEAR && due - expected <= MS_NEAR) near_ctrl++;
-        $display("MEASURED %s controller update ch%0d: MRR due at %0d, issued at %0d, request due at %0d (offset %0d from the MRR), request at %0d",
-                 who, c, expected, mrr, due, due - expected, req);
+
+      // Aim at the first MRR of channel 0 that leaves room for the register write
+      expected = ms_mr4_at[0] + UP_MR4_INTERVAL + mrr_lag;
+      while (expected + offset < cycle + UP_WRITE_ROOM) expected += UP_MR4_INTERVAL + mrr_lag;
+      period = expected + offset - setup[0];
+      ms_write(CHN_REG_PHY_CTRLUPD, 32'(period), written);
+      up_ctrl_wait(who, trial, "aimed");
+      up_ctrl_settle(who);
+
+      for (int c = 0; c < NC; c++) begin
+        automatic longint req = ms_ctrlupd_at[c][$];
+        automatic longint due = setup[c] + period;
+        automatic longint mrr = ms_last_before(ms_mr4_reads[c], due + MS_NEAR + 1);
+        automatic bit hit;
+        if (!clean[c]) begin
+          $display("MEASURED %s controller trial %0d ch%0d: not aimed, the set-up request at %0d came within %0d cycles of an MR4 read",
+                   who, trial, c, setup[c], UP_DATA_SPAN);
+          continue;
+        end
+        if (written < 0 || written >= due)
+          report_error($sformatf("%s: controller trial %0d: PHY_CTRLUPD written at %0d, not before the due cycle %0d",
+                                 who, trial, written, due));
+        if (req <= setup[c] || req < due)
+          report_error($sformatf("%s: controller trial %0d: channel %0d request at %0d, before its due cycle %0d (PHY_CTRLUPD %0d after the start at %0d)",
+                                 who, trial, c, req, due, period, setup[c]));
+        hit = mrr >= 0 && req >= due ? ms_note(due - mrr) : 0;
+        if (hit) coincide_ctrl++;
+        $display("MEASURED %s controller trial %0d offset %0d ch%0d: MRR aimed at %0d, %s, start at %0d, request due at %0d (PHY_CTRLUPD %0d), request at %0d",
+                 who, trial, offset, c, expected,
+                 mrr >= 0 && due - mrr <= 2 * MS_NEAR ? $sformatf("MRR at %0d (offset %0d)", mrr, due - mrr) : "MRR held behind it",
+                 setup[c], due, period, req);
       end
     end
-    $display("MEASURED %s controller updates: %0d requests due one or two cycles after an MRR was due, %0d within %0d cycles, offsets%s",
-             who, coincide_ctrl, near_ctrl, MS_NEAR, ms_histogram_text());
+    $display("MEASURED %s controller updates: %0d channel trials with the request due one or two cycles after the MRR, offsets%s",
+             who, coincide_ctrl, ms_histogram_text());
     u_apb.wr(CHN_REG_PHY_CTRLUPD, 32'h0);
 
     if (coincide_phy == 0) report_error($sformatf("%s: the aim missed, no PHY update acknowledge fell due after an MRR", who));
