@@ -826,7 +826,9 @@ All DFI handshakes are level based and run per channel.
        bus is idle and raises ``dfi_ctrlupd_req``. A refresh that is near or
        urgent is paid first, as for a PHY update. The PHY raises
        ``dfi_ctrlupd_ack``, the controller drops the request and the PHY drops
-       the acknowledge. Traffic resumes after that.
+       the acknowledge. Traffic resumes after that. An update begins in the cycle
+       in which the controller stops issuing for it, after any near refresh
+       has been paid.
    * - Retraining
      - The controller raises ``dfi_retrain_req`` and holds it until
        ``dfi_retrain_ack`` rises, then drops it.
