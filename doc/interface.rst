@@ -858,8 +858,9 @@ from the next command picked.
 
 These transfers are refused with PSLVERR and have no effect: an unmapped
 address, a write to a RO register, a write with ``pstrb`` other than 4'hF, any
-access while the ``clk`` domain is in reset, a refused PORT_CAP value, and a
-write to a profile while the sequencer is loading it.
+access while the ``clk`` domain is in reset, a refused PORT_CAP value, a
+latency outside its limits (see `Rate profiles`_), and a write to a profile
+while the sequencer is loading it.
 
 Register map
 ~~~~~~~~~~~~
@@ -1575,6 +1576,44 @@ until it is set, and STATUS.PENDING shows the wait. While the sequencer copies
 a profile (from the start of its timing-set load to its last mode-register
 write), writes to PROF_TP, PROF_MR and PROF_CTRL of that profile are refused
 with PSLVERR. You can rewrite any other profile at any time.
+
+RL, WL, PHYRDEN and PHYWRDATA (PROF_TP[28] to PROF_TP[31]) are at most 54 CK.
+The timing engine books the data slots of every burst in maps that reach 64 CK
+ahead, one for the device and one for the DFI, and the PHY interface marks its
+read enables in a ring of the same length. The maps keep 10 CK for the
+burst's length, its phase and the pick's look-ahead of one cycle, so a
+larger latency could never be booked and no column command would issue. A
+write of a larger value (bits 15:0) to one of these registers is refused with
+PSLVERR and leaves the register unchanged. The read return buffer does not
+set this limit, because each read reserves its line before it issues, so its
+size bounds only the reads in flight.
+
+PHYRDEN and PHYWRDATA also have a lower limit per profile, because the PHY
+interface marks a read enable from the cycle after the command and fetches
+write data from its RAM in the two cycles after it. A shorter PHYRDEN would
+lose the enable, so the read's data would never return, and a shorter
+PHYWRDATA would send write data late. A write below the limit is refused in
+the same way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - PHYRDEN
+     - PHYWRDATA
+     - RL, WL
+   * - 0 (6400 MT/s)
+     - 2 to 54 CK
+     - 4 to 54 CK
+     - 0 to 54 CK
+   * - 1 (3200 MT/s)
+     - 1 to 54 CK
+     - 2 to 54 CK
+     - 0 to 54 CK
+   * - 2 (1600 MT/s)
+     - 1 to 54 CK
+     - 1 to 54 CK
+     - 0 to 54 CK
 
 Timing parameters
 ~~~~~~~~~~~~~~~~~
@@ -3445,6 +3484,16 @@ bound for any relock.
        return the right data within the bound of the test, channel 0 must
        issue one RD per read, and at some point it must hold 31 or more reads
        issued and not yet returned on R, with R always ready.
+   * - ``top_lat_limit_small``, ``top_lat_limit_3200_small``
+     - small
+     - Booted at 6400 or 3200 MT/s with RL, WL and PHYRDEN at 54 CK and
+       PHYWRDATA at 52 CK in every profile. While the ports write 4,032
+       lines, a write of 55 CK and one of 0xFFFF to each of these registers
+       of every profile, and one of 1 CK below the lower limit of PHYRDEN
+       and PHYWRDATA, must get PSLVERR and leave the register unchanged.
+       Then 900 single-line, half-line and four-line reads among 300 line
+       writes on random ports must complete with the right data, and the
+       channel must have issued RD and WR commands.
 
 Cover points
 ~~~~~~~~~~~~

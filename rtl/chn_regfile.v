@@ -148,6 +148,31 @@ module chn_regfile #(
   wire [CHN_TP_IDX_W-1:0] prof_word = tp_hit ? prof_off[7:2] : {2'b00, prof_off[5:2]};
   wire prof_refused = prof_loading && (prof_sel == prof_idx);
 
+  // Latency rule: within the data-bus maps, and no shorter than the PHY paths of the rate
+  wire [CHN_TP_W-1:0] lat_value = reg_wdata[CHN_TP_W-1:0];
+  wire lat_word = (prof_word >= CHN_TP_RL[CHN_TP_IDX_W-1:0]) &&
+      (prof_word <= CHN_TP_PHYWRDATA[CHN_TP_IDX_W-1:0]);
+  reg [CHN_TP_W-1:0] lat_min;
+
+  always @* begin
+    lat_min = {CHN_TP_W{1'b0}};
+    if (prof_word == CHN_TP_PHYRDEN[CHN_TP_IDX_W-1:0]) begin
+      case (prof_idx)
+        2'd0: lat_min = CHN_PHYRDEN_MIN_6400[CHN_TP_W-1:0];
+        2'd1: lat_min = CHN_PHYRDEN_MIN_3200[CHN_TP_W-1:0];
+        default: lat_min = CHN_PHYRDEN_MIN_1600[CHN_TP_W-1:0];
+      endcase
+    end else if (prof_word == CHN_TP_PHYWRDATA[CHN_TP_IDX_W-1:0]) begin
+      case (prof_idx)
+        2'd0: lat_min = CHN_PHYWRDATA_MIN_6400[CHN_TP_W-1:0];
+        2'd1: lat_min = CHN_PHYWRDATA_MIN_3200[CHN_TP_W-1:0];
+        default: lat_min = CHN_PHYWRDATA_MIN_1600[CHN_TP_W-1:0];
+      endcase
+    end
+  end
+
+  wire lat_bad = lat_word && ((lat_value > CHN_LAT_MAX[CHN_TP_W-1:0]) || (lat_value < lat_min));
+
   // Read-only and strobe registers
   wire id_hit = (reg_addr == CHN_REG_ID);
   wire ctrl_hit = (reg_addr == CHN_REG_CTRL);
@@ -190,7 +215,7 @@ module chn_regfile #(
       refused  = cap_hit && cap_bad;
     end else if (tp_hit) begin
       rd_value = {16'd0, prof_rd_tp};
-      refused  = prof_refused;
+      refused  = prof_refused || lat_bad;
     end else if (mr_hit) begin
       rd_value = {prof_rd_mr[MR_W-1], 15'd0, prof_rd_mr[MR_W-2:0]};
       refused  = prof_refused;

@@ -221,6 +221,7 @@ module tb_regmap #(
   localparam int K_RW = 0;
   localparam int K_QUIET = 1;
   localparam int K_CAP = 2;
+  localparam int K_LAT = 3;
 
   typedef struct {
     int offset;
@@ -291,10 +292,22 @@ module tb_regmap #(
     end
     for (int n = 0; n < 3; n++) begin
       int base = 'h1000 + 'h100 * n;
-      for (int i = 0; i < 36; i++) add_reg(base + 4 * i, 'hFFFF, 0, K_RW);
+      for (int i = 0; i < 36; i++)
+        add_reg(base + 4 * i, 'hFFFF, 0, (i >= CHN_TP_RL && i <= CHN_TP_PHYWRDATA) ? K_LAT : K_RW);
       add_reg(base + 'hA0, 'h1, 0, K_RW);
       for (int k = 0; k < 16; k++) add_reg(base + 'hC0 + 4 * k, 'h8000FFFF, 0, K_RW);
     end
+  endfunction
+
+  // Smallest latency a profile register takes: PHYRDEN and PHYWRDATA by the profile's rate
+  function automatic int lat_min(int offset);
+    int n = (offset - 'h1000) / 'h100;
+    int i = (offset % 'h100) / 4;
+    if (i == CHN_TP_PHYRDEN)
+      return (n == 0) ? CHN_PHYRDEN_MIN_6400 : (n == 1) ? CHN_PHYRDEN_MIN_3200 : CHN_PHYRDEN_MIN_1600;
+    if (i == CHN_TP_PHYWRDATA)
+      return (n == 0) ? CHN_PHYWRDATA_MIN_6400 : (n == 1) ? CHN_PHYWRDATA_MIN_3200 : CHN_PHYWRDATA_MIN_1600;
+    return 0;
   endfunction
 
   function automatic void model_reset();
@@ -581,6 +594,13 @@ module tb_regmap #(
     expect_value("TP_NUM", CHN_TP_NUM);
     expect_value("MR_ENTRIES", CHN_MR_ENTRIES);
     expect_value("NUM_PROFILES", CHN_NUM_PROFILES);
+    expect_value("LAT_MAX", CHN_LAT_MAX);
+    expect_value("PHYRDEN_MIN_6400", CHN_PHYRDEN_MIN_6400);
+    expect_value("PHYRDEN_MIN_3200", CHN_PHYRDEN_MIN_3200);
+    expect_value("PHYRDEN_MIN_1600", CHN_PHYRDEN_MIN_1600);
+    expect_value("PHYWRDATA_MIN_6400", CHN_PHYWRDATA_MIN_6400);
+    expect_value("PHYWRDATA_MIN_3200", CHN_PHYWRDATA_MIN_3200);
+    expect_value("PHYWRDATA_MIN_1600", CHN_PHYWRDATA_MIN_1600);
     for (int p = 0; p < HDR_PORTS; p++) begin
       int base = CHN_REG_PORT_BASE + CHN_REG_PORT_STRIDE * p;
       expect_value("", base + CHN_REG_PORT_CLASS);
@@ -833,6 +853,10 @@ module tb_regmap #(
           value[6:0]  = 7'($urandom_range(1, RD_CAP_MAX));
           value[14:8] = 7'($urandom_range(1, WQ_DEPTH));
         end
+        if (regs[i].kind == K_LAT) begin
+          int low = lat_min(regs[i].offset);
+          value[15:0] = (pass == 0) ? 16'(CHN_LAT_MAX) : (pass == 1) ? 16'(low) : 16'($urandom_range(low, CHN_LAT_MAX));
+        end
         wr_ok(regs[i].offset[15:0], value);
       end
       foreach (regs[i]) rd_expect(regs[i].offset[15:0], model[regs[i].offset], "read back");
@@ -934,7 +958,8 @@ module tb_regmap #(
     $display("tb_regmap: profile storage, read port and loading refusal");
     for (int n = 0; n < 3; n++) begin
       for (int i = 0; i < 36; i++)
-      wr_ok(16'(32'h1000 + 'h100 * n + 4 * i), (n << 12) | (i << 4) | 5);
+      wr_ok(16'(32'h1000 + 'h100 * n + 4 * i),
+            (i >= CHN_TP_RL && i <= CHN_TP_PHYWRDATA) ? 16 * n + i - 20 : (n << 12) | (i << 4) | 5);
       for (int k = 0; k < 16; k++) begin
         wr_ok(16'(32'h1000 + 'h100 * n + 'hC0 + 4 * k),
               ((k & 1) << 31) | ((k + 16 * n) << 8) | (k ^ 'h5A));
@@ -976,6 +1001,24 @@ module tb_regmap #(
     #1;
     check(prof_tp_data == 16'hBEEF, "read port did not follow a parameter write");
     check(prof_mr_data == {1'b1, 8'hA5, 8'hC3}, "read port did not follow a mode-register write");
+
+    // Refuse latencies outside their limits, in every profile and with the upper bits ignored
+    for (int n = 0; n < 3; n++)
+      for (int i = CHN_TP_RL; i <= CHN_TP_PHYWRDATA; i++) begin
+        logic [15:0] addr = 16'(32'h1000 + 'h100 * n + 4 * i);
+        int low = lat_min(int'(addr));
+        wr_ok(addr, low);
+        if (low > 0) wr_refused(addr, low - 1, "latency below the limit");
+        if (low > 0) wr_refused(addr, 32'hFFFF_0000, "latency below the limit");
+        wr_ok(addr, CHN_LAT_MAX);
+        wr_refused(addr, CHN_LAT_MAX + 1, "latency past the limit");
+        wr_refused(addr, 32'h0000_FFFF, "latency past the limit");
+        wr_refused(addr, 32'hFFFF_0100, "latency past the limit");
+        wr_ok(addr, 32'hFFFF_0000 | 32'(n + i));
+        rd_expect(addr, 32'(n + i), "latency written with the upper bits set");
+      end
+    wr_ok(16'h1000 + 4 * CHN_TP_TRCD, 32'hFFFF);
+    wr_ok(16'h1000 + 4 * CHN_TP_TWCKENL, CHN_LAT_MAX + 1);
 
     // Refuse writes to the profile being loaded
     prof_sel = 2'd1;

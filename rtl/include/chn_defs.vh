@@ -172,6 +172,19 @@ localparam integer CHN_TP_TZQCAL = 34;
 localparam integer CHN_TP_TFC = 35;
 localparam integer CHN_TP_NUM = 36;
 
+// Largest RL, WL, PHYRDEN and PHYWRDATA in CK. The timing engine's data-bus maps and the read
+// enable ring hold 64 CK ahead of the command, and a burst with the pick's look-ahead needs 10.
+localparam integer CHN_LAT_MAX = 54;
+
+// Smallest PHYRDEN and PHYWRDATA per rate profile, in CK. A read enable is marked from the cycle
+// after the command, and write data is fetched from its RAM in the two cycles after it.
+localparam integer CHN_PHYRDEN_MIN_6400 = 2;
+localparam integer CHN_PHYRDEN_MIN_3200 = 1;
+localparam integer CHN_PHYRDEN_MIN_1600 = 1;
+localparam integer CHN_PHYWRDATA_MIN_6400 = 4;
+localparam integer CHN_PHYWRDATA_MIN_3200 = 2;
+localparam integer CHN_PHYWRDATA_MIN_1600 = 1;
+
 // Oscillator count registers
 localparam [7:0] CHN_MR_OSC_LSB = 8'd35;
 localparam [7:0] CHN_MR_OSC_MSB = 8'd36;
