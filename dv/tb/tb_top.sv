@@ -2243,6 +2243,7 @@ module tb_top #(
       "slice_full_rate": test_slice_full_rate();
       "pair_bg": test_pair_bg();
       "rrb_one_line": test_rrb_one_line();
+      "lat_limit": test_lat_limit();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");

@@ -301,3 +301,92 @@
                              rrl_held_max[0], RRB_LINES_SPEC));
     $display("[%0t] rrb_one_line: %0d cycles for the half-line reads", $time, cycle - t_start);
   endtask
+
+  // Reads and writes at the largest latencies, and profile writes past them refused
+
+  localparam int LLM_LINES = 4096;
+  localparam int LLM_READS = 1200;
+
+  bit llm_on = 0;
+  longint llm_rd_cmds[NC];
+  longint llm_wr_cmds[NC];
+
+  always @(posedge clk) begin
+    if (llm_on && rst_n) begin
+      for (int c = 0; c < NC; c++)
+        for (int ph = 0; ph < 2; ph++) begin
+          if (dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_RD) llm_rd_cmds[c]++;
+          if (dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_WR) llm_wr_cmds[c]++;
+        end
+    end
+  end
+
+  task automatic test_lat_limit();
+    int rate = CHN_RATE_6400;
+    bit [35:0] base = region_base(0) + 36'h0020_0000;
+    bit [31:0] status;
+    int chunk = LLM_LINES / NP / 64 * 64;
+    void'($value$plusargs("RATE=%d", rate));
+    $display("[%0t] lat_limit: RL, WL and PHYRDEN at %0d CK and PHYWRDATA at %0d CK in every profile, boot at rate code %0d",
+             $time, CHN_LAT_MAX, CHN_LAT_MAX - 2, rate);
+
+    // Every latency of every set at the limit, with the parameters that follow from them. The
+    // PHY model needs PHYWRDATA below WL to carry write data to the device.
+    chn_dv_pkg::ensure_sets();
+    for (int n = 0; n < CHN_NUM_PROFILES; n++) begin
+      chn_dv_pkg::set_latency(n, CHN_LAT_MAX, CHN_LAT_MAX);
+      chn_dv_pkg::tset[n][CHN_TP_PHYRDEN] = CHN_LAT_MAX;
+      chn_dv_pkg::tset[n][CHN_TP_PHYWRDATA] = CHN_LAT_MAX - 2;
+    end
+    pbg_boot(rate);
+    set_traffic_knobs(2, 90, 32);
+    for (int c = 0; c < NC; c++) begin
+      llm_rd_cmds[c] = 0;
+      llm_wr_cmds[c] = 0;
+    end
+    llm_on = 1;
+
+    // Fill whole 4 KB pages from every port, and meanwhile try a latency past the limit in each
+    // profile
+    for (int p = 0; p < NP; p++) fill_region(p, base + 36'(p * chunk) * 36'd64, chunk * 64);
+    $display("[%0t] lat_limit: %0d CK refused in every latency register, and PHY latencies below their minimum",
+             $time, CHN_LAT_MAX + 1);
+    for (int n = 0; n < CHN_NUM_PROFILES; n++)
+      for (int i = CHN_TP_RL; i <= CHN_TP_PHYWRDATA; i++) begin
+        int low = 0;
+        if (i == CHN_TP_PHYRDEN)
+          low = (n == 0) ? CHN_PHYRDEN_MIN_6400 : (n == 1) ? CHN_PHYRDEN_MIN_3200 : CHN_PHYRDEN_MIN_1600;
+        if (i == CHN_TP_PHYWRDATA)
+          low = (n == 0) ? CHN_PHYWRDATA_MIN_6400 : (n == 1) ? CHN_PHYWRDATA_MIN_3200 : CHN_PHYWRDATA_MIN_1600;
+        u_apb.wr_refused(prof_reg(n, CHN_REG_PROF_TP + 16'(4 * i)), 32'(CHN_LAT_MAX + 1));
+        u_apb.wr_refused(prof_reg(n, CHN_REG_PROF_TP + 16'(4 * i)), 32'h0000_FFFF);
+        if (low > 0) u_apb.wr_refused(prof_reg(n, CHN_REG_PROF_TP + 16'(4 * i)), 32'(low - 1));
+        u_apb.rd_expect(prof_reg(n, CHN_REG_PROF_TP + 16'(4 * i)), 32'(chn_dv_pkg::tset[n][i]));
+      end
+    wait_idle(400000, "fill");
+    $display("[%0t] lat_limit: %0d lines written", $time, chunk * NP);
+
+    // Single lines, half lines and four-line bursts inside a page, read from any port, with line
+    // writes among them
+    for (int i = 0; i < LLM_READS; i++) begin
+      int p = $urandom_range(0, NP - 1);
+      bit [35:0] a = base + 36'($urandom_range(0, chunk * NP - 4)) * 36'd64;
+      case (i % 4)
+        0: post(make_txn(0, p, 8'(i % 8), a, 8'd1, 3'd5, BURST_INCR));
+        1: post(make_txn(0, p, 8'(i % 8), a + 36'd32, 8'd0, 3'd5, BURST_INCR));
+        2: post(make_txn(0, p, 8'(i % 8), a & ~36'hFF, 8'd7, 3'd5, BURST_INCR));
+        default: post(make_txn(1, p, 8'(i % 8), a, 8'd1, 3'd5, BURST_INCR));
+      endcase
+    end
+    wait_idle(400000, "reads and writes");
+    llm_on = 0;
+    u_apb.rd(CHN_REG_STATUS, status);
+    for (int c = 0; c < NC; c++) begin
+      $display("MEASURED lat_limit ch%0d %0d RD and %0d WR at %0d CK latencies, rate code %0d", c, llm_rd_cmds[c],
+               llm_wr_cmds[c], CHN_LAT_MAX, int'(status[CHN_ST_RATE+:2]));
+      if (llm_rd_cmds[c] == 0 || llm_wr_cmds[c] == 0)
+        report_error($sformatf("lat_limit: channel %0d issued %0d RD and %0d WR", c, llm_rd_cmds[c], llm_wr_cmds[c]));
+    end
+    if (int'(status[CHN_ST_RATE+:2]) != rate)
+      report_error($sformatf("lat_limit: STATUS rate code %0d, booted at %0d", int'(status[CHN_ST_RATE+:2]), rate));
+  endtask
