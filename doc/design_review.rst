@@ -955,3 +955,26 @@ run plants the failing case and must be caught.
        tZQLAT ends, and at 1600 MT/s the SRX and ZQLATCH are picked in the
        cycle before a CK edge so that the new rate keeps their CK parity.
      - Switch unit tests. The blackout watch of every top-level switch test
+   * - DR71
+     - With RL 57 CK and PHYRDEN 55 CK in the 6400 MT/s profile the
+       controller issues no RD, so every read waits forever while writes go
+       on. The timing engine's data-bus maps reach 64 CK ahead and refuse a
+       read whose latency, with its burst and the pick's look-ahead, passes
+       them. WL or PHYWRDATA above 54 CK would stop every WR by the same
+       check. The specification set no limit on these registers. A reading
+       of the PHY interface found the other end: a PHYRDEN shorter than one
+       cycle's CK loses the read enable, so the read's data never returns,
+       and a PHYWRDATA shorter than two cycles' CK sends write data late.
+       Neither short case was run.
+     - high
+     - RL, WL, PHYRDEN and PHYWRDATA are at most 54 CK, and PHYRDEN and
+       PHYWRDATA have a lower limit per profile, as the Rate profiles section
+       gives with the reasons. The register file refuses a value outside them
+       with PSLVERR and no effect.
+     - Register map tests (every latency register of every profile at its
+       limits, 1 CK past them, 0xFFFF and with the upper bits set).
+       Top-level tests ``top_lat_limit_small`` and
+       ``top_lat_limit_3200_small`` (reads and writes at 54 CK with the right
+       data, 55 CK, 0xFFFF and 1 CK below the lower limits refused). Their
+       stimulus with RL 57 and PHYRDEN 55 CK left every read open on the RTL
+       before the fix
