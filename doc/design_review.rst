@@ -970,9 +970,11 @@ run plants the failing case and must be caught.
      - RL, WL, PHYRDEN and PHYWRDATA are at most 54 CK, and PHYRDEN and
        PHYWRDATA have a lower limit per profile, as the Rate profiles section
        gives with the reasons. The register file refuses a value outside them
-       with PSLVERR and no effect.
+       with PSLVERR and no effect, and PHYRDEN and PHYWRDATA reset to their
+       lower limits.
      - Register map tests (every latency register of every profile at its
-       limits, 1 CK past them, 0xFFFF and with the upper bits set).
+       reset value, at its limits, 1 CK past them, 0xFFFF and with the upper
+       bits set).
        Top-level tests ``top_lat_limit_small`` and
        ``top_lat_limit_3200_small`` (reads and writes at 54 CK with the right
        data, 55 CK, 0xFFFF and 1 CK below the lower limits refused). Their

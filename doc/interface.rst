@@ -1560,7 +1560,8 @@ Profile ``n`` has its block at 0x1000 + 0x100 x ``n``. Profile 0 holds the
    * - +0x00 + 4 x ``i``
      - PROF_TP[``i``], ``i`` = 0 to 35
      - 15:0
-     - Timing parameter ``i``
+     - Timing parameter ``i``. Reset 0, except PHYRDEN and PHYWRDATA (see
+       below).
    * - +0xA0
      - PROF_CTRL
      - 0 COMMIT
@@ -1593,7 +1594,8 @@ interface marks a read enable from the cycle after the command and fetches
 write data from its RAM in the two cycles after it. A shorter PHYRDEN would
 lose the enable, so the read's data would never return, and a shorter
 PHYWRDATA would send write data late. A write below the limit is refused in
-the same way.
+the same way. PHYRDEN and PHYWRDATA reset to their lower limits, and every
+other parameter to 0.
 
 .. list-table::
    :header-rows: 1

@@ -87,11 +87,31 @@ module chn_regfile_prof (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Reset value of a parameter: the PHY latencies start at their profile's lower limit, so a
+  // profile committed without them never loses a read enable
+  function [CHN_TP_W-1:0] tp_reset;
+    input integer flat;
+    integer prof;
+    integer idx;
+    begin
+      prof = flat / CHN_TP_NUM;
+      idx = flat % CHN_TP_NUM;
+      tp_reset = {CHN_TP_W{1'b0}};
+      if (idx == CHN_TP_PHYRDEN) begin
+        tp_reset = (prof == 0) ? CHN_PHYRDEN_MIN_6400[CHN_TP_W-1:0] :
+            (prof == 1) ? CHN_PHYRDEN_MIN_3200[CHN_TP_W-1:0] : CHN_PHYRDEN_MIN_1600[CHN_TP_W-1:0];
+      end else if (idx == CHN_TP_PHYWRDATA) begin
+        tp_reset = (prof == 0) ? CHN_PHYWRDATA_MIN_6400[CHN_TP_W-1:0] :
+            (prof == 1) ? CHN_PHYWRDATA_MIN_3200[CHN_TP_W-1:0] : CHN_PHYWRDATA_MIN_1600[CHN_TP_W-1:0];
+      end
+    end
+  endfunction
+
   // Write timing parameters
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < NPROF * CHN_TP_NUM; i = i + 1) begin
-        tp_q[i] <= {CHN_TP_W{1'b0}};
+        tp_q[i] <= tp_reset(i);
       end
     end else if (tp_wr_en) begin
       tp_q[tp_addr(wr_prof, wr_idx)] <= wr_data[CHN_TP_W-1:0];

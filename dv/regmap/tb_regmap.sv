@@ -293,7 +293,8 @@ module tb_regmap #(
     for (int n = 0; n < 3; n++) begin
       int base = 'h1000 + 'h100 * n;
       for (int i = 0; i < 36; i++)
-        add_reg(base + 4 * i, 'hFFFF, 0, (i >= CHN_TP_RL && i <= CHN_TP_PHYWRDATA) ? K_LAT : K_RW);
+        add_reg(base + 4 * i, 'hFFFF, lat_min(base + 4 * i),
+                (i >= CHN_TP_RL && i <= CHN_TP_PHYWRDATA) ? K_LAT : K_RW);
       add_reg(base + 'hA0, 'h1, 0, K_RW);
       for (int k = 0; k < 16; k++) add_reg(base + 'hC0 + 4 * k, 'h8000FFFF, 0, K_RW);
     end
