@@ -138,6 +138,8 @@ module tb_phy_if;
   always #1.25 clk = ~clk;
 
   int errors = 0;
+  // Both latencies of every segment when +lat is given, random otherwise
+  int fixed_lat = -1;
   int lines_checked = 0;
   int writes_checked = 0;
   int mrr_checked = 0;
@@ -614,6 +616,10 @@ module tb_phy_if;
     tm_rd_lat = (rate == CHN_RATE_6400) ? $urandom_range(2, 24) : $urandom_range(1, 24);
     tm_wr_lat = (rate == CHN_RATE_6400) ? $urandom_range(4, 24) :
         ((rate == CHN_RATE_3200) ? $urandom_range(2, 24) : $urandom_range(1, 24));
+    if (fixed_lat >= 0) begin
+      tm_rd_lat = fixed_lat[CHN_TP_W-1:0];
+      tm_wr_lat = fixed_lat[CHN_TP_W-1:0];
+    end
     cfg_phy = '0;
     cfg_phy[CHN_CY_CTRLUPD+:CHN_CY_INTERVAL_W] = 700;
     // Odd segments run the oscillator with an interval shorter than the run and its reads
@@ -714,6 +720,8 @@ module tb_phy_if;
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($value$plusargs("lat=%d", fixed_lat))
+      $display("tb_phy_if: PHYRDEN and PHYWRDATA %0d CK in every segment", fixed_lat);
     void'($urandom(seed));
     phy_rng = seed;
     for (int s = 0; s < 6; s++) begin
