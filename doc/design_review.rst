@@ -974,10 +974,10 @@ run plants the failing case and must be caught.
        lower limits.
      - Register map tests (every latency register of every profile at its
        reset value, at its limits, 1 CK past them, 0xFFFF and with the upper
-       bits set). PHY interface unit test with PHYRDEN and
-       PHYWRDATA at 54 CK at every rate (``phy_if_unit_lat_max``).
-       Top-level tests ``top_lat_limit_small`` and
-       ``top_lat_limit_3200_small`` (reads and writes at 54 CK with the right
-       data, 55 CK, 0xFFFF and 1 CK below the lower limits refused). Their
+       bits set). PHY interface unit test with PHYRDEN and PHYWRDATA at 54
+       CK at every rate (``phy_if_unit_lat_max``). Top-level tests
+       ``top_lat_limit_small`` and ``top_lat_limit_3200_small`` (reads and
+       writes at RL, WL and PHYRDEN of 54 CK with the right data, 55 CK,
+       0xFFFF and 1 CK below the lower limits refused). Their
        stimulus with RL 57 and PHYRDEN 55 CK left every read open on the RTL
        before the fix
