@@ -132,6 +132,7 @@ module tb_chn_cmdq;
   int knob_hold_rate = 0;
   bit knob_pwr_prea = 0;
   bit swap_pending = 0;
+  int swap_quiet = 0;
   bit swap_drop_armed = 0;
   int swap_count = 0;
   int swap_rate = 0;
@@ -651,6 +652,20 @@ module tb_chn_cmdq;
     end
     ck_now = ck_save;
     m_slow_en = slow_save;
+
+    // Withhold readiness from the pick of a swap cycle, which would issue at the new rate, and
+    // close both phases for the two picks after it, as the timing engine does at a swap
+    if (swap_pending) swap_quiet = 3;
+    if (swap_quiet > 0) begin
+      act_ok = '0;
+      rd_ok = '0;
+      wr_ok = '0;
+      pre_ok = '0;
+      closed_ok = '0;
+      cmd_ok = '0;
+      if (swap_quiet < 3) mask = 2'b00;
+      swap_quiet--;
+    end
     for (int b = 0; b < NB; b++) begin
       open[b] = open_before[b];
       rows[b*CHN_ROW_W+:CHN_ROW_W] = row_before[b];
