@@ -154,7 +154,8 @@ module tb_cmdq_close_page;
       .q_count(q_count),
       .q_oldest_age(q_oldest_age),
       .q_latcrit_pending(q_latcrit_pending),
-      .q_busy(q_busy)
+      .q_busy(q_busy),
+      .iss_busy()
   );
 
   task automatic fail(input string msg);
