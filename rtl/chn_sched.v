@@ -180,6 +180,7 @@ module chn_sched #(
 
   // State of the previous cycle
   reg spill_q;
+  reg spill_new_q;
   reg [NB-1:0] touched_q;
   reg [NB-1:0] held_q;
   reg batch_wr_q;
@@ -419,6 +420,7 @@ module chn_sched #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spill_q <= 1'b0;
+      spill_new_q <= 1'b0;
       touched_q <= {NB{1'b0}};
       held_q <= {NB{1'b0}};
       batch_wr_q <= 1'b0;
@@ -434,7 +436,11 @@ module chn_sched #(
       prep_v_q <= prep_v;
       prep_oh_q <= prep_oh;
       prep_row_q <= prep_row;
-      spill_q <= spill_new | (spill_q & ~tm_phase_mask[0]);
+      // Mark the slot of an ACT's second half, the next cycle at 6400 and 3200 and, past a
+      // cycle without a slot, the one after at 1600. The mark must not wait for an open phase 0,
+      // because at 1600 the timing engine closes that slot itself and the next one would be lost.
+      spill_new_q <= spill_new;
+      spill_q <= spill_new | (spill_new_q & ~tm_phase_mask[0]);
       held_q <= touched_d;
       touched_q <= held_q;
       if (to_write || to_read) begin

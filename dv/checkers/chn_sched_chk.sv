@@ -111,13 +111,17 @@ module chn_sched_chk #(
   wire [1:0] act = {valid[1] & (cmd1 == CHN_CMD_ACT), valid[0] & (cmd0 == CHN_CMD_ACT)};
   wire [1:0] rd = {valid[1] & (cmd1 == CHN_CMD_RD), valid[0] & (cmd0 == CHN_CMD_RD)};
 
-  // Track the second half of an ACT spilled into the next command slot
+  // Track the second half of an ACT spilled into the next CK, which is the next cycle at 6400
+  // and 3200 and, past a cycle without a command slot, the one after at 1600
   reg spill_q;
+  reg spill_late_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spill_q <= 1'b0;
+      spill_late_q <= 1'b0;
     end else begin
-      spill_q <= (act[1] | (act[0] & ~tm_phase_mask[1])) | (spill_q & ~tm_phase_mask[0]);
+      spill_q <= act[1] | (act[0] & ~tm_phase_mask[1]);
+      spill_late_q <= spill_q & ~tm_phase_mask[0];
     end
   end
 
@@ -165,7 +169,7 @@ module chn_sched_chk #(
   else $error("sched: command on the second phase of an ACT");
 
   a_act_spill :
-  assert property (@(posedge clk) disable iff (!rst_n) spill_q |-> !valid[0])
+  assert property (@(posedge clk) disable iff (!rst_n) (spill_q || spill_late_q) |-> !valid[0])
   else $error("sched: command on the slot of a spilled ACT");
 
   // A read held in the issue register has not taken its line yet, so a read is picked only
