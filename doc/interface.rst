@@ -2053,7 +2053,13 @@ its bank has none, so that no RFMPB runs at the start of the blackout (see
 RFM starts at all. A bank gets no ACT while it has no request, so the rule of
 MMT is unchanged, and a bank whose ACT waits at MMT has a request and gets its
 RFM. A dropped RFM is requested again once its bank has a request or the
-switch has ended.
+switch has ended. While a switch is armed, its active copy holds requests and
+the debt is above zero, a refresh goes ahead of an RFM whose bank is below
+MMT, and such an RFM that has not issued gives up its place to the refresh.
+An RFM to a bank at MMT keeps its place, because an ACT waits for it. With a
+low IMT an RFM is wanted after nearly every ACT of the drain, and without this
+rule the debt would be left to the self-refresh entry of the switch, inside
+the blackout.
 
 Refresh is near when the debt is above zero and at least the urgent
 threshold minus 2^s, where s is 1 for MR4 code 100, 2 for codes 101 to 111
@@ -2369,8 +2375,9 @@ both channels from the start of the preparation to the swap.
    the refresh manager would refresh next, as long as the debt stays at or
    above minus CREDIT. A PREA goes first when a bank is open, and the hold of
    the preparation applies to these REFPB commands as to a REFAB. The pull-in
-   waits while the refresh manager has a command waiting, so that an MR4 read
-   is not held behind a PREA of the pull-in.
+   waits while the refresh manager has a refresh or an MR4 read waiting, so
+   that an MR4 read is not held behind a PREA of the pull-in. It does not wait
+   for an RFM, which it goes ahead of at the command slot.
 4. Self-refresh entry on both channels, once the banks are closed, the last
    data transfer is over and the debt of each channel is at most the
    self-refresh threshold, DEBT_LIMIT minus the room. The room is the number of

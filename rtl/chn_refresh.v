@@ -371,6 +371,7 @@ module chn_refresh #(
   reg [CHN_CR_RAA_W-1:0] raa_q[0:NB-1];
   reg [NB-1:0] rfm_need_q;
   reg [NB-1:0] raa_block_q;
+  wire [NB-1:0] raa_block;
   reg [NB-1:0] raa_edge_q;
   reg [NB-1:0] act_q;
   reg [NB-1:0] refpb_q;
@@ -446,6 +447,15 @@ module chn_refresh #(
   // to the previous refresh would otherwise hold the read past its bound
   wire mr4_preempt = want_mr4 & ~mandatory & ~job_issue & ((job_q == JOB_REF) | (job_q == JOB_RFM));
 
+  // During a drain, refresh owed goes ahead of an RFM whose bank is below MMT. With a low IMT an
+  // RFM is wanted after nearly every ACT, and the debt would otherwise be left to the self-refresh
+  // entry of the switch, inside the blackout. An RFM to a bank at MMT keeps its place, because an
+  // ACT waits for it.
+  wire rfm_urgent = |(rfm_cand & raa_block);
+  wire rfm_first = want_rfm & (~want_armed | rfm_urgent);
+  wire drain_preempt = want_armed & ~mandatory & ~job_issue & ~job_issue_q & (job_q == JOB_RFM) &
+      ~raa_block[job_bank_q];
+
   reg [1:0] job_d;
   reg [BI_W-1:0] job_bank_d;
   reg job_all_d;
@@ -463,7 +473,7 @@ module chn_refresh #(
         job_all_d = ~cfg_per_bank | fallback;
       end else if (want_mr4) begin
         job_d = JOB_MR4;
-      end else if (want_rfm) begin
+      end else if (rfm_first) begin
         job_d = JOB_RFM;
         job_bank_d = rfm_pick;
         job_all_d = 1'b0;
@@ -478,6 +488,10 @@ module chn_refresh #(
       job_all_d = 1'b1;
     end else if (mr4_preempt) begin
       job_d = JOB_MR4;
+    end else if (drain_preempt) begin
+      job_d = JOB_REF;
+      job_bank_d = rr_bank_q;
+      job_all_d = ~cfg_per_bank;
     end
   end
 
@@ -626,7 +640,7 @@ module chn_refresh #(
   endgenerate
 
   // Count the ACT of the previous cycle, which the counter has not taken yet
-  wire [NB-1:0] raa_block = raa_block_q | (act_q & raa_edge_q);
+  assign raa_block = raa_block_q | (act_q & raa_edge_q);
 
   // Block ACTs to banks being refreshed or at the RAA maximum
   // An RFM bank is held closed only once precharged, so its ACTs go on up to the RAA maximum.
@@ -694,7 +708,8 @@ module chn_refresh #(
       (debt_q > 7'sd15) ? {CHN_CR_DEBT_W{1'b1}} : debt_q[CHN_CR_DEBT_W-1:0];
   assign ref_level = debt_q;
   assign ref_bank = {{(CHN_BANK_W - BI_W) {1'b0}}, rr_bank_q};
-  assign ref_busy = ref_req_valid;
+  // A waiting RFM does not hold back the sequencer's pull-in, which goes first at the slot
+  assign ref_busy = ref_req_valid & (job_q != JOB_RFM);
   assign mr4_alarm = cfg_mr4_en & ((mr4_code_q == 3'b000) | (mr4_code_q == 3'b111));
 
 endmodule
