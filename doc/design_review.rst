@@ -984,3 +984,25 @@ run plants the failing case and must be caught.
        0xFFFF and 1 CK below the lower limits refused). Their
        stimulus with RL 57 and PHYRDEN 55 CK left every read open on the RTL
        before the fix
+   * - DR72
+     - A 3200 to 6400 MT/s switch with RFM at IMT 1 and MMT 3, per-bank
+       refresh and MR4 reads drains for about 1000 cycles with about 40
+       RFMPB. An RFM is wanted after nearly every ACT and holds the refresh
+       manager's single job slot, which takes an RFM ahead of a refresh that
+       is owed but not urgent, and the sequencer's pull-in waits while that
+       RFM waits. The debt at the last data is above the self-refresh
+       threshold, and a REFAB of tRFCab (112 cycles) before SRE puts the
+       blackout at 403 cycles against a budget of 326, with the switch rules
+       of the Refresh section kept.
+     - high
+     - While a switch is armed, its active copy holds requests and the debt
+       is above zero, a refresh goes ahead of an RFM whose bank is below MMT
+       and takes the slot of such an RFM that has not issued. The
+       sequencer's pull-in no longer waits for an RFM. An RFM to a bank at
+       MMT keeps its place, and an ACT still issues only below MMT.
+     - ``top_switch_rfm_drain_probe`` under Verilator (``make coverage``),
+       whose random stream gave the 403-cycle blackout before the fix. The
+       simulator's stream of that test, at seeds 101 to 105, did not show
+       the fault. After the fix the test passes in the simulator, with every
+       ``top_switch`` and ``top_refresh`` test and the refresh proofs, and
+       its Verilator run was not repeated.
