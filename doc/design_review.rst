@@ -914,7 +914,10 @@ run plants the failing case and must be caught.
        the reference model, both ways, at each rate), which catches planted
        fault 35. Timing proofs, whose
        harness picks into an issue register. Top-level tests
-       ``top_seq_read_util``, ``top_rand_read_util``, ``top_rw_util``
+       ``top_seq_read_util``, ``top_rand_read_util``, ``top_rw_util``, and
+       ``top_pair_bg_6400`` and ``top_pair_bg_1600`` (reads paired across bank
+       groups in consecutive cycles and ACTs at tRRD, checked by the device
+       model)
    * - DR68
      - The power manager's power-down entry goes out in the cycle in which a
        pulled-in REFPB or an MRR sits in the issue register, so two commands
@@ -935,7 +938,11 @@ run plants the failing case and must be caught.
        test and checker (no command after an update hold). The power checker
        in every top-level test (no entry with refresh due or owed). Top-level
        tests ``top_low_power``, ``top_low_power_seed35``,
-       ``top_phy_maintenance_1600``, ``top_sr_exit_due_pb``
+       ``top_phy_maintenance_1600``, ``top_sr_exit_due_pb``, and
+       ``top_pde_after_refpb``, ``top_update_after_mrr`` and
+       ``top_sre_after_refpb`` with their small twins (power-down entry, an
+       update window or SRE aimed to fall due in the cycle after a pulled-in
+       REFPB or an MRR)
    * - DR69
      - With one free line in the read return buffer, read A is picked in one
        cycle and read B in the next. Both see the free line, because A
@@ -945,7 +952,10 @@ run plants the failing case and must be caught.
        register, leave one.
      - Command queue tests (return-space knob), the scheduler checker in
        every test that runs the scheduler, the PHY interface checker (no
-       reservation without a line)
+       reservation without a line), top-level tests ``top_rrb_one_line`` and
+       ``top_rrb_one_line_small`` (latencies raised so that the return buffer
+       runs down to its last lines, every read checked against the memory
+       model)
    * - DR70
      - In a switch the first command at the new rate reaches the DFI a cycle
        later, and sequencer steps that advance on seeing their own command in
@@ -957,7 +967,9 @@ run plants the failing case and must be caught.
        register. The first pick at the new rate reaches the register as
        tZQLAT ends, and at 1600 MT/s the SRX and ZQLATCH are picked in the
        cycle before a CK edge so that the new rate keeps their CK parity.
-     - Switch unit tests. The blackout watch of every top-level switch test
+     - Switch unit tests. The blackout watch of every top-level switch test,
+       which holds each switch to the budget with the counter and the DFI
+       reading
    * - DR71
      - With RL 57 CK and PHYRDEN 55 CK in the 6400 MT/s profile the
        controller issues no RD, so every read waits forever while writes go
