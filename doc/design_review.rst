@@ -861,10 +861,13 @@ run plants the failing case and must be caught.
        limit, write burst limit, the slice checker's ready assertions and the
        port checker's ``a_ready_init``, ``a_ar_take_exact`` and
        ``a_aw_take_exact``). Top-level tests ``top_pre_init_large``,
-       ``top_pre_init_small``, ``top_reset_clk_large`` and
-       ``top_reset_clk_small``. No test yet holds a request in a slice
-       during a map write. The small build's layout with the slices meets
-       WC setup by 95.4 ps (``make pnr UNIT=dmc_small``).
+       ``top_pre_init_small``, ``top_reset_clk_large``,
+       ``top_reset_clk_small``, ``top_slice_reset_ready_large`` and
+       ``_small`` (requests presented in and after reset, none taken before
+       init done), ``top_slice_quiesce_map_large`` and ``_small`` (map writes
+       refused while a request sits in a slice) and ``top_slice_full_rate``
+       (no bubble at full rate on every port). The small build's layout with
+       the slices meets WC setup (``make pnr UNIT=dmc_small``).
    * - DR65
      - The mode-register writes of a switch's preparation were presented to
        the scheduler before tMRW or tMRD allowed them. The sequencer's
