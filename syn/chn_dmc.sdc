@@ -37,9 +37,56 @@ if {[llength [get_ports -quiet pclk]] > 0} {
   lappend clocks pclk
 }
 
-# The APB clock is asynchronous to the core clock; crossings go through synchronizer wrappers
+# APB crossing. The two clocks are asynchronous, and only the request, acknowledge and alive
+# flags pass synchronizers. The first stage of each is the only path between the clocks left
+# untimed. The request payload and the response stay steady from their flag's launch until the
+# receiving side takes them, at least two of its edges after the flag's first stage. Each payload
+# path is therefore bounded to one period of the receiving clock on its data path alone, without
+# clock latency because the two trees have no fixed phase, and keeps a hold check by a minimum
+# delay of zero on the same path.
 if {[llength $clocks] == 2} {
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+  set request_sync [get_cells -quiet *u_req_sync.meta_q*]
+  if {[llength $request_sync] != 1} {
+    error "APB crossing: [llength $request_sync] request synchronizers found, one expected"
+  }
+  regsub {u_req_sync\.meta_q.*$} [get_full_name [lindex $request_sync 0]] {} bridge
+
+  # Registers of each crossing, by the bridge's names
+  set crossing_groups {
+    core_first_stages {u_req_sync.meta_q* u_echo_sync.meta_q*}
+    apb_first_stages {u_ack_sync.meta_q* u_alive_sync.meta_q*}
+    request_launch {pay_addr_q* pay_wdata_q* pay_write_q*}
+    request_capture {reg_addr_q* reg_wdata_q* reg_write_q*}
+    response_launch {core_rdata_q* core_err_q*}
+    response_capture {prdata_q* pslverr_q*}
+  }
+
+  # Stop where a name finds no register, rather than leave the crossing unconstrained
+  foreach {group patterns} $crossing_groups {
+    set cells {}
+    foreach pattern $patterns {
+      set found [get_cells -quiet $bridge$pattern]
+      if {[llength $found] == 0} {
+        error "APB crossing: no register matches $bridge$pattern"
+      }
+      lappend cells {*}$found
+    }
+    set crossing($group) $cells
+  }
+
+  # Synchronizer first stages
+  set_false_path -from [get_clocks pclk] -to $crossing(core_first_stages)
+  set_false_path -from [get_clocks clk] -to $crossing(apb_first_stages)
+
+  # Request payload into the core clock, response into the APB clock
+  set_max_delay -ignore_clock_latency -from $crossing(request_launch) \
+    -to $crossing(request_capture) $core_period
+  set_min_delay -ignore_clock_latency -from $crossing(request_launch) \
+    -to $crossing(request_capture) 0
+  set_max_delay -ignore_clock_latency -from $crossing(response_launch) \
+    -to $crossing(response_capture) $apb_period
+  set_min_delay -ignore_clock_latency -from $crossing(response_launch) \
+    -to $crossing(response_capture) 0
 }
 
 # Sort the data ports by clock
