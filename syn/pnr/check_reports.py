@@ -8,6 +8,7 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
+CROSSINGS = (("pclk", "clk"), ("clk", "pclk"))
 
 
 def find_one(flow, pattern):
@@ -15,9 +16,18 @@ def find_one(flow, pattern):
     return hits[0] if hits else None
 
 
-def parse_line(words, seen, figures, faults):
+def parse_line(words, seen, figures, faults, crossing):
     """Check one line of signoff.rpt, raising on a short or garbled line."""
-    if words[0] == "timing" and words[1] == "corner":
+    if words[0] == "crossing" and words[1] == "clocks":
+        seen.add("crossing")
+        crossing["clocks"] = int(words[2])
+    elif words[0] == "crossing" and words[1] == "corner":
+        corner, start, end, delay = words[2], words[4], words[6], words[7]
+        if words[3] != "from" or words[5] != "to" or words[8] != "worst_slack":
+            raise ValueError("garbled crossing line")
+        worst, count = words[9], int(words[11])
+        crossing[(corner, start, end, delay)] = (worst, count)
+    elif words[0] == "timing" and words[1] == "corner":
         corner, delay = words[2], words[3]
         worst, count, tns = words[5], int(words[7]), float(words[9])
         seen.add((corner, delay))
@@ -45,11 +55,44 @@ def parse_line(words, seen, figures, faults):
         raise ValueError("unknown line")
 
 
+def check_crossing(clocks, crossing, figures, faults):
+    """Check the payload paths between the core and APB clocks."""
+    if "clocks" not in crossing:
+        return
+    if crossing["clocks"] != len(clocks):
+        faults.append(f"signoff.rpt times {crossing['clocks']} of the unit's {len(clocks)} clocks")
+    if len(clocks) < 2:
+        return
+    for start, end in CROSSINGS:
+        counts = set()
+        worst_figures = []
+        for corner in CORNERS:
+            for delay in ("max", "min"):
+                kind = "setup" if delay == "max" else "hold"
+                key = (corner, start, end, delay)
+                if key not in crossing:
+                    faults.append(f"signoff.rpt has no {kind} of the paths from {start} to {end} at {corner}")
+                    continue
+                worst, count = crossing[key]
+                counts.add(count)
+                worst_figures.append(f"{corner} {kind} worst {worst} ps")
+                if count == 0 or worst == "none":
+                    faults.append(f"no timed path from {start} to {end} for {kind} at {corner}")
+                elif float(worst) < 0:
+                    faults.append(f"paths from {start} to {end}: {corner} {kind} worst slack {worst} ps")
+        if len(counts) > 1:
+            faults.append(f"paths from {start} to {end} end at {sorted(counts)} endpoints by corner and check")
+        ends = "/".join(str(count) for count in sorted(counts))
+        figures.append(f"crossing {start} to {end}: {ends} endpoints, " + ", ".join(worst_figures))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
+    parser.add_argument("--clocks", required=True, help="the unit's clocks, parted by commas")
     parser.add_argument("--flow", required=True)
     args = parser.parse_args()
+    clocks = [clock for clock in args.clocks.split(",") if clock]
     faults = []
     figures = []
 
@@ -62,21 +105,23 @@ def main():
         with open(signoff) as handle:
             lines = handle.read().splitlines()
     seen = set()
+    crossing = {}
     for line in lines:
         words = line.split()
         if not words:
             continue
         try:
-            parse_line(words, seen, figures, faults)
+            parse_line(words, seen, figures, faults, crossing)
         except (IndexError, ValueError):
             faults.append(f"unparsed line in signoff.rpt: {line}")
     for corner in CORNERS:
         for delay in ("max", "min"):
             if (corner, delay) not in seen:
                 faults.append(f"signoff.rpt has no {delay} timing at {corner}")
-    for section in ("route", "design", "constraints"):
+    for section in ("route", "design", "constraints", "crossing"):
         if section not in seen:
             faults.append(f"signoff.rpt has no {section} line")
+    check_crossing(clocks, crossing, figures, faults)
 
     # Violations left by the detailed router
     route_log = find_one(args.flow, "logs/**/5_2_route.log")

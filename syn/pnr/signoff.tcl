@@ -33,6 +33,36 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Paths between the core and APB clocks at each corner. Past the synchronizers' first stages,
+# only the payload paths under a delay limit are timed between them.
+set crossing_clocks [get_clocks -quiet {clk pclk}]
+puts $out "crossing clocks [llength $crossing_clocks]"
+if {[llength $crossing_clocks] == 2} {
+  foreach corner $::env(CORNERS) {
+    foreach {from to} {pclk clk clk pclk} {
+      foreach delay {max min} {
+        set paths [find_timing_paths -path_delay $delay -corner $corner \
+          -from [get_clocks $from] -to [get_clocks $to] \
+          -group_path_count 100000 -endpoint_path_count 1]
+        set worst ""
+        set endpoints [dict create]
+        foreach path $paths {
+          set slack [get_property $path slack]
+          if {$worst eq "" || $slack < $worst} {
+            set worst $slack
+          }
+          dict set endpoints [get_full_name [get_property $path endpoint]] 1
+        }
+        if {$worst eq ""} {
+          set worst none
+        }
+        puts $out [format "crossing corner %s from %s to %s %s worst_slack %s endpoints %d" \
+          $corner $from $to $delay $worst [dict size $endpoints]]
+      }
+    }
+  }
+}
+
 # Ports without both delays, unclocked registers, untimed endpoints and loops
 set setup_file $::env(REPORTS_DIR)/check_setup.rpt
 check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock \
