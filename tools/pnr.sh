@@ -72,9 +72,11 @@ while read -r unit top clocks params; do
     sources+=("syn/pnr/$top.v")
   fi
 
-  # Synthesize the unit at the slow corner
+  # Synthesize the unit at the slow corner. The run record makes a constraint that fails
+  # (SDC-002) fail the run.
   echo "pnr: $unit: synthesis of $top$param_list at effort $effort"
-  if ! gatesyn --top "$top" "${lib_args[@]}" --sdc syn/chn_dmc.sdc --same-polarity \
+  if ! gatesyn --run-record "$dir/synth/synth.run.json" \
+    --top "$top" "${lib_args[@]}" --sdc syn/chn_dmc.sdc --same-polarity \
     --dont-use 'SDF*' --threads "$cores" --effort "$effort" -D CHN_ASAP7_CELLS \
     --stages "$dir/synth/stages" \
     "${sources[@]}" "${param_args[@]}" -o "$dir/synth/$top.v" > "$dir/synth/synth.log" 2>&1; then
@@ -95,7 +97,7 @@ while read -r unit top clocks params; do
   fi
 
   # Read the flow's reports
-  if ! python3 syn/pnr/check_reports.py --unit "$unit" --flow "$dir/flow"; then
+  if ! python3 syn/pnr/check_reports.py --unit "$unit" --clocks "$clocks" --flow "$dir/flow"; then
     echo "FAIL $unit layout"
     failed=$((failed + 1))
   else

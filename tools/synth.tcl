@@ -20,6 +20,19 @@ read_sdc syn/chn_dmc.sdc
 set_layout_estimate -figures {aim 0.96}
 synthesize
 write_verilog $::env(SYN_OUT)/$::env(SYN_TOP).v
+
+# Report the paths between the core and APB clocks
+set crossing_clocks [get_clocks -quiet {clk pclk}]
+puts "Crossing paths"
+puts "Clocks [llength $crossing_clocks]"
+if {[llength $crossing_clocks] == 2} {
+  foreach {from to} {pclk clk clk pclk} {
+    puts "From $from to $to"
+    report_checks -from [get_clocks $from] -to [get_clocks $to] -path_count 1000000 -format end
+  }
+}
+puts "End of crossing paths"
+
 report_estimate -path_count 4
 puts "Endpoints by slack"
 report_checks -path_count 1000000 -format end
