@@ -230,7 +230,9 @@ A port splits each burst into 64-byte line requests in burst order, at most one
 per cycle in each direction. A line request carries the byte enables of the
 bytes the burst touches in that line. When all those bytes fall in one 32-byte
 half of the line, the DRAM access is a BL16 burst of that half. Otherwise it is
-a BL32 burst of the whole line. A FIXED burst makes a single line request. Its
+a BL32 burst of the whole line. For a write, the strobes that are set choose
+BL16 and its half, and a line in which no strobe is set is a BL16 write of
+half 0 with no byte enabled. A FIXED burst makes a single line request. Its
 write beats merge into that line, a later beat winning on a byte that two
 beats enable, and every beat of a FIXED read returns the same data. Bytes of a
 line that a write does not enable keep their previous value.
@@ -315,13 +317,19 @@ the port stops taking transfers for the reasons below and no other:
 * It takes a W beat from its slice only once the beat's burst has been taken
   from the AW slice and the write data buffer has room for the beat.
 
-The line splitter waits while the admission copy of the target channel is full
-or the port has reached its cap (PORT_CAP) in it. These conditions stop the
-port from taking ARs once three read bursts wait, so AR ready falls once five
-read bursts wait, two of them in the slice. They stop the port from taking W
-beats once the write data buffer is full, which in turn stops it taking AWs
-after four write bursts, so AW ready falls after six. With no W beats at all,
-a port accepts six AW bursts and then holds AW ready low.
+The port holds up to three split line requests between the line splitter and
+admission, and the splitter waits only once those three wait. They wait while
+the admission copy of the target channel is full or the port has reached its
+cap (PORT_CAP) in it. The port then stops taking ARs once three read bursts
+wait behind them, so AR ready falls once five read bursts wait beyond those
+three line requests, two of them in the slice. With the DRAM side stopped, a
+port therefore takes RD_CAP + 8 single-line read bursts to one channel.
+
+The write data buffer holds four lines. Once it is full, the port stops taking
+W beats, which in turn stops it taking AWs after four write bursts, so AW ready
+falls after six. With the DRAM side stopped, a port therefore takes WR_CAP + 10
+single-line write bursts to one channel. With no W beats at all, a port accepts
+six AW bursts and then holds AW ready low.
 
 A reorder line is freed as the beats that read it move into the port's R
 output queue, which holds four beats. While R is held, at most four lines are
@@ -369,7 +377,7 @@ every beat and RLAST on the last, after the older reads of its ID.
 Read data order
 ~~~~~~~~~~~~~~~
 
-The port sends the beats of a read burst together and in address order, and it
+The port sends the beats of a read burst together and in burst order, and it
 never interleaves them with beats of another burst. It starts a burst only
 once every line that the burst reads is in the reorder buffer, so a started
 burst never waits on the DRAM. An error burst reads no line and can start at
@@ -835,9 +843,12 @@ All DFI handshakes are level based and run per channel.
 
 When the PHY leaves a handshake unanswered for HS_TIMEOUT cycles, the
 controller sets STATUS.HS_TIMEOUT and INT_STATUS.HS_TIMEOUT and keeps waiting.
-The low-power handshake is the exception, because the controller does not need
-its answer. A missing ``dfi_lp_ack`` sets the status bit, and entry and exit
-go on without it.
+Every answer of the PHY is timed, including the drop of ``dfi_phyupd_req``
+that ends its window and the drop of ``dfi_ctrlupd_ack``. The low-power
+handshake is the exception, because the controller does not need its answer.
+A missing ``dfi_lp_ack`` sets the status bit, and entry and exit go on without
+it. A HS_TIMEOUT of 0 reports nothing, and the low-power handshake then does
+not wait for ``dfi_lp_ack`` at all, so ``dfi_lp_req`` can last one cycle.
 
 Registers
 ---------
@@ -859,10 +870,11 @@ a switch to that profile. Every other configuration write applies at once,
 from the next command picked.
 
 These transfers are refused with PSLVERR and have no effect: an unmapped
-address, a write to a RO register, a write with ``pstrb`` other than 4'hF, any
-access while the ``clk`` domain is in reset, a refused PORT_CAP value, a
-latency outside its limits (see `Rate profiles`_), and a write to a profile
-while the sequencer is loading it.
+address (any address with bits 1:0 other than 0 is unmapped), a write to a RO
+register, a write with ``pstrb`` other than 4'hF, any access while the ``clk``
+domain is in reset, a refused PORT_CAP value, a latency outside its limits
+(see `Rate profiles`_), and a write to a profile while the sequencer is
+loading it.
 
 Register map
 ~~~~~~~~~~~~
@@ -1013,19 +1025,23 @@ Global registers
      - MR4_ALARM
      - RO
      -
-     - MR4 reports a temperature out of range on any channel
+     - The last MR4 code read on any channel is an alarm code. A code in range,
+       or MR4_EN cleared, clears it.
    * -
      - 6
      - DRIFT
      - RO
      -
-     - Oscillator drift past PHY_OSC_THRESH on any channel
+     - Oscillator drift past PHY_OSC_THRESH on any channel, until the first
+       count after the retraining becomes the new baseline
    * -
      - 7
      - HS_TIMEOUT
      - RO
      -
-     - A PHY handshake went unanswered on any channel
+     - A PHY handshake is unanswered past HS_TIMEOUT on any channel. The late
+       answer clears it, and for the low-power handshake the next rise of
+       ``dfi_lp_req``.
    * -
      - 9:8
      - PENDING_TARGET
@@ -1043,7 +1059,8 @@ Global registers
      - INIT_DONE, SWITCH_DONE, MR4, DRIFT, HS_TIMEOUT
      - W1C
      -
-     - Set on the rising edge of the source (bit 0 to bit 4 in this order)
+     - Set on the rising edge of the source (bit 0 to bit 4 in this order),
+       and kept until you clear it, also after the source has fallen
    * - INT_ENABLE
      - 4:0
      -
@@ -1086,13 +1103,15 @@ Global registers
      -
      - RW
      - 2000
-     - Cycles from the release of ``dfi_reset_n`` to the first command
+     - Least number of cycles from the release of ``dfi_reset_n`` to the first
+       command. The boot timing set is loaded after them.
    * - HS_TIMEOUT
      - 15:0
      -
      - RW
      - 4096
-     - Cycles before an unanswered PHY handshake is reported
+     - Cycles before an unanswered PHY handshake is reported (0 = never, see
+       `Handshakes`_)
 
 Address map registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1271,7 +1290,9 @@ Refresh registers
      - 23:0
      -
      - 400000
-     - Cycles between MR4 reads
+     - Cycles from the MRR of one MR4 read to the request of the next
+       (0 = no reads). A non-zero value must be at least C(tMRR) at every rate
+       in use (see `Refresh`_).
    * - 0x0310
      - RFM_RAA
      - 7:0
@@ -1380,7 +1401,10 @@ Power and PHY registers
      - 11:0
      -
      - 32
-     - Cycles without data before WCK stops
+     - Cycles without data before WCK stops, counted from the end of the last
+       data at the device (RL or WL after its command) and, after a CASWS,
+       from the end of its tWCKENL. A RD, WR or CASWS restarts the count, which
+       also runs while an access waits for its own timing after its CASWS.
    * - 0x0480
      - PHY_CTRLUPD
      - 23:0
@@ -1443,7 +1467,7 @@ Governor registers
      - 8:5
      - QUIET_WINDOWS
      - 4
-     - Quiet windows in a row before a step down
+     - Quiet windows in a row before a step down (0 acts as 1)
    * - 0x0504
      - GOV_WINDOW
      - 15:0
@@ -1744,6 +1768,21 @@ the tests are recorded in the README.
 An auto-precharge counts as a PRE of its bank at the point where the
 precharge would be legal after the RD (tRTP) or WR (tWRPRE).
 
+The register file checks only the latency limits above. You must also program
+every profile so that:
+
+* tRAS >= tRCD. With tRCD above tRAS, the PRE that a row miss needs is ready
+  before the RD or WR of the row just opened, and a bank with requests to two
+  rows is then opened and closed in turn with no RD or WR.
+* PHYRDEN <= RL and PHYWRDATA <= WL. The controller stops WCK, counts the busy
+  data slots of the governor and ends the last data transfer of a switch by the
+  data slots at the device, so the DFI transfer of a burst must not come after
+  its transfer at the device.
+
+tRC can be below tRAS + tRPpb, because the timing engine keeps tRC, tRAS and
+tRPpb each on its own. The rules that tie timing parameters to the refresh
+settings are given in `Refresh`_ and `Frequency switch`_.
+
 Mode registers
 ~~~~~~~~~~~~~~
 
@@ -1818,9 +1857,11 @@ runs on both channels in lockstep:
 5. MRW of MR16 with FSP-WR = 0 and FSP-OP = 0, then the boot profile's list.
 6. MRW of MR16 with FSP-WR = 1 and FSP-OP = 0, then the list of the
    FSP1_PROFILE profile.
-7. ZQSTART, tZQCAL, ZQLATCH and tZQLAT.
-8. STATUS.INIT_DONE is set and STATUS.RATE shows the boot rate. In the next
-   cycle INT_STATUS.INIT_DONE is set and AW, AR and W ready rise.
+7. ZQSTART, tZQCAL and ZQLATCH.
+8. In the cycle after the ZQLATCH issues, STATUS.INIT_DONE is set and
+   STATUS.RATE shows the boot rate. In the next cycle INT_STATUS.INIT_DONE is
+   set and AW, AR and W ready rise. tZQLAT after the ZQLATCH then holds the
+   first command.
 
 A SWITCH.REQ written before INIT_DONE is ignored, and the governor requests
 nothing before INIT_DONE, so no switch starts during initialization.
@@ -1944,7 +1985,9 @@ sequencer pays the debt (see Frequency switch). No command of the refresh manage
 takes the debt below minus CREDIT. A REFAB with PER_BANK set lowers the debt by
 16, so it issues only once the debt is at least 16 - CREDIT, or at DEBT_LIMIT
 where DEBT_LIMIT + CREDIT is below 16. While it waits for that debt, its banks
-stay closed and blocked. The sequencer's refresh before a switch can go further
+stay closed and blocked. It keeps waiting after an MR4 read returns a slower
+code, until the debt reaches that level or, no longer urgent, it gives its
+place to a due MR4 read. The sequencer's refresh before a switch can go further
 (see Frequency switch). With PER_BANK clear it stays within CREDIT, because the
 rules below ask for DEBT_LIMIT + CREDIT of at least two more than the
 self-refresh room of a switch. With PER_BANK set its REFAB can leave the debt
@@ -1955,9 +1998,12 @@ frozen. It does not grow, because the device refreshes itself, and nothing
 postponed before the entry is paid back. The freeze lasts until the device can
 take a refresh again. An interval that ends in the cycle in which SRE issues
 (the cycle before it shows on the DFI), or in any later cycle up to the first
-one after SRX in which the timing parameters allow a REFAB to issue (tXSR after
-the SRX), adds nothing to the debt. The interval timer runs on throughout, so
-the next interval can end in the cycle after. No refresh is required between a
+one after SRX in which the timing engine would allow a REFAB to issue (tXSR
+after the SRX), adds nothing to the debt. After the SRX of a switch that cycle
+is at the latest the one in which the ZQLATCH issues, so the tZQLAT that
+follows the ZQLATCH, which a REFAB must also wait for, is not frozen. The
+interval timer runs on throughout, so the next interval can end in the cycle
+after. No refresh is required between a
 self-refresh exit and the next entry, because the power manager enters
 self-refresh only at a debt of zero or less and the device refreshes itself
 while it is there. The timing engine counts tXSR after the SRX of a switch with
@@ -2013,12 +2059,14 @@ those banks. Only the sequencer's commands go first. An urgent refresh wakes
 the channel from power-down and stops a walk into self-refresh.
 
 With MR4_EN set, the refresh manager reads MR4 every MR4_INTERVAL cycles. The
-codes above scale the interval by a power of two. Codes 000 and 111 also set
-STATUS.MR4_ALARM and INT_STATUS.MR4, and the interval still follows the code.
-The interval of the MR4 reads runs from the issue of one MRR to the request of
-the next. The MR4 read starts ahead of an RFM, and a due MR4 read takes the
-place of an RFM or of a refresh that is not urgent, once its current command
-has issued. An MRR needs a cycle without a
+codes above scale the interval by a power of two. A scaled interval is
+REF_INTERVAL shifted by that power and rounded down (24 cycles for 97 at a
+quarter). Codes 000 and 111 also set STATUS.MR4_ALARM and INT_STATUS.MR4, and
+the interval still follows the code. The interval of the MR4 reads runs from
+the issue of one MRR to the request of the next. A read that has been
+requested still issues after MR4_EN is cleared. The MR4 read starts ahead of
+an RFM, and a due MR4 read takes the place of an RFM or of a refresh that is
+not urgent, once its current command has issued. An MRR needs a cycle without a
 column command and a free read slot, so once the MR4 read has waited 8 cycles
 the scheduler issues no new RD, WR or CASWS until it has issued, as for the
 oscillator reads (see PHY maintenance). The MRR then issues within this many
@@ -2039,10 +2087,19 @@ its swap, or that is still waiting when that entry issues, is requested again
 after the swap, and the bound counts from there. The self-refresh entry is
 the sequencer's, so it can go ahead of a read that waits for its own timing.
 
+No command issues for tMRR after an MRR, and an MR4 read requested by then
+issues as soon as tMRR allows, ahead of every RD and WR. An MR4_INTERVAL below
+C(tMRR) of the active rate therefore leaves the ports no data at all, which
+sets the least value that the register table gives (12 cycles with the
+README's timing sets, from 1600 MT/s).
+
 With RFM_EN set, every bank has a rolling activation count that grows by one
-per ACT. At IMT the refresh manager issues RFMPB to that bank. A refresh of
-the bank (REFAB, or REFPB of that bank) removes REF_DEC and an RFMPB removes
-RFM_DEC, never below zero. The counters take each command one cycle after it
+per ACT. At IMT the refresh manager issues RFMPB to that bank. An RFM is not
+urgent, so its PRE waits until the traffic of that bank leaves room for it
+(tRTP or tWRPRE after the last RD or WR), and at the latest until an ACT to
+the bank waits at MMT. A refresh of the bank (REFAB, or REFPB of that bank)
+removes REF_DEC and an RFMPB removes RFM_DEC, never below zero. The counters
+take each command one cycle after it
 issued. An ACT to a bank issues only while its count, including an ACT to the
 bank issued in the cycle before, is below MMT. A REFPB, REFAB or RFMPB lowers
 the count that this rule sees two cycles after the command. From the start of
@@ -2171,8 +2228,9 @@ faster code keeps the part of the running interval that has passed, so the
 next tick comes after the rest of that part at the new rate. If the debt is
 then at or above the new urgent threshold, the refresh is urgent at once, and
 the debt can pass DEBT_LIMIT by one until its REF command issues, at most W
-after the read. A read that returns a slower code lengthens the running
-interval.
+after the read. A read that returns a slower code keeps the cycles of the
+running interval that have passed, so the tick comes when they reach the
+longer interval.
 
 Power states
 ~~~~~~~~~~~~
@@ -2219,9 +2277,10 @@ due MR4 read wakes the device from every parked state. An oscillator run that
 falls due wakes the device from PD and keeps it out of PD.
 
 Once the idle timer of self-refresh has run out, the walk into self-refresh
-goes on through the PDX and PREA that lead there. On that walk, only an urgent
-refresh (see Refresh), a due MR4 read, new traffic, an update and a switch
-bring the device back. A refresh that would only take the debt below zero
+goes on through the PDX and PREA that lead there, also when SR_EN is cleared
+meanwhile. On that walk, only an urgent refresh (see Refresh), a due MR4 read,
+new traffic, an update and a switch bring the device back. A refresh that would
+only take the debt below zero
 and an oscillator run wait for the next wake, because the device refreshes itself in
 self-refresh. No PDE or SRE issues in the cycle in which a wake appears. SRE
 issues only at a refresh debt of zero or less, counting a tick in its own
@@ -2271,8 +2330,13 @@ The power manager issues the entry and exit commands itself, so the scheduler
 clock can stay off while the channel is parked. With CG_EN set, the scheduler
 clock is enabled only while the active copy holds work or a command is due
 (a refresh, MR4 read, RFM or oscillator command),
-and the shadow copy's clock only while a switch is armed. Clock gating has no
-effect that you can see at the ports.
+and the shadow copy's clock only while a switch is armed. While the channel is
+parked the scheduler clock stays off, and once the device is back in ACTIVE,
+stage 1 needs two cycles to refill before the first pick. The first command
+after an exit command therefore issues no earlier than the fourth cycle after
+it, one cycle later than with CG_EN clear where the exit time (tXP after a PDX)
+ends sooner, and the waiting requests can then issue in another order. T_WAKE
+holds with CG_EN set or clear.
 
 PHY maintenance
 ~~~~~~~~~~~~~~~
@@ -2323,6 +2387,10 @@ MR4 and sequencer commands that issue meanwhile, each with its own spacing to
 the next command (tRFCab after REFAB, tMRR after an MR4 read). From arming a
 switch to the swap no oscillator command is requested, and a run that is due
 then starts after the swap.
+
+An oscillator run whose OSCSTART has been requested completes, with its reads,
+after PHY_OSC_INTERVAL is written to 0, and a controller update that has begun
+completes after PHY_CTRLUPD is written to 0.
 
 Frequency switch
 ~~~~~~~~~~~~~~~~
@@ -2410,9 +2478,12 @@ both channels from the start of the preparation to the swap.
    already quiet, so ``dfi_init_start`` can rise some cycles after the MRW.
    ``dfi_init_start`` falls in the cycle after ``dfi_init_complete`` rises.
 7. SRX in the first cycle in which the handshake is complete and tFC has
-   passed since the MRW, then tXSR of the new profile.
-8. ZQLATCH and tZQLAT. The device keeps calibrating in the background after
-   the ZQSTART of initialization, so a switch latches without a new start.
+   passed since the MRW, then tXSR. For tFC and tXSR the sequencer waits for
+   the longer of the old and the new profile's value in cycles, each at its
+   own rate, because the timing engine still counts the old timing set.
+8. ZQLATCH and tZQLAT of the new profile. The device keeps calibrating in the
+   background after the ZQSTART of initialization, so a switch latches without
+   a new start.
 9. Swap, in the fourth cycle before the first one that tZQLAT allows. The
    shadow copy becomes the active copy, the new timing set becomes active and
    STATUS.RATE changes. INT_STATUS.SWITCH_DONE is set, CNT_SWITCHES counts up
@@ -2481,22 +2552,25 @@ in cycles and one more at 1600 MT/s, plus the cycles from the first cycle
 after the swap to the first queue command, which are at least four. It is
 held to the same budget. The relock time of the budget is that of the channel
 whose PHY relocks last, because the handshake ends only when every channel has
-relocked. The blackout must stay within 64 cycles plus tXSR of the new
-profile (in cycles) plus the PHY's relock time (from the rise of
-``dfi_init_start`` to the rise of ``dfi_init_complete``). Because the mode
-registers are written and the refresh debt is paid during the preparation,
+relocked. The blackout must stay within 64 cycles plus tXSR (in cycles, the
+longer of the old and the new profile's, as in step 7) plus the PHY's relock
+time (from the rise of ``dfi_init_start`` to the rise of
+``dfi_init_complete``). Because the mode registers are written and the refresh
+debt is paid during the preparation,
 neither falls inside the blackout.
 
 SRX waits for the handshake and for tFC, so a PHY that relocks faster than
 tFC cannot shorten the blackout below what tFC allows. For a relock time R,
-the counter is at most H + max(R, tFC) + tXSR + tZQLAT, with tFC, tXSR and
-tZQLAT of the new profile in cycles and H the number of cycles from the start
-of the blackout to the rise of ``dfi_init_start``. H is the wait for SRE
+the counter is at most H + max(R, tFC) + tXSR + tZQLAT, with tFC and tXSR as
+in step 7 and tZQLAT of the new profile, all in cycles, and H the number of
+cycles from the start of the blackout to the rise of ``dfi_init_start``. H is
+the wait for SRE
 under the old timing set (step 4), one cycle to the FSP-OP MRW (two at
 1600 MT/s) and two cycles to the handshake, which also waits for read data
-still in the PHY. A PHY-update window that holds the SRX or the ZQLATCH back
-adds its length, and a refresh that is still running at the last data holds
-SRE for the rest of its tRFCab or tRFCpb. With the README's timing sets and
+still in the PHY. A PHY-update window anywhere from the start of the blackout
+to the swap adds its length, and a refresh that is still running at the last
+data holds SRE for the rest of its tRFCab or tRFCpb. With the README's timing
+sets and
 no refresh running at the last data, H is at most 40 cycles (a write last at
 1600 MT/s) and tZQLAT is 12 cycles, so the blackout stays within
 64 + tXSR + max(R, tFC) cycles on the DFI as well. Where R is at least tFC
@@ -2631,7 +2705,8 @@ Counters
      - Longest read latency
    * - 0x2200 + 0x20 x channel, +0x00 to +0x10
      - CNT_RES_ACTIVE, _PD, _SR, _SRPD, _DS
-     - Cycles the DRAM of the channel spent in each power state, saturating
+     - Cycles the DRAM of the channel spent in each power state from
+       INIT_DONE, saturating. The self-refresh of a switch counts as SR.
    * - 0x2300
      - CNT_SWITCHES
      - Completed frequency switches
