@@ -2169,6 +2169,7 @@ module tb_top #(
   `include "tests_maint_slot.svh"
   `include "tests_slice.svh"
   `include "tests_issue.svh"
+  `include "tests_port_faults.svh"
 
   // Test selection
   initial begin
@@ -2244,6 +2245,8 @@ module tb_top #(
       "pair_bg": test_pair_bg();
       "rrb_one_line": test_rrb_one_line();
       "lat_limit": test_lat_limit();
+      "wrap_write_lines": test_wrap_write_lines();
+      "quiescent_mrr": test_quiescent_mrr();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
