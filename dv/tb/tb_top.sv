@@ -2170,6 +2170,7 @@ module tb_top #(
   `include "tests_slice.svh"
   `include "tests_issue.svh"
   `include "tests_port_faults.svh"
+  `include "tests_power_faults.svh"
 
   // Test selection
   initial begin
@@ -2247,6 +2248,9 @@ module tb_top #(
       "lat_limit": test_lat_limit();
       "wrap_write_lines": test_wrap_write_lines();
       "quiescent_mrr": test_quiescent_mrr();
+      "sr_without_pd": test_sr_without_pd();
+      "update_in_pd": test_update_in_pd();
+      "osc_run_no_pd": test_osc_run_no_pd();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
