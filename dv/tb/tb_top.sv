@@ -2171,6 +2171,7 @@ module tb_top #(
   `include "tests_issue.svh"
   `include "tests_port_faults.svh"
   `include "tests_power_faults.svh"
+  `include "tests_refresh_faults.svh"
 
   // Test selection
   initial begin
@@ -2250,6 +2251,7 @@ module tb_top #(
       "quiescent_mrr": test_quiescent_mrr();
       "sr_without_pd": test_sr_without_pd();
       "update_in_pd": test_update_in_pd();
+      "ref_disable_pending": test_ref_disable_pending();
       "osc_run_no_pd": test_osc_run_no_pd();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
