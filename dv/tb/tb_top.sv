@@ -1790,13 +1790,13 @@ module tb_top #(
     wait_idle(200000, "drain after the windows");
   endtask
 
-  // Low-power residency at 5% random read load on the 6400 set. The idle timers are values a user
-  // would program for a lightly loaded channel, not the package defaults, because a 64-cycle
-  // power-down timer with no wake hold never expires at one read per 40 cycles per channel:
-  // PWR_PD_IDLE 8, WAKE_AGE 320 cycles and WAKE_COUNT 6, the README's low-load settings
-  // (+PD_IDLE, +WAKE_AGE and +WAKE_COUNT override them). Refresh is all-bank, because a per-bank
-  // refresh every 97 cycles would wake a parked channel each time. The enable of the scheduler's
-  // clock gate is read by hierarchical name (u_dut.g_ch[c].u_channel.u_cmdq.sched_en), the only
+  // Low-power residency at 5% random load on the 6400 set, with the README's settings of every
+  // target: per-bank refresh every 97 cycles, DEBT_LIMIT and CREDIT of 8, MR4 reads on, PD_EN,
+  // SR_EN and CG_EN, power-down after 8 idle cycles and a wake hold of 320 cycles or 6 requests
+  // (+PD_IDLE, +WAKE_AGE and +WAKE_COUNT override the last three). The load is uniform random
+  // single-line requests at 5% of the peak line rate (half a line per cycle per channel), one
+  // write in every three at a random place in each group. The enable of the scheduler's clock
+  // gate is read by hierarchical name (u_dut.g_ch[c].u_channel.u_cmdq.sched_en), the only
   // internal signal used.
   localparam int LP_PD_IDLE = 8;
   localparam int LP_WAKE_AGE = 320;
@@ -1806,6 +1806,8 @@ module tb_top #(
   localparam int LP_WINDOW = 60000;
   localparam int LP_RES_TARGET = 70;
   localparam int LP_GATE_TARGET = 60;
+  localparam int LP_PWR_CTRL = 32'h13;
+  localparam int LP_LOAD_PCT = 5;
 
   task automatic test_low_power();
     bit [31:0] v;
@@ -1822,6 +1824,8 @@ module tb_top #(
     int pd_idle = LP_PD_IDLE;
     int wake_age = LP_WAKE_AGE;
     int wake_count = LP_WAKE_COUNT;
+    int write_slot = 0;
+    int writes = 0;
     chn_axi_txn measured[$];
     longint posted_at[$];
     longint t_window_start = -1;
@@ -1832,23 +1836,32 @@ module tb_top #(
     void'($value$plusargs("PD_IDLE=%d", pd_idle));
     void'($value$plusargs("WAKE_AGE=%d", wake_age));
     void'($value$plusargs("WAKE_COUNT=%d", wake_count));
-    $display("[%0t] low_power: 5%% random reads, PD idle %0d, wake hold age %0d count %0d", $time,
-             pd_idle, wake_age, wake_count);
-    bring_up(0, 1, 0, 1);
+    $display("[%0t] low_power: uniform random single-line requests at %0d%% of the peak line rate (%0.3f lines per cycle over %0d channels), one write in three",
+             $time, LP_LOAD_PCT, real'(LP_LOAD_PCT * NC) / 200.0, NC);
+    $display("[%0t] low_power: per-bank refresh every %0d cycles, DEBT_LIMIT %0d, CREDIT %0d, MR4 reads on, PWR_CTRL 0x%02h, PD idle %0d, wake hold age %0d count %0d",
+             $time, chn_dv_pkg::REF_INTERVAL_PB_CYCLES, chn_dv_pkg::REF_DEBT_LIMIT, chn_dv_pkg::REF_CREDIT,
+             LP_PWR_CTRL, pd_idle, wake_age, wake_count);
+    bring_up(1, 1, 0, 0);
 
+    u_apb.wr(CHN_REG_PWR_CTRL, 32'(LP_PWR_CTRL));
     u_apb.wr(CHN_REG_PWR_PD_IDLE, 32'(pd_idle));
     u_apb.wr(CHN_REG_PWR_WAKE, 32'(wake_age | (wake_count << 16)));
     set_traffic_knobs(0, 100, 64);
     fork
-      // One line read per 20 cycles on average over both channels
+      // A request with a probability of 5% of the peak line rate per cycle, one line per cycle
+      // over two channels at 6400 MT/s
       while (gen_on) begin
         @(posedge clk);
-        if ($urandom_range(0, 19) == 0) begin
+        if ($urandom_range(0, 199) < LP_LOAD_PCT * NC) begin
           bit [35:0] a = 36'h0400_0000 + (36'($urandom_range(0, 32'h000F_FFFF)) << 6);
-          chn_axi_txn t = make_txn(0, $urandom_range(0, NP - 1), 8'($urandom_range(0, 3)), a, 8'd1, 3'd5,
-                                   BURST_INCR);
+          bit is_write;
+          chn_axi_txn t;
+          if (posted % 3 == 0) write_slot = $urandom_range(0, 2);
+          is_write = (posted % 3 == write_slot);
+          t = make_txn(is_write, $urandom_range(0, NP - 1), 8'($urandom_range(0, 3)), a, 8'd1, 3'd5, BURST_INCR);
           post(t);
-          if (lp_on) begin
+          if (is_write && lp_on) writes++;
+          if (lp_on && !is_write) begin
             measured.push_back(t);
             posted_at.push_back($time);
           end
@@ -1903,12 +1916,15 @@ module tb_top #(
     // Bound every read by the specification's wake bound, WAKE_AGE + T_LP + T_EXIT + T_OWED + 6,
     // from the programmed 6400 set, plus LP_SERVICE for the port before admission and the access
     // and return after the first DRAM command. T_LP is the PHY model's longest handshake answer.
-    // T_EXIT is that of the deepest state the device models saw entered. T_OWED counts one
-    // all-bank refresh (a PREA and tRPab to reach it, then tRFCab) and one MR4 read, both enabled.
+    // T_EXIT is that of the deepest state the device models saw entered. T_OWED counts the
+    // longer of an urgent REFPB and the fallback REFAB, each the Refresh section's W with its
+    // tRFC, and one MR4 read, both enabled.
     begin
       int ck2cyc[CHN_TP_NUM];
       int t_exit = 0;
       int t_owed;
+      int w_ab;
+      int s_ab;
       for (int i = 0; i < CHN_TP_NUM; i++) ck2cyc[i] = (chn_dv_pkg::tp(CHN_RATE_6400, i) + 1) / 2;
       for (int c = 0; c < NC; c++) begin
         int e = ck2cyc[CHN_TP_TCKE] + ck2cyc[CHN_TP_TXP] + 1;
@@ -1922,7 +1938,16 @@ module tb_top #(
         if (g_ch_dse(c) > 0) e = ck2cyc[CHN_TP_TXDSM] + ck2cyc[CHN_TP_TXSR] + 2;
         if (e > t_exit) t_exit = e;
       end
-      t_owed = ck2cyc[CHN_TP_TRPAB] + 4 + ck2cyc[CHN_TP_TRFCAB] + ck2cyc[CHN_TP_TMRR];
+      s_ab = ck2cyc[CHN_TP_TRFCPB];
+      if (ck2cyc[CHN_TP_TRFMPB] > s_ab) s_ab = ck2cyc[CHN_TP_TRFMPB];
+      if (ck2cyc[CHN_TP_TMRR] > s_ab) s_ab = ck2cyc[CHN_TP_TMRR];
+      w_ab = ck2cyc[CHN_TP_TRAS];
+      if (ck2cyc[CHN_TP_TRTP] > w_ab) w_ab = ck2cyc[CHN_TP_TRTP];
+      if (ck2cyc[CHN_TP_TWRPRE] > w_ab) w_ab = ck2cyc[CHN_TP_TWRPRE];
+      w_ab = 4 + ((w_ab + ck2cyc[CHN_TP_TRPAB] + 1 > s_ab) ? w_ab + ck2cyc[CHN_TP_TRPAB] + 1 : s_ab);
+      t_owed = urgent_ref_bound(CHN_RATE_6400, 1) + ck2cyc[CHN_TP_TRFCPB];
+      if (w_ab + ck2cyc[CHN_TP_TRFCAB] > t_owed) t_owed = w_ab + ck2cyc[CHN_TP_TRFCAB];
+      t_owed += ck2cyc[CHN_TP_TMRR];
       latency_bound = wake_age + g_ch[0].u_phy.HS_LAT_MAX + t_exit + t_owed + 6 + LP_SERVICE;
       $display("[%0t] low_power: read bound %0d cycles (exit %0d, owed %0d, access %0d)", $time,
                latency_bound, t_exit, t_owed, LP_SERVICE);
@@ -1933,8 +1958,8 @@ module tb_top #(
       if (lat > latency_max) latency_max = lat;
       if (lat > latency_bound) late++;
     end
-    $display("[%0t] low_power: %0d reads posted, %0d in the window, latency mean %0.1f max %0d cycles", $time,
-             posted, measured.size(), real'(latency_sum) / real'(measured.size() > 0 ? measured.size() : 1),
+    $display("[%0t] low_power: %0d requests posted, %0d reads and %0d writes in the window, read latency mean %0.1f max %0d cycles",
+             $time, posted, measured.size(), writes, real'(latency_sum) / real'(measured.size() > 0 ? measured.size() : 1),
              latency_max);
     if (late > 0)
       report_error($sformatf("low_power: %0d of %0d reads took longer than the wake bound plus %0d cycles (%0d), longest %0d",
