@@ -2,7 +2,9 @@
 
 // Knobs: HS_LAT_MAX bounds every handshake answer, RD_DELAY_MAX the read return (cycles after
 // the enable, at most 16), RELOCK_MIN/MAX the relock of a frequency change (+PHY_RELOCK_MIN=N
-// and +PHY_RELOCK_MAX=N set them at run time). PHYUPD_INTERVAL > 0
+// and +PHY_RELOCK_MAX=N set them at run time). +PHY_CTRLUPD_ACK_MIN=N and +PHY_CTRLUPD_ACK_MAX=N
+// bound the wait from dfi_ctrlupd_req to dfi_ctrlupd_ack, and +PHY_RD_DELAY=N fixes the read
+// return at N cycles after the enable. PHYUPD_INTERVAL > 0
 // (or set_phyupd()) raises PHY updates about that often. LP_NOACK_PCT leaves that share of
 // low-power requests unanswered. START_INIT starts the PHY and device initialized at START_RATE.
 module chn_phy_model
@@ -100,6 +102,9 @@ module chn_phy_model
   int relock_wait;
   int relock_min;
   int relock_max;
+  int ctrlupd_ack_min;
+  int ctrlupd_ack_max;
+  int rd_delay_fixed;
   bit freq_change;
   logic [1:0] freq_target;
   logic init_start_q;
@@ -243,6 +248,12 @@ module chn_phy_model
     void'($value$plusargs("PHY_RELOCK_MIN=%d", relock_min));
     relock_max = RELOCK_MAX;
     void'($value$plusargs("PHY_RELOCK_MAX=%d", relock_max));
+    ctrlupd_ack_min = 2;
+    ctrlupd_ack_max = HS_LAT_MAX + 1;
+    void'($value$plusargs("PHY_CTRLUPD_ACK_MIN=%d", ctrlupd_ack_min));
+    void'($value$plusargs("PHY_CTRLUPD_ACK_MAX=%d", ctrlupd_ack_max));
+    rd_delay_fixed = 0;
+    void'($value$plusargs("PHY_RD_DELAY=%d", rd_delay_fixed));
     phyupd_interval = PHYUPD_INTERVAL;
     phyupd_timer = PHYUPD_INTERVAL;
     busy_slots = 0;
@@ -398,7 +409,7 @@ module chn_phy_model
           lo = rd_enables[0].en_cycle + 1;
           if (lo < longint'(cycle) + 1) lo = longint'(cycle) + 1;
           hi = rd_enables[0].en_cycle + RD_DELAY_MAX;
-          r  = rd_enables[0].en_cycle + rnd(1, RD_DELAY_MAX);
+          r  = rd_enables[0].en_cycle + (rd_delay_fixed > 0 ? rd_delay_fixed : rnd(1, RD_DELAY_MAX));
           if (r < lo) r = lo;
           if (r < last_return) r = last_return;
           if (r == last_return && last_return_count == 2) r = last_return + 1;
@@ -501,7 +512,8 @@ module chn_phy_model
       if (dfi_ctrlupd_req && !ctrlupd_req_q) begin
         if (data_in_flight() || u_device.last_data_tick >= base)
           fail("dfi_ctrlupd_req raised with data in flight");
-        ctrlupd_wait = rnd(1, HS_LAT_MAX);
+        // Cycles from the rise of the request to the rise of the acknowledge
+        ctrlupd_wait = rnd(ctrlupd_ack_min, ctrlupd_ack_max) - 1;
       end
       if (!dfi_ctrlupd_req && ctrlupd_req_q) begin
         if (!dfi_ctrlupd_ack) fail("dfi_ctrlupd_req dropped before dfi_ctrlupd_ack");

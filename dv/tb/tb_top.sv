@@ -2167,6 +2167,7 @@ module tb_top #(
   `include "tests_switch_mr4.svh"
   `include "tests_switch_rfm.svh"
   `include "tests_maint_slot.svh"
+  `include "tests_switch_faults.svh"
   `include "tests_slice.svh"
   `include "tests_issue.svh"
 
@@ -2235,6 +2236,9 @@ module tb_top #(
       "switch_rfm_drain_probe": test_switch_rfm_drain_probe();
       "switch_mr4_during_mrw": test_switch_mr4_during_mrw();
       "switch_rfm_drain": test_switch_rfm_drain();
+      "switch_osc_blackout": test_switch_osc_blackout();
+      "switch_ctrlupd_blackout": test_switch_ctrlupd_blackout();
+      "switch_odd_tfc_phase": test_switch_odd_tfc_phase();
       "pde_after_refpb": test_pde_after_refpb();
       "update_after_mrr": test_update_after_mrr();
       "sre_after_refpb": test_sre_after_refpb();
