@@ -2239,6 +2239,8 @@ module tb_top #(
       "switch_osc_blackout": test_switch_osc_blackout();
       "switch_ctrlupd_blackout": test_switch_ctrlupd_blackout();
       "switch_odd_tfc_phase": test_switch_odd_tfc_phase();
+      "switch_rfm_preempt": test_switch_rfm_preempt();
+      "switch_refpb_short_interval": test_switch_refpb_short_interval();
       "pde_after_refpb": test_pde_after_refpb();
       "update_after_mrr": test_update_after_mrr();
       "sre_after_refpb": test_sre_after_refpb();

@@ -81,11 +81,11 @@
       report_error($sformatf("%s: switch %0d -> %0d: %0d requests waited in the shadow copy, but no queue command came within %0d cycles of the swap",
                              who, s.from_rate, s.to_rate, shadow, SW_FIRST_WAIT));
     for (int c = 0; c < NC; c++) begin
-      foreach (sf_osc_at[c][k])
+      for (int k = 0; k < sf_osc_at[c].size(); k++)
         if (sf_osc_at[c][k] >= start && sf_osc_at[c][k] <= stop)
           found = {found, $sformatf(" ch%0d %s at +%0d", c, sf_osc_cmd[c][k] == 0 ? "OSCSTART" :
                                     $sformatf("MRR of MR%0d", sf_osc_cmd[c][k]), sf_osc_at[c][k] - start)};
-      foreach (sf_upd_from[c][k])
+      for (int k = 0; k < sf_upd_from[c].size(); k++)
         if (sf_upd_from[c][k] <= stop && (sf_upd_to[c][k] < 0 || sf_upd_to[c][k] >= start))
           found = {found, $sformatf(" ch%0d controller update from +%0d to %s", c, sf_upd_from[c][k] - start,
                                     sf_upd_to[c][k] < 0 ? "open" : $sformatf("+%0d", sf_upd_to[c][k] - start))};
@@ -301,3 +301,275 @@
              who, sf_judged, sf_exit_cmds, sf_phase_faults);
     if (sf_exit_cmds < 2 * NC * 4) report_error($sformatf("%s: only %0d SRX and ZQLATCH commands seen", who, sf_exit_cmds));
   endtask
+
+  // Byte address of a line by channel, bank, row and column under the map that bring_up programs
+  function automatic bit [35:0] sf_line_addr(int ch, int bank, int row, int col);
+    bit [35:0] line;
+    int bg = bank >> 2;
+    int ba = bank & 3;
+    if (NC == 1) line = (36'(row) << 10) | (36'(col) << 4) | 36'(ba << 2) | 36'(bg);
+    else line = (36'(row) << 11) | (36'(col) << 5) | 36'(ba << 3) | 36'(ch << 2) | 36'(bg);
+    return line << 6;
+  endfunction
+
+  // Twelve hot rows spread over both channels and three banks of each, so that every bank holds
+  // rows that conflict. Every port keeps bursts of one or two lines open on them.
+  localparam int RP_HOT_ROWS = 12;
+  bit sf_hot_on = 0;
+
+  function automatic bit [35:0] sf_hot_addr(int k, int col);
+    return sf_line_addr(k % NC, ((k / NC) % 3) * 5, 64 + k, col);
+  endfunction
+
+  task automatic sf_hot_feed(int depth);
+    while (sf_hot_on) begin
+      for (int p = 0; p < NP; p++)
+        while (ports[p].ar_q.size() + ports[p].aw_q.size() < depth) begin
+          automatic bit is_write = $urandom_range(0, 1);
+          automatic bit [35:0] a = sf_hot_addr($urandom_range(0, RP_HOT_ROWS - 1), $urandom_range(0, 62));
+          post(make_txn(is_write, p, 8'($urandom_range(0, 3)), a, 8'($urandom_range(0, 1) * 2 + 1), 3'd5,
+                        BURST_INCR));
+        end
+      @(posedge clk);
+    end
+  endtask
+
+  // Sequencer state and the active copies in one chosen cycle
+  longint sf_probe_cycle = -1;
+  bit sf_probe_armed;
+  bit sf_probe_busy[NC];
+
+  always @(posedge clk)
+    if (cycle == sf_probe_cycle) begin
+      sf_probe_armed = (probe_armed === 1'b1);
+      for (int c = 0; c < NC; c++) sf_probe_busy[c] = !ms_active_empty(c);
+    end
+
+  // All-bank refresh without MR4 reads, RFM with IMT 2 to 4, MMT 4 to 8 above it, REF_DEC 1 and
+  // RFM_DEC equal to IMT, so that an RFM is owed after nearly every ACT of a drain. Each trial
+  // rewrites REF_INTERVAL to 500 to 900 cycles, which restarts the debt at zero, and requests a
+  // switch 0 to 150 cycles before the first interval ends, so that the debt rises above zero
+  // while the switch's drain still has requests and RFM commands to issue.
+  localparam int RP_TRIALS = 6;
+
+  task automatic test_switch_rfm_preempt();
+    string who = "switch_rfm_preempt";
+    int imt = $urandom_range(2, 4);
+    int mmt = imt + $urandom_range(4, 8);
+    int reached = 0;
+    $display("[%0t] %s: all-bank refresh, RFM with IMT %0d and MMT %0d, switches requested just before the first interval ends",
+             $time, who, imt, mmt);
+    bring_up(0, 0, 1, 0);
+    u_apb.wr(CHN_REG_RFM_RAA, 32'(imt | (mmt << 8) | (1 << 16) | (imt << 24)));
+    u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);
+    if (!watch_switch_rules_kept(watch_rate(0)))
+      report_error($sformatf("%s: the refresh settings break the switch rules of the Refresh section", who));
+    set_traffic_knobs(0, 100, 8);
+    sf_hot_on = 1;
+    fork
+      sf_hot_feed(8);
+    join_none
+    wait_cycles(1000);
+
+    for (int i = 0; i < RP_TRIALS; i++) begin
+      automatic int interval = $urandom_range(500, 900);
+      automatic int lead = $urandom_range(0, 150);
+      automatic longint tick;
+      automatic int count_before = switches.size();
+      automatic int target = fm_targets[i % 6];
+      u_apb.wr(CHN_REG_REF_INTERVAL, 32'(interval));
+      tick = cycle + dev_next_tick(0);
+      sf_probe_cycle = tick;
+
+      // The request reaches the sequencer about two pclk periods after the call
+      while (cycle + MS_CALL_TO_ACCESS < tick - lead) @(posedge clk);
+      $display("[%0t] %s: trial %0d, REF_INTERVAL %0d, first interval ends in cycle %0d, switch to rate %0d requested %0d cycles before it",
+               $time, who, i, interval, tick, target, tick - cycle);
+      request_switch(target);
+      wait_switch_idle(20000, who);
+      check_blackout_counter($sformatf("%s: trial %0d", who, i), count_before);
+      if (switches.size() > count_before) begin
+        automatic watch_switch_t s = switches[$];
+        automatic string busy = "";
+        automatic bit hit = sf_probe_armed;
+        for (int c = 0; c < NC; c++) begin
+          busy = {busy, $sformatf(" ch%0d %s", c, sf_probe_busy[c] ? "held requests" : "empty")};
+          hit &= sf_probe_busy[c] || NC > 1;
+        end
+        if (sf_probe_armed && !sf_probe_busy[0] && (NC == 1 || !sf_probe_busy[NC-1])) hit = 0;
+        if (hit) reached++;
+        $display("MEASURED %s trial %0d %0d->%0d: interval end at arming +%0d, switch %s then, active copies%s, drain %0d cycles, blackout %0d limit %0d, RFM commands so far %0d",
+                 who, i, s.from_rate, s.to_rate, tick - s.t_arm, sf_probe_armed ? "armed" : "not armed", busy,
+                 s.last_data - s.t_arm, s.blackout, s.limit, rfm_count[0]);
+      end
+      wait_cycles($urandom_range(200, 400));
+    end
+    sf_hot_on = 0;
+    wait_idle(100000, "hot-row traffic");
+    $display("MEASURED %s %0d of %0d trials had the first interval end with the switch armed and requests in an active copy",
+             who, reached, RP_TRIALS);
+    if (reached == 0)
+      report_error($sformatf("%s: no interval ended while a switch drained, so the case was not reached", who));
+    for (int c = 0; c < NC; c++)
+      if (rfm_count[c] == 0) report_error($sformatf("%s: no RFM command on channel %0d", who, c));
+  endtask
+
+  // Per-bank refresh with MR4 code 100, so that intervals are 48 cycles against a tRFCpb of 56,
+  // DEBT_LIMIT 2 and CREDIT 14, which break only the switch rule that DEBT_LIMIT be at least the
+  // room minus 1 (room 6, threshold -4). After traffic a switch is requested while the idle
+  // pull-in passes a debt of -5 to -3, where the intervals of the preparation bring it to -3 at
+  // arming, above the threshold and below -2. Requests posted after
+  // arming wait in the shadow copy. The switch must complete within a bound and its refresh
+  // before self-refresh entry stay within the Frequency switch section's count and time.
+  localparam int SI_INTERVAL = 96;
+  localparam int SI_LIMIT = 2;
+  localparam int SI_CREDIT = 14;
+  localparam int SI_MR4_INTERVAL = 500;
+  localparam int SI_SWITCH_WAIT = 3000;
+  localparam int SI_TRIES = 4;
+  localparam int SI_ARM_DEBT = -3;
+  localparam int SI_SWITCHES = 4;
+  localparam int SI_PREP_GUESS = 100;
+
+  // Debt of channel 0 at arming if a switch were requested now: the preparation pulls nothing
+  // in, so every interval that ends in the preparation adds one
+  function automatic int si_debt_at_arm(int prep);
+    int next = dev_next_tick(0);
+    int ticks = (next >= 0 && next <= prep) ? 1 + (prep - next) / (SI_INTERVAL / 2) : 0;
+    return dev_debt(0) + ticks;
+  endfunction
+
+  // Shallow traffic lets the debt climb to -2, then the idle channel pulls refresh in with REFPB.
+  // The request goes out as the debt passes -5 to -3, in the cycle in which the debt that it
+  // would reach at arming is SI_ARM_DEBT. A drain that lets the debt reach 2 gets the REFAB of the
+  // fallback to -14 instead, and the try is repeated.
+  task automatic si_wait_debt(string who, int i, int prep, output bit hit);
+    int tries = 0;
+    longint t0;
+    hit = 0;
+    set_traffic_knobs(0, 100, 2);
+    while (!hit && tries < SI_TRIES) begin
+      tries++;
+      t0 = cycle;
+      while (dev_debt(0) < -2 && cycle - t0 < 4000) begin
+        for (int p = 0; p < NP; p++)
+          if (ports[p].ar_q.size() + ports[p].aw_q.size() < 2)
+            post(make_txn($urandom_range(0, 1), p, 8'($urandom_range(0, 3)),
+                          region_base(p) + (36'($urandom_range(0, 1023)) << 6), 8'd1, 3'd5, BURST_INCR));
+        @(posedge clk);
+      end
+      t0 = cycle;
+      while (!(dev_debt(0) <= -3 && dev_debt(0) >= -5 && si_debt_at_arm(prep) == SI_ARM_DEBT) && dev_debt(0) >= -5 &&
+             cycle - t0 < 2000)
+        @(posedge clk);
+      hit = dev_debt(0) <= -3 && dev_debt(0) >= -5 && si_debt_at_arm(prep) == SI_ARM_DEBT;
+      $display("[%0t] %s: switch %0d, try %0d, debt %0d after the traffic, %0d expected at arming", $time, who, i, tries,
+               dev_debt(0), si_debt_at_arm(prep));
+    end
+    set_traffic_knobs(0, 100, 16);
+    if (!hit)
+      report_error($sformatf("%s: switch %0d, the idle pull-in did not pass a debt of -5 to -3 that leads to %0d at arming in %0d tries (debt %0d)",
+                             who, i, SI_ARM_DEBT, tries, dev_debt(0)));
+  endtask
+
+  task automatic test_switch_refpb_short_interval();
+    string who = "switch_refpb_short_interval";
+    int targets[SI_SWITCHES] = '{CHN_RATE_3200, CHN_RATE_1600, CHN_RATE_6400, CHN_RATE_3200};
+    int prep = SI_PREP_GUESS;
+    $display("[%0t] %s: per-bank refresh, MR4 code 100, REF_INTERVAL %0d, DEBT_LIMIT %0d, CREDIT %0d, switches during the idle pull-in",
+             $time, who, SI_INTERVAL, SI_LIMIT, SI_CREDIT);
+    program_profiles();
+    program_map();
+    program_settings(1, 1, 0, 0);
+    u_apb.wr(CHN_REG_REF_INTERVAL, 32'(SI_INTERVAL));
+    u_apb.wr(CHN_REG_REF_LIMITS, 32'(SI_LIMIT | (SI_CREDIT << 8)));
+    u_apb.wr(CHN_REG_MR4_INTERVAL, 32'(SI_MR4_INTERVAL));
+    start_init();
+    wait_init_done();
+    rd_set_temperature(4);
+    begin
+      longint t0 = cycle;
+      while ((watch_code(0, 0) != 4 || watch_code(NC - 1, 0) != 4) && cycle - t0 < 4 * SI_MR4_INTERVAL) @(posedge clk);
+      if (watch_code(0, 0) != 4 || watch_code(NC - 1, 0) != 4)
+        report_error($sformatf("%s: MR4 code 100 not in force", who));
+    end
+    u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);
+    set_traffic_knobs(0, 100, 16);
+    sf_clear();
+    sf_on = 1;
+    rd_count_on = 1;
+
+    // The preparation pays no refresh from these debts, so its length is the shortest seen
+    for (int i = 0; i < SI_SWITCHES; i++) begin
+      automatic int count_before = switches.size();
+      automatic longint t0;
+      automatic longint asked;
+      automatic chn_axi_txn shadow[$];
+      automatic bit hit;
+      si_wait_debt(who, i, prep, hit);
+      if (!hit) continue;
+      $display("[%0t] %s: switch %0d to rate %0d requested at debt %0d and %0d", $time, who, i, targets[i],
+               dev_debt(0), dev_debt(NC - 1));
+      asked = cycle;
+      request_switch(targets[i]);
+
+      // Requests that enter the shadow copy
+      while (probe_armed !== 1'b1 && cycle - asked < SI_SWITCH_WAIT) @(posedge clk);
+      if (cycle - asked < prep) prep = int'(cycle - asked);
+      $display("[%0t] %s: switch %0d armed %0d cycles after the request, debt %0d and %0d", $time, who, i, cycle - asked,
+               dev_debt(0), dev_debt(NC - 1));
+      for (int p = 0; p < NP; p++) begin
+        shadow.push_back(make_txn(0, p, 8'd1, region_base(p) + 36'h40 * p, 8'd1, 3'd5, BURST_INCR));
+        post(shadow[$]);
+      end
+
+      // Bound the wait, because a switch that loops on REFPB never ends
+      t0 = cycle;
+      while (cycle - t0 < SI_SWITCH_WAIT && !(sw_phase == SW_IDLE && switches.size() > count_before)) @(posedge clk);
+      if (switches.size() <= count_before) begin
+        report_error($sformatf("%s: switch %0d to rate %0d not complete %0d cycles after arming (watch phase %0d), %0d refresh commands on channel 0 since the request, device debt %0d",
+                               who, i, targets[i], SI_SWITCH_WAIT, sw_phase, sw_ref_at[0].size(), dev_debt(0)));
+        foreach (shadow[k])
+          if (!shadow[k].done) report_error($sformatf("%s: read on port %0d in the shadow copy not served", who, k));
+        finish_test();
+      end
+      wait_switch_idle(2000, who);
+      check_blackout_counter($sformatf("%s: switch %0d", who, i), count_before);
+      wait_idle(20000, "reads in the shadow copy");
+      sf_judge_step4(who, i);
+    end
+    sf_on = 0;
+    rd_count_on = 0;
+    rd_check_counts(who, SI_LIMIT, SI_CREDIT);
+  endtask
+
+  // Refresh commands of step 4 of the last switch, from the start of its blackout to each
+  // channel's SRE, against the Frequency switch section: with PER_BANK set at most one REFAB and
+  // max(0, room - DEBT_LIMIT - 3) + K REFPB, where K, the intervals that end on the channel
+  // meanwhile, is at most one more than the wait for SRE over P
+  function automatic void sf_judge_step4(string who, int i);
+    watch_switch_t s = switches[$];
+    longint start = s.t_swap - s.blackout;
+    int room = watch_room(s.to_rate);
+    int limit = int'(snoop_ref_limits[3:0]);
+    int period = watch_ref_period();
+    for (int c = 0; c < NC; c++) begin
+      automatic int refab = 0;
+      automatic int refpb = 0;
+      automatic longint sre = -1;
+      automatic int most;
+      for (int k = 0; k < sf_sre_at[c].size(); k++) if (sf_sre_at[c][k] > start && sre < 0) sre = sf_sre_at[c][k];
+      for (int k = 0; k < sw_ref_at[c].size(); k++)
+        if (sw_ref_at[c][k] > start && (sre < 0 || sw_ref_at[c][k] < sre)) begin
+          if (sw_ref_ab[c][k]) refab++;
+          else refpb++;
+        end
+      most = ((room - limit - 3 > 0) ? room - limit - 3 : 0) + 1 + int'((sre - start) / period);
+      $display("MEASURED %s switch %0d %0d->%0d ch%0d: %0d REFAB and %0d REFPB from the blackout start to SRE at +%0d, at most 1 and %0d; blackout %0d limit %0d (refresh allowance %0d)",
+               who, i, s.from_rate, s.to_rate, c, refab, refpb, sre - start, most, s.blackout, s.limit, s.allow);
+      if (sre < 0) report_error($sformatf("%s: switch %0d, no SRE on channel %0d after the blackout start", who, i, c));
+      if (refab > 1 || refpb > most)
+        report_error($sformatf("%s: switch %0d, %0d REFAB and %0d REFPB on channel %0d before SRE inside the blackout, at most 1 and %0d",
+                               who, i, refab, refpb, c, most));
+    end
+  endfunction
