@@ -2241,6 +2241,7 @@ module tb_top #(
       "switch_odd_tfc_phase": test_switch_odd_tfc_phase();
       "switch_rfm_preempt": test_switch_rfm_preempt();
       "switch_refpb_short_interval": test_switch_refpb_short_interval();
+      "mr4_faster_debt": test_mr4_faster_debt();
       "pde_after_refpb": test_pde_after_refpb();
       "update_after_mrr": test_update_after_mrr();
       "sre_after_refpb": test_sre_after_refpb();

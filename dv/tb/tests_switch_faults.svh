@@ -573,3 +573,186 @@
                                who, i, refab, refpb, c, most));
     end
   endfunction
+
+  // MR4 code 101 aimed at the read whose data comes just after an urgent tick. The device model
+  // reports code 011, except for one MR4 read at a time: the one whose data, by the latency
+  // learned from the reads before on the same phase, comes 1 to MA_AIM_SPAN - 1 cycles after the
+  // interval end that takes the debt to DEBT_LIMIT, where refresh turns urgent. Later reads report 011 again.
+  // Everything is sampled on the falling edge, between the device model's steps, in the device
+  // model's cycles.
+  localparam int MA_AIM_SPAN = 7;
+  localparam int MA_HIT_SPAN = 8;
+  localparam int MA_FAST_CODE = 5;
+  localparam int MA_TRIALS = 5;
+  localparam int MA_TRIAL_CYCLES = 2500;
+
+  // A new code applies from the third cycle after its data
+  localparam int MA_APPLY = 3;
+
+  // The device model counts a REF command when it shows on the DFI, one cycle after the
+  // controller issues it, so a debt one above the limit for one cycle is that lag
+  localparam int MA_DFI_LAG = 1;
+
+  bit ma_on = 0;
+  int ma_limit = 8;
+  int ma_latency[NC][2];
+  int ma_mrr_phase[NC];
+  longint ma_mrr_now[NC];
+  bit ma_aimed[NC];
+  longint ma_aim_tick[NC];
+  longint ma_code_at_q[NC];
+  longint ma_tick_q[NC];
+  int ma_tick_debt[NC];
+  int ma_over_run[NC];
+  int ma_debt_max[NC];
+  int ma_over_events = 0;
+  int ma_over_longest = 0;
+  int ma_aims = 0;
+  int ma_hits = 0;
+  int ma_reads = 0;
+
+  initial
+    for (int c = 0; c < NC; c++) begin
+      ma_latency[c][0] = -1;
+      ma_latency[c][1] = -1;
+      ma_mrr_now[c] = -1;
+      ma_aimed[c] = 0;
+      ma_code_at_q[c] = -1;
+      ma_tick_q[c] = -1;
+      ma_tick_debt[c] = 0;
+      ma_over_run[c] = 0;
+      ma_debt_max[c] = 0;
+    end
+
+  // Device model of a channel by number
+  function automatic longint ma_now(int c);
+    if (c == 0) return longint'(g_ch[0].u_phy.cycle) - 1;
+    return longint'(g_ch[NC-1].u_phy.cycle) - 1;
+  endfunction
+
+  function automatic longint ma_code_at(int c);
+    if (c == 0) return g_ch[0].u_phy.u_device.guard_code_at;
+    return g_ch[NC-1].u_phy.u_device.guard_code_at;
+  endfunction
+
+  function automatic void ma_set_code(int c, int code);
+    if (c == 0) begin
+      if (g_ch[0].u_phy.u_device.mr4_value[2:0] != 3'(code)) g_ch[0].u_phy.u_device.set_mr(CHN_MR_REFRESH, code);
+    end else begin
+      if (g_ch[NC-1].u_phy.u_device.mr4_value[2:0] != 3'(code)) g_ch[NC-1].u_phy.u_device.set_mr(CHN_MR_REFRESH, code);
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (ma_on && rst_n && init_done_seen) begin
+      for (int c = 0; c < NC; c++) begin
+        automatic longint now = ma_now(c);
+        automatic int debt = watch_debt(c);
+        automatic longint code_at = ma_code_at(c);
+        automatic longint tick = dev_tick_at(c);
+        automatic bit mrr = 0;
+        automatic int mrr_phase = 0;
+
+        // Debt against DEBT_LIMIT
+        if (debt > ma_debt_max[c]) ma_debt_max[c] = debt;
+        ma_over_run[c] = (debt > ma_limit) ? ma_over_run[c] + 1 : 0;
+        if (ma_over_run[c] > ma_over_longest) ma_over_longest = ma_over_run[c];
+        if (ma_over_run[c] == MA_DFI_LAG + 1) begin
+          ma_over_events++;
+          report_error($sformatf("mr4_faster_debt: ch%0d refresh debt %0d above DEBT_LIMIT %0d for more than %0d cycle, from device cycle %0d",
+                                 c, debt, ma_limit, MA_DFI_LAG, now - MA_DFI_LAG));
+        end
+
+        // Interval ends and the debt they leave
+        if (tick != ma_tick_q[c]) begin
+          ma_tick_q[c] = tick;
+          ma_tick_debt[c] = debt;
+        end
+
+        // Data of an MR4 read: the device model takes the new code three cycles after it
+        if (code_at != ma_code_at_q[c] && code_at >= 0 && code_at <= now + 4 && ma_mrr_now[c] >= 0) begin
+          automatic longint data = code_at - MA_APPLY;
+          ma_reads++;
+          if (ma_latency[c][ma_mrr_phase[c]] < 0) begin
+            ma_latency[c][ma_mrr_phase[c]] = int'(data - ma_mrr_now[c]);
+            $display("[%0t] mr4_faster_debt: ch%0d MR4 data %0d cycles after its MRR on phase %0d", $time, c,
+                     ma_latency[c][ma_mrr_phase[c]], ma_mrr_phase[c]);
+          end
+          if (ma_aimed[c]) begin
+            automatic bit hit = data >= ma_tick_q[c] && data - ma_tick_q[c] <= MA_HIT_SPAN && ma_tick_debt[c] == ma_limit;
+            if (hit) ma_hits++;
+            $display("[%0t] mr4_faster_debt: ch%0d code %0d returned in device cycle %0d, %0d cycles after the interval end that left the debt at %0d%s",
+                     $time, c, MA_FAST_CODE, data, data - ma_tick_q[c], ma_tick_debt[c], hit ? ", aimed case reached" : "");
+            ma_aimed[c] = 0;
+          end
+          ma_mrr_now[c] = -1;
+        end
+        ma_code_at_q[c] = code_at;
+
+        // An MR4 read on the DFI now is taken by the device model in the next cycle
+        for (int ph = 0; ph < 2; ph++)
+          if (dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_MRR && dfi_ma[(c*2+ph)*8+:8] == CHN_MR_REFRESH) begin
+            mrr = 1;
+            mrr_phase = ph;
+          end
+        if (mrr) begin
+          automatic bit aim = 0;
+          automatic longint next_tick = now + longint'(dev_next_tick(c));
+          ma_mrr_now[c] = now + 1;
+          ma_mrr_phase[c] = mrr_phase;
+          if (ma_latency[c][mrr_phase] >= 0 && !ma_aimed[c] && watch_code(c, 0) == 3 && watch_code(c, 1) == 3 &&
+              debt == ma_limit - 1) begin
+            automatic longint data = now + 1 + longint'(ma_latency[c][mrr_phase]);
+            aim = data > next_tick && data - next_tick < MA_AIM_SPAN;
+          end
+          if (aim) begin
+            ma_aims++;
+            ma_aimed[c] = 1;
+            ma_aim_tick[c] = next_tick;
+          end
+          ma_set_code(c, aim ? MA_FAST_CODE : 3);
+        end else if (!ma_aimed[c]) begin
+          ma_set_code(c, 3);
+        end
+      end
+    end
+  end
+
+
+  // Per-bank refresh with the README's settings and MR4 reads every 60 to 120 cycles, chosen
+  // again in each trial, under saturating one-line traffic from every port, with the PHY model
+  // returning read data a fixed number of cycles after the enable (+PHY_RD_DELAY)
+  task automatic test_mr4_faster_debt();
+    string who = "mr4_faster_debt";
+    $display("[%0t] %s: per-bank refresh, MR4 reads every 60 to 120 cycles, code 101 aimed after urgent interval ends, %0d trials",
+             $time, who, MA_TRIALS);
+    bring_up(1, 1, 0, 0);
+    ma_limit = int'(snoop_ref_limits[3:0]);
+    set_traffic_knobs(0, 100, 16);
+    rd_count_on = 1;
+    corner_feed_on = 1;
+    fork
+      corner_feed(40, 8);
+    join_none
+    ma_on = 1;
+    for (int i = 0; i < MA_TRIALS; i++) begin
+      automatic int interval = $urandom_range(60, 120);
+      u_apb.wr(CHN_REG_MR4_INTERVAL, 32'(interval));
+      $display("[%0t] %s: trial %0d, MR4_INTERVAL %0d, %0d aimed reads and %0d cases reached so far", $time, who, i,
+               interval, ma_aims, ma_hits);
+      wait_cycles(MA_TRIAL_CYCLES);
+    end
+    ma_on = 0;
+    for (int c = 0; c < NC; c++) ma_set_code(c, 3);
+    corner_feed_on = 0;
+    wait_idle(200000, "traffic after the trials");
+    rd_count_on = 0;
+    for (int c = 0; c < NC; c++)
+      $display("MEASURED %s ch%0d debt max %0d, DEBT_LIMIT %0d", who, c, ma_debt_max[c], ma_limit);
+    $display("MEASURED %s %0d MR4 reads, %0d aimed at an urgent interval end, %0d with their data 0 to %0d cycles after it, %0d times above DEBT_LIMIT, for up to %0d cycles",
+             who, ma_reads, ma_aims, ma_hits, MA_HIT_SPAN, ma_over_events, ma_over_longest);
+    if (ma_hits == 0)
+      report_error($sformatf("%s: no code-101 read had its data within %0d cycles after an urgent interval end, so the case was not reached",
+                             who, MA_HIT_SPAN));
+    rd_check_counts(who, ma_limit, int'(snoop_ref_limits[11:8]));
+  endtask
