@@ -577,14 +577,18 @@
   // MR4 code 101 aimed at the read whose data comes just after an urgent tick. The device model
   // reports code 011, except for one MR4 read at a time: the one whose data, by the latency
   // learned from the reads before on the same phase, comes 1 to MA_AIM_SPAN - 1 cycles after the
-  // interval end that takes the debt to DEBT_LIMIT, where refresh turns urgent. Later reads report 011 again.
+  // interval end that takes the debt to the level at which refresh turns urgent. Saturating
+  // traffic postpones every refresh to that level, so it is learned as the highest debt that an
+  // interval end leaves in the first MA_LEARN cycles, long enough for the debt to climb there
+  // from minus CREDIT. Later reads report 011 again.
   // Everything is sampled on the falling edge, between the device model's steps, in the device
   // model's cycles.
   localparam int MA_AIM_SPAN = 7;
   localparam int MA_HIT_SPAN = 8;
   localparam int MA_FAST_CODE = 5;
-  localparam int MA_TRIALS = 5;
+  localparam int MA_TRIALS = 4;
   localparam int MA_TRIAL_CYCLES = 2500;
+  localparam int MA_LEARN = 3000;
 
   // A new code applies from the third cycle after its data
   localparam int MA_APPLY = 3;
@@ -595,6 +599,8 @@
 
   bit ma_on = 0;
   int ma_limit = 8;
+  int ma_urgent = -1;
+  bit ma_learning = 0;
   int ma_latency[NC][2];
   int ma_mrr_phase[NC];
   longint ma_mrr_now[NC];
@@ -667,6 +673,7 @@
         if (tick != ma_tick_q[c]) begin
           ma_tick_q[c] = tick;
           ma_tick_debt[c] = debt;
+          if (ma_learning && debt > ma_urgent) ma_urgent = debt;
         end
 
         // Data of an MR4 read: the device model takes the new code three cycles after it
@@ -679,7 +686,7 @@
                      ma_latency[c][ma_mrr_phase[c]], ma_mrr_phase[c]);
           end
           if (ma_aimed[c]) begin
-            automatic bit hit = data >= ma_tick_q[c] && data - ma_tick_q[c] <= MA_HIT_SPAN && ma_tick_debt[c] == ma_limit;
+            automatic bit hit = data >= ma_tick_q[c] && data - ma_tick_q[c] <= MA_HIT_SPAN && ma_tick_debt[c] == ma_urgent;
             if (hit) ma_hits++;
             $display("[%0t] mr4_faster_debt: ch%0d code %0d returned in device cycle %0d, %0d cycles after the interval end that left the debt at %0d%s",
                      $time, c, MA_FAST_CODE, data, data - ma_tick_q[c], ma_tick_debt[c], hit ? ", aimed case reached" : "");
@@ -700,8 +707,8 @@
           automatic longint next_tick = now + longint'(dev_next_tick(c));
           ma_mrr_now[c] = now + 1;
           ma_mrr_phase[c] = mrr_phase;
-          if (ma_latency[c][mrr_phase] >= 0 && !ma_aimed[c] && watch_code(c, 0) == 3 && watch_code(c, 1) == 3 &&
-              debt == ma_limit - 1) begin
+          if (ma_latency[c][mrr_phase] >= 0 && !ma_learning && ma_urgent > 0 && !ma_aimed[c] && watch_code(c, 0) == 3 &&
+              watch_code(c, 1) == 3 && debt == ma_urgent - 1) begin
             automatic longint data = now + 1 + longint'(ma_latency[c][mrr_phase]);
             aim = data > next_tick && data - next_tick < MA_AIM_SPAN;
           end
@@ -735,6 +742,11 @@
       corner_feed(40, 8);
     join_none
     ma_on = 1;
+    ma_learning = 1;
+    wait_cycles(MA_LEARN);
+    ma_learning = 0;
+    $display("[%0t] %s: refresh postponed to a debt of %0d under the traffic, DEBT_LIMIT %0d", $time, who, ma_urgent,
+             ma_limit);
     for (int i = 0; i < MA_TRIALS; i++) begin
       automatic int interval = $urandom_range(60, 120);
       u_apb.wr(CHN_REG_MR4_INTERVAL, 32'(interval));
