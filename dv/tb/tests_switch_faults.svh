@@ -426,7 +426,7 @@
   localparam int SI_CREDIT = 14;
   localparam int SI_MR4_INTERVAL = 500;
   localparam int SI_SWITCH_WAIT = 3000;
-  localparam int SI_TRIES = 4;
+  localparam int SI_TRIES = 6;
   localparam int SI_ARM_DEBT = -3;
   localparam int SI_SWITCHES = 4;
   localparam int SI_PREP_GUESS = 100;
@@ -439,7 +439,9 @@
     return dev_debt(0) + ticks;
   endfunction
 
-  // Shallow traffic lets the debt climb to -2, then the idle channel pulls refresh in with REFPB.
+  // Shallow traffic lets the debt climb to -3, then the idle channel pulls refresh in with REFPB.
+  // Each try keeps one more request open per port, because too shallow traffic leaves the
+  // channel idle enough to go on pulling refresh in.
   // The request goes out as the debt passes -5 to -3, in the cycle in which the debt that it
   // would reach at arming is SI_ARM_DEBT. A drain that lets the debt reach 2 gets the REFAB of the
   // fallback to -14 instead, and the try is repeated.
@@ -447,13 +449,13 @@
     int tries = 0;
     longint t0;
     hit = 0;
-    set_traffic_knobs(0, 100, 2);
     while (!hit && tries < SI_TRIES) begin
       tries++;
+      set_traffic_knobs(0, 100, 1 + tries);
       t0 = cycle;
-      while (dev_debt(0) < -2 && cycle - t0 < 4000) begin
+      while (dev_debt(0) < -3 && cycle - t0 < 4000) begin
         for (int p = 0; p < NP; p++)
-          if (ports[p].ar_q.size() + ports[p].aw_q.size() < 2)
+          if (ports[p].ar_q.size() + ports[p].aw_q.size() < 1 + tries)
             post(make_txn($urandom_range(0, 1), p, 8'($urandom_range(0, 3)),
                           region_base(p) + (36'($urandom_range(0, 1023)) << 6), 8'd1, 3'd5, BURST_INCR));
         @(posedge clk);
@@ -557,17 +559,21 @@
       automatic int refab = 0;
       automatic int refpb = 0;
       automatic longint sre = -1;
+      automatic longint wait_sre;
       automatic int most;
-      for (int k = 0; k < sf_sre_at[c].size(); k++) if (sf_sre_at[c][k] > start && sre < 0) sre = sf_sre_at[c][k];
+      for (int k = 0; k < sf_sre_at[c].size(); k++) if (sf_sre_at[c][k] >= s.t_arm && sre < 0) sre = sf_sre_at[c][k];
       for (int k = 0; k < sw_ref_at[c].size(); k++)
         if (sw_ref_at[c][k] > start && (sre < 0 || sw_ref_at[c][k] < sre)) begin
           if (sw_ref_ab[c][k]) refab++;
           else refpb++;
         end
-      most = ((room - limit - 3 > 0) ? room - limit - 3 : 0) + 1 + int'((sre - start) / period);
+      // A channel may enter self-refresh before the blackout starts, where MRR data of the other
+      // channel ends later, and then waits for nothing
+      wait_sre = (sre > start) ? sre - start : 0;
+      most = ((room - limit - 3 > 0) ? room - limit - 3 : 0) + 1 + int'(wait_sre / period);
       $display("MEASURED %s switch %0d %0d->%0d ch%0d: %0d REFAB and %0d REFPB from the blackout start to SRE at +%0d, at most 1 and %0d; blackout %0d limit %0d (refresh allowance %0d)",
                who, i, s.from_rate, s.to_rate, c, refab, refpb, sre - start, most, s.blackout, s.limit, s.allow);
-      if (sre < 0) report_error($sformatf("%s: switch %0d, no SRE on channel %0d after the blackout start", who, i, c));
+      if (sre < 0) report_error($sformatf("%s: switch %0d, no SRE on channel %0d after arming", who, i, c));
       if (refab > 1 || refpb > most)
         report_error($sformatf("%s: switch %0d, %0d REFAB and %0d REFPB on channel %0d before SRE inside the blackout, at most 1 and %0d",
                                who, i, refab, refpb, c, most));
