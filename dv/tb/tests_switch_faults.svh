@@ -476,7 +476,7 @@
 
   task automatic test_switch_refpb_short_interval();
     string who = "switch_refpb_short_interval";
-    int targets[SI_SWITCHES] = '{CHN_RATE_3200, CHN_RATE_1600, CHN_RATE_6400, CHN_RATE_3200};
+    int targets[SI_SWITCHES] = '{CHN_RATE_3200, CHN_RATE_6400, CHN_RATE_3200, CHN_RATE_1600};
     int prep = SI_PREP_GUESS;
     $display("[%0t] %s: per-bank refresh, MR4 code 100, REF_INTERVAL %0d, DEBT_LIMIT %0d, CREDIT %0d, switches during the idle pull-in",
              $time, who, SI_INTERVAL, SI_LIMIT, SI_CREDIT);
@@ -501,7 +501,9 @@
     sf_on = 1;
     rd_count_on = 1;
 
-    // The preparation pays no refresh from these debts, so its length is the shortest seen
+    // The preparation pays no refresh from these debts, so its length is the shortest seen. No
+    // switch starts from 1600 MT/s, where on the large build the traffic of the tries left the
+    // debt at minus CREDIT.
     for (int i = 0; i < SI_SWITCHES; i++) begin
       automatic int count_before = switches.size();
       automatic longint t0;
