@@ -268,6 +268,8 @@ module chn_channel #(
   // Holds and clock enables
   wire upd_hold;
   wire upd_want;
+  wire upd_wake;
+  wire pwr_awake;
   wire ref_near;
   wire ref_sr_block;
   wire phy_hs_timeout;
@@ -428,8 +430,10 @@ module chn_channel #(
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
       .ref_near(ref_near),
+      .pwr_awake(pwr_awake),
       .upd_hold(upd_hold),
       .upd_want(upd_want),
+      .upd_wake(upd_wake),
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
       .mrr_data(mrr_data),
@@ -529,12 +533,14 @@ module chn_channel #(
       .mr4_wake(mr4_wake),
       .osc_due(osc_req_valid),
       .upd_hold(upd_hold),
+      .upd_wake(upd_wake),
       .iss_cd(iss_cd),
       .tm_cmd_ok(tm_cmd_ok),
       .tm_bank_open(tm_bank_open),
       .tm_bus_idle(tm_bus_idle),
       .pwr_cd(pwr_cd),
       .pwr_hold(pwr_hold),
+      .pwr_awake(pwr_awake),
       .sched_clk_en(sched_clk_en),
       .shadow_clk_en(shadow_clk_en),
       .pstate(pstate),

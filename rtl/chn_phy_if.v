@@ -31,8 +31,10 @@ module chn_phy_if #(
     osc_req_cd,
     osc_req_ready,
     ref_near,
+    pwr_awake,
     upd_hold,
     upd_want,
+    upd_wake,
     mrr_valid,
     mrr_tag,
     mrr_data,
@@ -99,8 +101,10 @@ module chn_phy_if #(
   output wire [CHN_CD_W-1:0] osc_req_cd;
   input wire osc_req_ready;
   input wire ref_near;
+  input wire pwr_awake;
   output wire upd_hold;
   output wire upd_want;
+  output wire upd_wake;
   output wire mrr_valid;
   output wire [CHN_TAG_W-1:0] mrr_tag;
   output wire [CHN_OP_W-1:0] mrr_data;
@@ -349,6 +353,7 @@ module chn_phy_if #(
       .ref_near(ref_near),
       .tm_bus_idle(tm_bus_idle),
       .dfi_idle(phy_idle & ~iss_busy),
+      .pwr_awake(pwr_awake),
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
       .mrr_data(mrr_data),
@@ -357,6 +362,7 @@ module chn_phy_if #(
       .osc_req_ready(osc_req_ready),
       .upd_hold(upd_hold),
       .upd_want(upd_want),
+      .upd_wake(upd_wake),
       .drift_alarm(drift_alarm),
       .hs_timeout(hs_timeout),
       .dfi_phyupd_req(dfi_phyupd_req),

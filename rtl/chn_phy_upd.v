@@ -9,6 +9,7 @@ module chn_phy_upd (
     ref_near,
     tm_bus_idle,
     dfi_idle,
+    pwr_awake,
     mrr_valid,
     mrr_tag,
     mrr_data,
@@ -17,6 +18,7 @@ module chn_phy_upd (
     osc_req_ready,
     upd_hold,
     upd_want,
+    upd_wake,
     drift_alarm,
     hs_timeout,
     dfi_phyupd_req,
@@ -63,6 +65,7 @@ module chn_phy_upd (
   input wire ref_near;
   input wire tm_bus_idle;
   input wire dfi_idle;
+  input wire pwr_awake;
   input wire mrr_valid;
   input wire [CHN_TAG_W-1:0] mrr_tag;
   input wire [CHN_OP_W-1:0] mrr_data;
@@ -71,6 +74,7 @@ module chn_phy_upd (
   input wire osc_req_ready;
   output reg upd_hold;
   output wire upd_want;
+  output reg upd_wake;
   output reg drift_alarm;
   output wire hs_timeout;
   input wire dfi_phyupd_req;
@@ -111,7 +115,7 @@ module chn_phy_upd (
   wire osc_mrr;
   wire [2*CHN_OP_W-1:0] drift;
 
-  assign quiet = tm_bus_idle & dfi_idle & (drain_count == 2'd3);
+  assign quiet = tm_bus_idle & dfi_idle & pwr_awake & (drain_count == 2'd3);
   assign osc_mrr = mrr_valid & (mrr_tag == CHN_MRR_DST_OSC);
   assign hs_timeout = upd_timeout | retrain_timeout;
 
@@ -151,12 +155,12 @@ module chn_phy_upd (
   wire upd_pending = (ustate == U_IDLE) & (dfi_phyupd_req | ctl_pending);
   assign upd_want = upd_pending & ref_near;
 
-  // Update window: hold the scheduler, drain, then run the handshake
+  // Update window: once the device is up, hold the scheduler, drain, then run the handshake
   always @(*) begin
     ustate_next = ustate;
     case (ustate)
       U_IDLE: begin
-        if (ref_near) begin
+        if (ref_near || !pwr_awake) begin
           ustate_next = U_IDLE;
         end else if (dfi_phyupd_req) begin
           ustate_next = U_PHY_DRAIN;
@@ -199,6 +203,7 @@ module chn_phy_upd (
     if (!rst_n) begin
       ustate <= U_IDLE;
       upd_hold <= 1'b0;
+      upd_wake <= 1'b0;
       dfi_phyupd_ack <= 1'b0;
       dfi_ctrlupd_req <= 1'b0;
       drain_count <= 2'd0;
@@ -207,6 +212,8 @@ module chn_phy_upd (
     end else begin
       ustate <= ustate_next;
       upd_hold <= (ustate_next != U_IDLE);
+      // Wake a parked device for a pending window, which opens once the device is up again
+      upd_wake <= (ustate_next != U_IDLE) | dfi_phyupd_req | ctl_pending;
       dfi_phyupd_ack <= (ustate_next == U_PHY_ACK);
       dfi_ctrlupd_req <= (ustate_next == U_CTL_REQ);
       if ((ustate_next == U_PHY_DRAIN) || (ustate_next == U_CTL_DRAIN)) begin

@@ -19,12 +19,14 @@ module chn_power #(
     mr4_wake,
     osc_due,
     upd_hold,
+    upd_wake,
     iss_cd,
     tm_cmd_ok,
     tm_bank_open,
     tm_bus_idle,
     pwr_cd,
     pwr_hold,
+    pwr_awake,
     sched_clk_en,
     shadow_clk_en,
     pstate,
@@ -56,12 +58,14 @@ module chn_power #(
   input wire mr4_wake;
   input wire osc_due;
   input wire upd_hold;
+  input wire upd_wake;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
   input wire [NUM_BANKS-1:0] tm_bank_open;
   input wire tm_bus_idle;
   output wire [CHN_CD_W-1:0] pwr_cd;
   output wire pwr_hold;
+  output wire pwr_awake;
   output wire sched_clk_en;
   output wire shadow_clk_en;
   output wire [CHN_PST_W-1:0] pstate;
@@ -155,14 +159,55 @@ module chn_power #(
   reg [CHN_PST_W-1:0] goal_d;
   wire goal_self = (goal_q == CHN_PST_SR) | (goal_q == CHN_PST_SRPD) | (goal_q == CHN_PST_DS);
 
+  // Find an oscillator run between its OSCSTART and the MRR of MR36 in the issued commands
+  reg osc_start_seen;
+  reg osc_end_seen;
+  integer oph;
+
+  always @(*) begin
+    osc_start_seen = 1'b0;
+    osc_end_seen   = 1'b0;
+    for (oph = 0; oph < 2; oph = oph + 1) begin
+      if (iss_cd[oph*CHN_CD_W+CHN_CD_V]) begin
+        if (iss_cd[oph*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_OSCSTART) begin
+          osc_start_seen = 1'b1;
+        end
+        if ((iss_cd[oph*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_MRR) &&
+            (iss_cd[oph*CHN_CD_W+CHN_CD_TAG+:CHN_TAG_W] == CHN_MRR_DST_OSC) &&
+            (iss_cd[oph*CHN_CD_W+CHN_CD_MA+:CHN_MA_W] == CHN_MR_OSC_MSB)) begin
+          osc_end_seen = 1'b1;
+        end
+      end
+    end
+  end
+
+  reg osc_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      osc_open_q <= 1'b0;
+    end else if (!init_done) begin
+      osc_open_q <= 1'b0;
+    end else if (osc_start_seen) begin
+      osc_open_q <= 1'b1;
+    end else if (osc_end_seen) begin
+      osc_open_q <= 1'b0;
+    end
+  end
+
   // Once a walk into self-refresh has started, only an urgent refresh or an MR4 read stops it,
   // because a pull-in refresh in the ACTIVE cycle after PDX would otherwise always win. The
-  // device refreshes itself there, and an oscillator run waits for the next wake.
-  wire ref_wake = ref_due & (~goal_self | ref_urgent);
-  wire osc_wake = osc_due & ~goal_self;
+  // device refreshes itself there, and an oscillator run waits for the next wake. The same
+  // holds while ACTIVE counts toward self-refresh with power-down off, because a pull-in there
+  // would restart the idle timer at every refresh interval.
+  wire toward_self = goal_self | (st_active & (goal_q == CHN_PST_ACTIVE) & ~cfg_pd_en & cfg_sr_en);
+  wire ref_wake = ref_due & (~toward_self | ref_urgent);
+
+  // An open oscillator run keeps the device out of power-down until its last read has issued
+  wire osc_wake = (osc_due | osc_open_q) & ~goal_self;
   wire maint_wake = ref_wake | mr4_wake | osc_wake;
-  wire wake = sw_own_power | maint_wake | upd_hold | traffic_wake;
-  wire idle_run = init_done & q_empty & ~maint_wake & ~upd_hold & ~sw_own_power & ~sw_armed;
+  wire wake = sw_own_power | maint_wake | upd_wake | traffic_wake;
+  wire idle_run = init_done & q_empty & ~maint_wake & ~upd_wake & ~sw_own_power & ~sw_armed;
 
   // Count idle cycles since the entry of the current state
   reg [CHN_CW_IDLE_W-1:0] idle_q;
@@ -330,7 +375,7 @@ module chn_power #(
   // appears, before the goal has turned back.
   reg hold_q;
   wire step_ok = tm_cmd_ok[{1'b0, step_cmd}] & ~upd_hold & lp_clear &
-      (~step_entry | (q_empty & tm_bus_idle & ~sw_own_power & ~maint_wake));
+      (~step_entry | (q_empty & tm_bus_idle & ~sw_own_power & ~maint_wake & ~upd_wake));
   wire iss_empty = ~iss_cd[CHN_CD_V] & ~iss_cd[CHN_CD_W+CHN_CD_V];
   wire issue = hold_q & ~passive & (step_cmd != CHN_CMD_NOP) & step_ok & iss_empty;
 
@@ -363,7 +408,7 @@ module chn_power #(
 
   // Drop an entry in the cycle it would issue when a wake or a refresh tick appears in it, as
   // in the cycle of the decision
-  wire entry_drop = (entry_q & (maint_wake | ~q_empty | sw_own_power | upd_hold)) |
+  wire entry_drop = (entry_q & (maint_wake | ~q_empty | sw_own_power | upd_wake)) |
       (sre_q & ref_sr_block);
 
   assign pwr_cd = {cd[CHN_CD_W-1:1], cd[CHN_CD_V] & ~entry_drop};
@@ -372,6 +417,25 @@ module chn_power #(
   assign dfi_lp_req = lp_req_q;
   assign dfi_lp_wakeup = {{(CHN_LP_WAKE_W - CHN_PST_W) {1'b0}}, lp_state_q};
   assign lp_timeout = lp_timeout_q;
+
+  // Keep an update window closed until the device is up and its exit time has passed, which
+  // the timing engine shows as a CASWS ready again after the last power command
+  reg exit_wait_q;
+  wire [CHN_NUM_CMDS-1:0] cmd_ok_ph1 = tm_cmd_ok[CHN_NUM_CMDS+:CHN_NUM_CMDS];
+  wire exit_paid = tm_cmd_ok[{1'b0, CHN_CMD_CASWS}] | cmd_ok_ph1[CHN_CMD_CASWS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_wait_q <= 1'b1;
+    end else if (!st_active || cd[CHN_CD_V]) begin
+      exit_wait_q <= 1'b1;
+    end else if (exit_paid) begin
+      exit_wait_q <= 1'b0;
+    end
+  end
+
+  assign pwr_awake = passive |
+      (st_active & (goal_q == CHN_PST_ACTIVE) & ~cd[CHN_CD_V] & ~exit_wait_q);
 
   // Clock enables
   assign sched_clk_en = ~cfg_cg_en | ~init_done | sw_own_power | sw_armed |

@@ -8,6 +8,7 @@ module chn_phy_if_chk #(
     iss_cd,
     upd_hold,
     ref_near,
+    pwr_awake,
     tm_wr_lat,
     pos,
     rate_mask,
@@ -38,6 +39,7 @@ module chn_phy_if_chk #(
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire upd_hold;
   input wire ref_near;
+  input wire pwr_awake;
   input wire [CHN_TP_W-1:0] tm_wr_lat;
   input wire [7:0] pos;
   input wire [1:0] rate_mask;
@@ -210,6 +212,12 @@ module chn_phy_if_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $rose(upd_hold) |-> !$past(ref_near))
   else $error("phy_if: update window opened with a refresh near");
 
+  // A window opens and stays open only with the device up and its exit time paid
+  a_upd_awake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_phyupd_ack || dfi_ctrlupd_req |-> pwr_awake)
+  else $error("phy_if: update window open with the device not awake");
+
   a_ctrlupd_hold_req :
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_ctrlupd_req && !dfi_ctrlupd_ack |=> dfi_ctrlupd_req)
@@ -225,6 +233,7 @@ bind chn_phy_if chn_phy_if_chk #(
     .iss_cd(iss_cd),
     .upd_hold(upd_hold),
     .ref_near(ref_near),
+    .pwr_awake(pwr_awake),
     .tm_wr_lat(tm_wr_lat),
     .pos(pos),
     .rate_mask(rate_mask),

@@ -10,9 +10,11 @@ module chn_power_chk #(
     sw_own_power,
     ref_due,
     ref_sr_block,
+    upd_wake,
     iss_cd,
     pwr_cd,
     pwr_hold,
+    pwr_awake,
     tm_bank_open,
     pstate,
     dfi_lp_req,
@@ -29,9 +31,11 @@ module chn_power_chk #(
   input wire sw_own_power;
   input wire ref_due;
   input wire ref_sr_block;
+  input wire upd_wake;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [CHN_CD_W-1:0] pwr_cd;
   input wire pwr_hold;
+  input wire pwr_awake;
   input wire [NUM_BANKS-1:0] tm_bank_open;
   input wire [CHN_PST_W-1:0] pstate;
   input wire dfi_lp_req;
@@ -118,6 +122,41 @@ module chn_power_chk #(
     (pwr_valid && pwr_cmd == CHN_CMD_PDE && pstate == CHN_PST_ACTIVE) |-> !ref_due)
   else $error("power: power-down entry with refresh due");
 
+  // No power-down entry inside an oscillator run, from its OSCSTART to the MRR of MR36
+  function automatic bit phase_is(input int ph, input logic [CHN_CMD_W-1:0] cmd);
+    return iss_cd[ph*CHN_CD_W+CHN_CD_V] && iss_cd[ph*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == cmd;
+  endfunction
+
+  logic osc_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || !init_done) osc_open <= 1'b0;
+    else if (phase_is(0, CHN_CMD_OSCSTART) || phase_is(1, CHN_CMD_OSCSTART)) osc_open <= 1'b1;
+    else
+      for (int ph = 0; ph < 2; ph++)
+        if (phase_is(ph, CHN_CMD_MRR) &&
+            iss_cd[ph*CHN_CD_W+CHN_CD_TAG+:CHN_TAG_W] == CHN_MRR_DST_OSC &&
+            iss_cd[ph*CHN_CD_W+CHN_CD_MA+:CHN_MA_W] == CHN_MR_OSC_MSB)
+          osc_open <= 1'b0;
+  end
+
+  a_pde_osc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pwr_valid && pwr_cmd == CHN_CMD_PDE && pstate == CHN_PST_ACTIVE) |-> !osc_open)
+  else $error("power: power-down entry inside an oscillator run");
+
+  // No entry while an update is pending or open, and the device counts as awake for an update
+  // window only when it is active with no power command in flight
+  a_entry_upd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pwr_valid && (pwr_cmd == CHN_CMD_PDE || pwr_cmd == CHN_CMD_SRE || pwr_cmd == CHN_CMD_DSE))
+      |-> !upd_wake)
+  else $error("power: entry command with an update pending");
+
+  a_awake_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pwr_awake && init_done && !sw_armed) |-> (pstate == CHN_PST_ACTIVE && !pwr_valid))
+  else $error("power: device reported awake in state %0d", pstate);
+
   a_merge_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     pwr_valid |-> (iss_cd[CHN_CD_CMD+:CHN_CMD_W] == pwr_cmd))
@@ -135,9 +174,11 @@ bind chn_power chn_power_chk #(
     .sw_own_power(sw_own_power),
     .ref_due(ref_due),
     .ref_sr_block(ref_sr_block),
+    .upd_wake(upd_wake),
     .iss_cd(iss_cd),
     .pwr_cd(pwr_cd),
     .pwr_hold(pwr_hold),
+    .pwr_awake(pwr_awake),
     .tm_bank_open(tm_bank_open),
     .pstate(pstate),
     .dfi_lp_req(dfi_lp_req),

@@ -34,6 +34,10 @@ module tb_power;
   reg mr4_wake = 1'b0;
   reg osc_due = 1'b0;
   reg upd_hold = 1'b0;
+  reg upd_wake = 1'b0;
+  reg pull_due = 1'b0;
+  integer pull_period = 0;
+  integer pull_count = 0;
   wire [2*CHN_CD_W-1:0] iss_cd;
   reg [2*CHN_NUM_CMDS-1:0] tm_cmd_ok = '0;
   reg [2*CHN_NUM_CMDS-1:0] tm_cmd_ok_q = '0;
@@ -43,6 +47,7 @@ module tb_power;
   reg tm_bus_idle = 1'b1;
   wire [CHN_CD_W-1:0] pwr_cd;
   wire pwr_hold;
+  wire pwr_awake;
   wire sched_clk_en;
   wire shadow_clk_en;
   wire [CHN_PST_W-1:0] pstate;
@@ -55,6 +60,7 @@ module tb_power;
   // hold, beside the power command on phase 0
   reg [CHN_CD_W-1:0] sch_cd0 = '0;
   reg sch_held_q = 1'b0;
+  reg [CHN_CD_W-1:0] sch_next = '0;
   assign iss_cd = {{CHN_CD_W{1'b0}}, sch_cd0 | pwr_cd};
 
   chn_power #(
@@ -70,18 +76,20 @@ module tb_power;
       .q_empty(q_empty),
       .q_count(q_count),
       .q_latcrit_pending(q_latcrit_pending),
-      .ref_due(ref_due),
+      .ref_due(ref_due | pull_due),
       .ref_urgent(ref_urgent),
       .ref_sr_block(ref_sr_block),
       .mr4_wake(mr4_wake),
       .osc_due(osc_due),
       .upd_hold(upd_hold),
+      .upd_wake(upd_wake | upd_hold),
       .iss_cd(iss_cd),
       .tm_cmd_ok(tm_cmd_ok),
       .tm_bank_open(tm_bank_open),
       .tm_bus_idle(tm_bus_idle),
       .pwr_cd(pwr_cd),
       .pwr_hold(pwr_hold),
+      .pwr_awake(pwr_awake),
       .sched_clk_en(sched_clk_en),
       .shadow_clk_en(shadow_clk_en),
       .pstate(pstate),
@@ -110,6 +118,9 @@ module tb_power;
   integer parked_cycles = 0;
   integer gated_cycles = 0;
   integer traffic_age = 0;
+  integer exit_paid = 0;
+  integer osc_open = 0;
+  integer pull_pde = 0;
 
   function automatic string pst_name(input integer p);
     case (p)
@@ -129,7 +140,7 @@ module tb_power;
       cyc <= cyc + 1;
 
       // Clock enables against the state of the cycle just ended
-      if (!sched_clk_en && (dev == CHN_PST_ACTIVE) && (!q_empty || ref_due || osc_due) && cfg_pwr[CHN_CW_CG_EN]) begin
+      if (!sched_clk_en && (dev == CHN_PST_ACTIVE) && (!q_empty || ref_due || pull_due || osc_due) && cfg_pwr[CHN_CW_CG_EN]) begin
         fail("scheduler clock off with work due and the device up");
       end
 
@@ -140,13 +151,33 @@ module tb_power;
       pwr_hold_q <= pwr_hold;
       upd_hold_q <= upd_hold;
 
-      // Hold a scheduler command in the issue register after an unheld pick
+      // Hold a scheduler command in the issue register after an unheld pick, a command that a
+      // step asks for first
       sch_cd0 <= '0;
-      if (init_done && !pwr_hold && dev == CHN_PST_ACTIVE && ($urandom % 8) == 0) begin
+      if (init_done && !pwr_hold && dev == CHN_PST_ACTIVE && sch_next[CHN_CD_V]) begin
+        sch_cd0  <= sch_next;
+        sch_next <= '0;
+      end else if (init_done && !pwr_hold && dev == CHN_PST_ACTIVE && ($urandom % 8) == 0) begin
         sch_cd0[CHN_CD_V] <= 1'b1;
         sch_cd0[CHN_CD_CMD+:CHN_CMD_W] <= CHN_CMD_MRR;
       end
       sch_held_q <= sch_cd0[CHN_CD_V];
+
+      // Pulled-in refresh while the device is up, as the refresh manager raises it
+      if (pull_period > 0 && dev == CHN_PST_ACTIVE) begin
+        pull_count++;
+        pull_due <= (pull_count % pull_period) < 8;
+      end else begin
+        pull_count = 0;
+        pull_due <= 1'b0;
+      end
+
+      // Oscillator run from its OSCSTART to the MRR of MR36
+      if (sch_cd0[CHN_CD_V] && sch_cd0[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_OSCSTART) osc_open = 1;
+      if (sch_cd0[CHN_CD_V] && sch_cd0[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_MRR &&
+          sch_cd0[CHN_CD_MA+:CHN_MA_W] == CHN_MR_OSC_MSB &&
+          sch_cd0[CHN_CD_TAG+:CHN_TAG_W] == CHN_MRR_DST_OSC)
+        osc_open = 0;
 
       // Apply and check an issued power command
       if (pwr_cd[CHN_CD_V]) begin
@@ -205,7 +236,23 @@ module tb_power;
         if (osc_due && dev == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE) begin
           fail("power-down entry with an oscillator run due");
         end
+        if (osc_open && dev == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE) begin
+          fail("power-down entry inside an oscillator run");
+        end
+        if ((upd_wake || upd_hold) && (cmd == CHN_CMD_PDE || cmd == CHN_CMD_SRE ||
+                                       cmd == CHN_CMD_DSE)) begin
+          fail($sformatf("entry command %0d with an update pending", cmd));
+        end
+        if (pull_due && dev == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE) pull_pde++;
         last_cmd_cyc = cyc;
+      end
+
+      // The exit time counts as paid once the device is up and CASWS is ready in a cycle
+      // without a power command
+      if (pwr_cd[CHN_CD_V] || dev != CHN_PST_ACTIVE) begin
+        exit_paid = 0;
+      end else if (tm_cmd_ok[CHN_CMD_CASWS] || tm_cmd_ok[CHN_NUM_CMDS+CHN_CMD_CASWS]) begin
+        exit_paid = 1;
       end
 
       // The scheduler side sees the hold and the clock enables
@@ -242,10 +289,15 @@ module tb_power;
     end
   end
 
-  // Model the device state against the reported one
+  // Model the device state against the reported one, and let an update window open only
+  // with the device up and its exit time paid
   always @(negedge clk) begin
     if (rst_n && init_done && pstate != 3'(dev)) begin
       fail($sformatf("pstate %s, expected %s", pst_name(pstate), pst_name(dev)));
+    end
+    if (rst_n && init_done && !sw_armed && pwr_awake &&
+        (dev != CHN_PST_ACTIVE || !exit_paid || pwr_cd[CHN_CD_V])) begin
+      fail($sformatf("device reported awake in %s before its exit time", pst_name(dev)));
     end
   end
 
@@ -290,6 +342,53 @@ module tb_power;
     q_empty = 1'b0;
     q_count = 8'(count);
     q_latcrit_pending = latcrit[0];
+  endtask
+
+  // Issue a command from the scheduler side at its next unheld cycle
+  task automatic sched_issue(input logic [CHN_CMD_W-1:0] cmd, input logic [CHN_MA_W-1:0] ma,
+                             input logic [CHN_TAG_W-1:0] tag, input integer limit,
+                             output integer took);
+    @(negedge clk);
+    sch_next = '0;
+    sch_next[CHN_CD_V] = 1'b1;
+    sch_next[CHN_CD_CMD+:CHN_CMD_W] = cmd;
+    sch_next[CHN_CD_MA+:CHN_MA_W] = ma;
+    sch_next[CHN_CD_TAG+:CHN_TAG_W] = tag;
+    took = -1;
+    for (int i = 0; i < limit; i++) begin
+      @(negedge clk);
+      if (!sch_next[CHN_CD_V]) begin
+        took = i + 1;
+        return;
+      end
+    end
+    sch_next = '0;
+  endtask
+
+  // Raise an update that waits for the device, and open its window once the device is awake
+  task automatic update_from(input string what, input integer limit);
+    integer took_up;
+    @(negedge clk);
+    upd_wake = 1'b1;
+    took_up  = -1;
+    for (int i = 0; i < limit; i++) begin
+      @(negedge clk);
+      if (pwr_awake) begin
+        took_up = i + 1;
+        break;
+      end
+    end
+    if (took_up < 0) begin
+      fail($sformatf("%s: device not awake for the update within %0d cycles", what, limit));
+    end else begin
+      $display("[%0d] %s: update window opens %0d cycles after its request, device %s", cyc, what,
+               took_up, pst_name(dev));
+      upd_hold = 1'b1;
+      hold_for(30, what);
+      @(negedge clk);
+      upd_hold = 1'b0;
+    end
+    upd_wake = 1'b0;
   endtask
 
   task automatic drain_queue();
@@ -621,6 +720,45 @@ module tb_power;
     if (took < 0) fail("upd_hold: no wake after the hold");
     drain_queue();
 
+    // An update that meets a parked device waits for every exit, then opens with it up
+    wait_state(CHN_PST_PD, 200, took);
+    if (took < 0) fail("update: no power-down");
+    update_from("update in PD", 100);
+    wait_state(CHN_PST_SR, SR_IDLE + PD_IDLE + 300, took);
+    if (took < 0) fail("update: no self-refresh");
+    update_from("update in SR", 200);
+    wait_state(CHN_PST_SRPD, SR_IDLE + SRPD_IDLE + PD_IDLE + 300, took);
+    if (took < 0) fail("update: no SR power-down");
+    update_from("update in SRPD", 200);
+    wait_state(CHN_PST_DS, SR_IDLE + SRPD_IDLE + DS_IDLE + PD_IDLE + 300, took);
+    if (took < 0) fail("update: no deep sleep");
+    update_from("update in DS", 300);
+    if (cmd_count[CHN_CMD_DSX] == 0) fail("update: no DSX");
+
+    // An oscillator run keeps the device out of power-down from OSCSTART to the MRR of MR36
+    wait_state(CHN_PST_PD, 200, took);
+    if (took < 0) fail("osc run: no power-down");
+    @(negedge clk);
+    osc_due = 1'b1;
+    wait_state(CHN_PST_ACTIVE, 30, took);
+    if (took < 0) fail("osc run: a due run did not wake power-down");
+    sched_issue(CHN_CMD_OSCSTART, 8'd0, CHN_MRR_DST_OSC, 100, took);
+    if (took < 0) fail("osc run: OSCSTART not issued");
+    osc_due = 1'b0;
+    hold_for(PD_IDLE + 60, "oscillator run");
+    @(negedge clk);
+    osc_due = 1'b1;
+    sched_issue(CHN_CMD_MRR, CHN_MR_OSC_LSB, CHN_MRR_DST_OSC, 100, took);
+    if (took < 0) fail("osc run: MRR of MR35 not issued");
+    hold_for(PD_IDLE + 10, "oscillator run between its reads");
+    sched_issue(CHN_CMD_MRR, CHN_MR_OSC_MSB, CHN_MRR_DST_OSC, 100, took);
+    if (took < 0) fail("osc run: MRR of MR36 not issued");
+    osc_due = 1'b0;
+    t0 = cyc;
+    wait_state(CHN_PST_PD, PD_IDLE + 60, took);
+    if (took < 0) fail("osc run: no power-down after the MRR of MR36");
+    else $display("[%0d] osc run: power-down %0d cycles after the MRR of MR36", cyc, cyc - t0);
+
     // Disabled states are skipped
     @(negedge clk);
     cfg_pwr[CHN_CW_SR_EN] = 1'b0;
@@ -656,6 +794,37 @@ module tb_power;
       fail($sformatf("skip: deep sleep %0d cycles after self-refresh", cyc - t_state));
     else $display("[%0d] skip: deep sleep %0d cycles after self-refresh", cyc, cyc - t_state);
     if (cmd_count[CHN_CMD_PDE] != t0) fail("skip: PDE issued while power-down and SRPD are off");
+
+    // Refresh pulled in while the device counts toward self-refresh from ACTIVE, more often
+    // than the idle time, neither restarts the count nor stops the entry
+    queue_request(1, 1);
+    wait_state(CHN_PST_ACTIVE, 400, took);
+    if (took < 0) fail("pull-in: no wake from deep sleep");
+    @(negedge clk);
+    cfg_pwr[CHN_CW_DS_EN] = 1'b0;
+    pull_period = SR_IDLE / 3;
+    drain_queue();
+    t_state = cyc;
+    wait_state(CHN_PST_SR, 4 * SR_IDLE, took);
+    if (took < 0) fail("pull-in: no self-refresh with a pull-in every third of the idle time");
+    else if (cyc - t_state < SR_IDLE)
+      fail($sformatf("pull-in: self-refresh after %0d idle cycles", cyc - t_state));
+    else
+      $display("[%0d] pull-in: self-refresh after %0d idle cycles, pull-ins every %0d", cyc,
+               cyc - t_state, pull_period);
+
+    // With power-down on, a pull-in in ACTIVE still holds the entry to power-down
+    queue_request(1, 1);
+    wait_state(CHN_PST_ACTIVE, 200, took);
+    if (took < 0) fail("pull-in: no wake from self-refresh");
+    @(negedge clk);
+    cfg_pwr[CHN_CW_PD_EN] = 1'b1;
+    drain_queue();
+    wait_state(CHN_PST_PD, 4 * SR_IDLE, took);
+    if (took < 0) fail("pull-in: no power-down between pull-ins");
+    if (pull_pde != 0) fail($sformatf("pull-in: %0d PDE with a pull-in due", pull_pde));
+    @(negedge clk);
+    pull_period = 0;
 
     $display("parked %0d cycles, scheduler clock off %0d cycles of %0d", parked_cycles,
              gated_cycles, cyc);
