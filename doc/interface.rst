@@ -815,15 +815,17 @@ All DFI handshakes are level based and run per channel.
        ``dfi_lp_ack``. Before the exit command the controller drops
        ``dfi_lp_req`` and the PHY drops ``dfi_lp_ack``.
    * - PHY update
-     - The PHY raises ``dfi_phyupd_req``. The controller stops issuing, waits
+     - The PHY raises ``dfi_phyupd_req``. The controller brings a parked
+       device back to ACTIVE (see Power states), stops issuing, waits
        until no data is in flight and raises ``dfi_phyupd_ack``. While a
        refresh is near or urgent (see Refresh), the controller first pays
        one refresh before it stops issuing. The PHY drops
        the request, then the controller drops the acknowledge and resumes.
    * - Controller update
      - PHY_CTRLUPD cycles after the previous controller update began (after
-       INIT_DONE for the first) the controller stops issuing, waits until the
-       bus is idle and raises ``dfi_ctrlupd_req``. A refresh that is near or
+       INIT_DONE for the first) the controller brings a parked device back to
+       ACTIVE, stops issuing, waits until the bus is idle and raises
+       ``dfi_ctrlupd_req``. A refresh that is near or
        urgent is paid first, as for a PHY update. The PHY raises
        ``dfi_ctrlupd_ack``, the controller drops the request and the PHY drops
        the acknowledge. Traffic resumes after that. An update begins in the cycle
@@ -2206,17 +2208,29 @@ Power states
      - DSX to SR, then tXDSM
      - DS_EN, PWR_DS_IDLE cycles in SRPD
 
-A channel is idle when both its queue copies are empty and no refresh, MR4
-read, update or oscillator read is due. The idle timers run only while the
-channel is idle, each from the entry of the state before. Power-down is active
-power-down when a bank is open and precharge power-down otherwise. From PD
-the device goes to SR by way of PDX.
+A channel is idle when both its queue copies are empty, no oscillator run is
+open and no refresh, MR4 read, update or oscillator read is due. The idle
+timers run only while the channel is idle, each from the entry of the state
+before. While the timer of ACTIVE leads to SR (PD_EN clear and SR_EN set),
+only an urgent refresh counts as due, because self-refresh absorbs the rest,
+so a pull-in does not restart that timer. Power-down is active power-down
+when a bank is open and precharge power-down otherwise. From PD the device
+goes to SR by way of PDX.
 
 New traffic, a refresh or MR4 read that the state cannot absorb, a PHY or
 controller update and a switch bring the device back to ACTIVE, paying every
 exit time. The self-refresh states absorb refresh but not an MR4 read, so a
 due MR4 read wakes the device from every parked state. An oscillator run that
-falls due wakes the device from PD and keeps it out of PD.
+falls due wakes the device from PD, and no PDE issues from its OSCSTART to
+the MRR of MR36.
+
+An update that meets a parked device waits for it. The controller issues the
+exit commands of the state (PDX from PD, SRX from SR, PDX and SRX from SRPD,
+DSX and SRX from DS), waits for their exit times (tXP, tXSR, 16 x tXDSM) and
+only then stops issuing for the update, so ``dfi_phyupd_ack`` or
+``dfi_ctrlupd_req`` rises with the device in ACTIVE. No PDE, SRE or DSE
+issues from the cycle after ``dfi_phyupd_req`` rises or a controller update
+falls due until the window has closed.
 
 Once the idle timer of self-refresh has run out, the walk into self-refresh
 goes on through the PDX and PREA that lead there. On that walk, only an urgent
@@ -2279,8 +2293,9 @@ PHY maintenance
 
 With PHY_OSC_INTERVAL non-zero, the controller issues OSCSTART every
 PHY_OSC_INTERVAL cycles, waits PHY_OSC_RUNTIME cycles and reads MR35 and MR36
-by MRR. The first count after initialization is the baseline. A later count
-that differs from the baseline by more than PHY_OSC_THRESH raises
+by MRR. No PDE issues from the OSCSTART to the MRR of MR36, so a run never
+spans a power-down. The first count after initialization is the baseline. A
+later count that differs from the baseline by more than PHY_OSC_THRESH raises
 ``dfi_retrain_req`` and sets STATUS.DRIFT and INT_STATUS.DRIFT. The first count
 after a retraining becomes the new baseline.
 
