@@ -226,9 +226,12 @@ narrow and unaligned transfers, and any strobe pattern. You can have several
 bursts outstanding per ID in both directions. Exclusive accesses get OKAY and
 are performed as normal accesses, because there is no exclusive monitor.
 
-A port splits each burst into 64-byte line requests in burst order, at most one
-per cycle in each direction. A line request carries the byte enables of the
-bytes the burst touches in that line. When all those bytes fall in one 32-byte
+A port splits each burst into 64-byte line requests, one for each line that the
+burst touches, at most one per cycle in each direction. A read requests its
+lines in burst order, and a write in the order in which their last beats
+arrive, so a WRAP write that starts inside a line and comes back to it requests
+that line last. A line request carries the byte enables of the bytes the burst
+touches in that line. When all those bytes fall in one 32-byte
 half of the line, the DRAM access is a BL16 burst of that half. Otherwise it is
 a BL32 burst of the whole line. A FIXED burst makes a single line request. Its
 write beats merge into that line, a later beat winning on a byte that two

@@ -27,6 +27,7 @@ module chn_port_dec #(
     out_beat_mask,
     out_lo_first,
     out_hi_last,
+    out_wrap_back,
     out_resp,
     out_stamp
 );
@@ -68,6 +69,7 @@ module chn_port_dec #(
   output reg [PAGE_W-1:0] out_beat_mask;
   output reg out_lo_first;
   output reg out_hi_last;
+  output reg out_wrap_back;
   output reg [1:0] out_resp;
   output reg [STAMP_W-1:0] out_stamp;
 
@@ -106,6 +108,10 @@ module chn_port_dec #(
   wire wrap_short = (total_bytes[BYTES_W-1:OFF_W] == {(BYTES_W - OFF_W) {1'b0}});
   wire [LINES_W-1:0] wrap_lines = wrap_short ? {{(LINES_W - 1) {1'b0}}, 1'b1} :
       total_bytes[OFF_W+LINES_W-1:OFF_W];
+
+  // Flag a wrap over several lines that starts inside a line, whose beats come back to it
+  wire wrap_multi = |total_bytes[BYTES_W-1:OFF_W+1];
+  wire wrap_back_c = (in_burst == CHN_BURST_WRAP) & wrap_multi & (|addr_aligned[OFF_W-1:0]);
 
   // Summarize the burst by type
   reg [LINES_W-1:0] lines_c;
@@ -188,6 +194,7 @@ module chn_port_dec #(
       out_beat_mask <= beat_mask_c;
       out_lo_first <= lo_first_c;
       out_hi_last <= hi_last_c;
+      out_wrap_back <= wrap_back_c;
       out_resp <= resp_c;
       out_stamp <= in_stamp;
     end

@@ -176,6 +176,10 @@ module chn_port_rd #(
       .out_beat_mask(dec_beat_mask),
       .out_lo_first(dec_lo_first),
       .out_hi_last(dec_hi_last),
+      // Reads request every line once in burst order, so the wrap-back flag is left open
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_wrap_back(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .out_resp(dec_resp),
       .out_stamp(dec_stamp)
   );

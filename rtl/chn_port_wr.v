@@ -41,7 +41,8 @@ module chn_port_wr #(
   localparam integer HALF_BIT = OFF_W - 1;
   localparam integer IDX_W = PAGE_W - OFF_W;
   localparam integer LINES_W = IDX_W + 1;
-  localparam integer BURST_W = CHN_AXI_ID_W + CHN_AXI_LEN_W + 3 + PAGE_W + (CHN_LADDR_W - IDX_W) + PAGE_W + 2;
+  localparam integer BURST_W = CHN_AXI_ID_W + CHN_AXI_LEN_W + 3 + PAGE_W + (CHN_LADDR_W - IDX_W) + PAGE_W + 1 +
+      2;
   localparam integer PTR_W = (WB_LINES > 1) ? $clog2(WB_LINES) : 1;
   localparam integer CNT_W = $clog2(WB_LINES + 1);
   localparam integer TOP_W = CHN_LADDR_W - IDX_W;
@@ -139,6 +140,7 @@ module chn_port_wr #(
   wire [2:0] dec_size;
   wire [PAGE_W-1:0] dec_addr;
   wire [PAGE_W-1:0] dec_beat_mask;
+  wire dec_wrap_back;
   wire [1:0] dec_resp;
 
   // Line count and half flags are rebuilt from the strobes, and the line offset comes from
@@ -180,6 +182,7 @@ module chn_port_wr #(
       .out_beat_mask(dec_beat_mask),
       .out_lo_first(dec_lo_first),
       .out_hi_last(dec_hi_last),
+      .out_wrap_back(dec_wrap_back),
       .out_resp(dec_resp),
       .out_stamp(dec_stamp)
   );
@@ -199,7 +202,14 @@ module chn_port_wr #(
       .in_valid(dec_valid),
       .in_ready(dec_ready),
       .in_data({
-        dec_id, dec_len, dec_size, dec_addr, dec_line[CHN_LADDR_W-1:IDX_W], dec_beat_mask, dec_resp
+        dec_id,
+        dec_len,
+        dec_size,
+        dec_addr,
+        dec_line[CHN_LADDR_W-1:IDX_W],
+        dec_beat_mask,
+        dec_wrap_back,
+        dec_resp
       }),
       .out_valid(bq_valid),
       .out_ready(bq_pop),
@@ -213,8 +223,9 @@ module chn_port_wr #(
   wire [PAGE_W-1:0] hd_addr;
   wire [TOP_W-1:0] hd_top;
   wire [PAGE_W-1:0] hd_beat_mask;
+  wire hd_wrap_back;
   wire [1:0] hd_resp;
-  assign {hd_id, hd_len, hd_size, hd_addr, hd_top, hd_beat_mask, hd_resp} = bq_data;
+  assign {hd_id, hd_len, hd_size, hd_addr, hd_top, hd_beat_mask, hd_wrap_back, hd_resp} = bq_data;
 
   // Current burst on the W channel
   reg w_valid_q;
@@ -228,6 +239,13 @@ module chn_port_wr #(
   reg w_open_q;
   reg w_last_q;
   reg w_err_q;
+
+  // First line of a wrap that comes back to it, held apart until its last beats arrive
+  reg w_back_q;
+  reg w_hold_q;
+  reg [IDX_W-1:0] w_first_q;
+  reg [CHN_LINE_W-1:0] hold_data_q;
+  reg [CHN_LINE_BE_W-1:0] hold_be_q;
 
   // Line buffer
   reg [CHN_LINE_W-1:0] lb_data[0:WB_LINES-1];
@@ -265,10 +283,14 @@ module chn_port_wr #(
   wire w_load = bq_valid & (~w_valid_q | w_done);
   assign bq_pop = w_load;
 
-  // Good beats fill the tail line, error bursts leave a marker on their last beat
+  // Good beats fill the tail line, error bursts leave a marker on their last beat. The beats
+  // that open a wrap in its first line go to the hold line instead, and the line takes a buffer
+  // line only when the wrap comes back to it, so that it makes one request with every enable.
   wire w_good = w_fire & ~w_err;
-  wire w_alloc = (w_good & ~w_open_q) | (w_done & w_err);
-  wire w_close = (w_good & (w_last | line_end)) | (w_done & w_err);
+  wire w_fill = w_good & ~w_hold_q;
+  wire w_alloc = (w_fill & ~w_open_q) | (w_done & w_err);
+  wire w_close = (w_fill & (w_last | line_end)) | (w_done & w_err);
+  wire w_return = w_back_q & ~w_hold_q & (w_addr_q[PAGE_W-1:OFF_W] == w_first_q);
 
   // Map the line being opened
   wire map_ch;
@@ -296,8 +318,11 @@ module chn_port_wr #(
       beat_mask[8*i+:8] = {8{beat_be[i]}};
     end
   end
-  wire [CHN_LINE_W-1:0] old_data = w_open_q ? lb_data[lb_tail_q] : {CHN_LINE_W{1'b0}};
-  wire [CHN_LINE_BE_W-1:0] old_be = w_open_q ? lb_be[lb_tail_q] : {CHN_LINE_BE_W{1'b0}};
+  wire take_hold = w_open_q ? w_hold_q : w_return;
+  wire [CHN_LINE_W-1:0] old_data = take_hold ? hold_data_q :
+      w_open_q ? lb_data[lb_tail_q] : {CHN_LINE_W{1'b0}};
+  wire [CHN_LINE_BE_W-1:0] old_be = take_hold ? hold_be_q :
+      w_open_q ? lb_be[lb_tail_q] : {CHN_LINE_BE_W{1'b0}};
   wire [CHN_LINE_W-1:0] new_data = (old_data & ~beat_mask) | ({beat_data, beat_data} & beat_mask);
   wire [CHN_LINE_BE_W-1:0] new_be = old_be | beat_be;
 
@@ -336,6 +361,9 @@ module chn_port_wr #(
       w_open_q <= 1'b0;
       w_last_q <= 1'b1;
       w_err_q <= 1'b0;
+      w_back_q <= 1'b0;
+      w_hold_q <= 1'b0;
+      w_first_q <= {IDX_W{1'b0}};
     end else begin
       if (w_load) begin
         w_valid_q <= 1'b1;
@@ -348,6 +376,9 @@ module chn_port_wr #(
         w_top_q <= hd_top;
         w_mask_q <= hd_beat_mask;
         w_resp_q <= hd_resp;
+        w_back_q <= hd_wrap_back & (hd_resp == CHN_RESP_OKAY);
+        w_hold_q <= hd_wrap_back & (hd_resp == CHN_RESP_OKAY);
+        w_first_q <= hd_addr[PAGE_W-1:OFF_W];
       end else if (w_done) begin
         w_valid_q <= 1'b0;
       end else if (w_fire) begin
@@ -357,6 +388,10 @@ module chn_port_wr #(
       end
       if (w_good) begin
         w_open_q <= ~(w_last | line_end);
+      end
+      // Leave the hold line at the first line change
+      if (w_good && line_end && !w_load) begin
+        w_hold_q <= 1'b0;
       end
     end
   end
@@ -392,7 +427,7 @@ module chn_port_wr #(
         lb_row[lb_tail_q] <= map_row;
         lb_col[lb_tail_q] <= map_col;
       end
-      if (w_good) begin
+      if (w_fill) begin
         lb_lo[lb_tail_q] <= |new_be[CHN_AXI_STRB_W-1:0];
         lb_hi[lb_tail_q] <= |new_be[CHN_LINE_BE_W-1:CHN_AXI_STRB_W];
       end
@@ -413,9 +448,17 @@ module chn_port_wr #(
 
   // Write the merged line
   always @(posedge clk) begin
-    if (w_good) begin
+    if (w_fill) begin
       lb_data[lb_tail_q] <= new_data;
       lb_be[lb_tail_q]   <= new_be;
+    end
+  end
+
+  // Merge the opening beats of a wrap into the hold line
+  always @(posedge clk) begin
+    if (w_good && w_hold_q) begin
+      hold_data_q <= new_data;
+      hold_be_q   <= new_be;
     end
   end
 

@@ -219,6 +219,13 @@ module tb_chn_port #(
   int err_mix = 1;
   int fixed_id = -1;
   bit drive_first_cycle = 1'b0;
+  bit full_strb = 1'b0;
+
+  // Write line requests recorded for the line checks
+  bit wl_on = 1'b0;
+  int wl_key[$];
+  logic [63:0] wl_be[$];
+  logic [1:0] wl_bl[$];
 
   // Counters
   int n_rd_done = 0;
@@ -408,7 +415,7 @@ module tb_chn_port #(
       logic [ 31:0] m = beat_lanes(b, i);
       logic [255:0] d;
       for (int j = 0; j < 8; j++) d[32*j+:32] = $urandom;
-      if (($urandom % 4) == 0) m = m & $urandom;
+      if (!full_strb && ($urandom % 4) == 0) m = m & $urandom;
       b.data.push_back(d);
       b.strb.push_back(m);
     end
@@ -652,6 +659,11 @@ module tb_chn_port #(
         automatic logic [511:0] v = dram_line(key);
         n_wr_lines++;
         if (NUM_CH == 1 && wr_req_ch) fail("channel bit set with one channel");
+        if (wl_on) begin
+          wl_key.push_back(key);
+          wl_be.push_back(wr_req_be);
+          wl_bl.push_back(wr_req_lr[1:0]);
+        end
         if (wr_req_lr[1]) begin
           n_bl16++;
           if (wr_req_lr[0] ? (wr_req_be[31:0] != 0) : (wr_req_be[63:32] != 0))
@@ -844,7 +856,8 @@ module tb_chn_port #(
   endtask
 
   // Throughput with no backpressure
-  task automatic measure(input bit is_write, input int len);
+  task automatic measure(input bit is_write, input int len, input int burst = 1,
+                         input longint offset = 0);
     int beats0 = is_write ? n_wr_beats : n_rd_beats;
     int lines_start = is_write ? n_wr_lines : n_rd_lines;
     longint c0;
@@ -873,8 +886,8 @@ module tb_chn_port #(
         end
       end
       if (len > 1) begin
-        if (is_write) push_write(5, 64'h800 * (k % 32), len, 5, 1);
-        else push_read(5, 64'h800 * (k % 32), len, 5, 1);
+        if (is_write) push_write(5, 64'h800 * (k % 32) + offset, len, 5, burst);
+        else push_read(5, 64'h800 * (k % 32) + offset, len, 5, burst);
       end else begin
         if (is_write) push_write(k % 7, 64'h40 * k, len, 5, 1);
         else push_read(k % 7, 64'h40 * k, len, 5, 1);
@@ -888,6 +901,89 @@ module tb_chn_port #(
       int want = ((len > 1) ? 50 : 500) * (((len + 1) * 32) / 64);
       if (lines != want) fail($sformatf("%0d line requests for %0d full lines", lines, want));
     end
+  endtask
+
+  // One WRAP write alone must make one request per line, in the order of the lines' last beats,
+  // with the enables of every beat in the line, and BL32 where both halves are enabled
+  int wl_bursts = 0;
+  int wl_lines = 0;
+
+  task automatic wrap_write_lines(input longint addr, input int len, input int size);
+    Burst b = new();
+    longint lines[$];
+    int last_beat[$];
+    logic [63:0] be[$];
+    int order[$];
+    int waited = 0;
+    string what;
+    b.is_write = 1;
+    b.id = 8'h60;
+    b.addr = addr;
+    b.len = len;
+    b.size = size;
+    b.burst = 2;
+    b.resp = expect_resp(b);
+    collect_lines(b);
+    what = $sformatf("WRAP write at %0h, %0d beats of %0d bytes", addr, len + 1, 1 << size);
+    if (b.resp != OKAY) begin
+      fail($sformatf("%s: testbench burst not OKAY", what));
+      return;
+    end
+    while (aw_cur != null || wr_out > 0 || conflicts(b)) @(posedge clk);
+    wl_key.delete();
+    wl_be.delete();
+    wl_bl.delete();
+    wl_on = 1;
+    mark_lines(b, 1);
+    fill_write(b);
+    aw_cur = b;
+    w_q.push_back(b);
+    @(posedge clk);
+    while ((aw_cur != null || wr_out > 0) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wl_on = 0;
+    if (waited >= 2000) begin
+      fail($sformatf("%s: no B after 2000 cycles", what));
+      return;
+    end
+
+    // Lines, last beats and enables by the AXI rules
+    for (int i = 0; i <= len; i++) begin
+      longint a = beat_addr(b, i);
+      longint base = (a / 32) * 32;
+      int k = -1;
+      foreach (lines[n]) if (lines[n] == (a >> 6)) k = n;
+      if (k < 0) begin
+        lines.push_back(a >> 6);
+        last_beat.push_back(i);
+        be.push_back('0);
+        k = lines.size() - 1;
+      end
+      last_beat[k] = i;
+      for (int j = 0; j < 32; j++) if (b.strb[i][j]) be[k][(base%64)+j] = 1'b1;
+    end
+    for (int i = 0; i <= len; i++) foreach (last_beat[n]) if (last_beat[n] == i) order.push_back(n);
+
+    if (wl_key.size() != lines.size()) begin
+      fail($sformatf("%s: %0d line requests for %0d lines", what, wl_key.size(), lines.size()));
+      return;
+    end
+    foreach (order[n]) begin
+      int k = order[n];
+      bit bl16 = (be[k][31:0] == '0) || (be[k][63:32] == '0);
+      if (wl_key[n] != dram_key(lines[k]))
+        fail($sformatf("%s: request %0d is not for line %0h", what, n, lines[k]));
+      else if (wl_be[n] !== be[k])
+        fail($sformatf("%s: line %0h enables %0h expected %0h", what, lines[k], wl_be[n], be[k]));
+      else if (wl_bl[n][1] !== bl16)
+        fail($sformatf("%s: line %0h as %s", what, lines[k], bl16 ? "BL32" : "BL16"));
+      else if (bl16 && be[k] != '0 && wl_bl[n][0] !== (be[k][31:0] == '0))
+        fail($sformatf("%s: line %0h BL16 of the wrong half", what, lines[k]));
+    end
+    wl_bursts++;
+    wl_lines += lines.size();
   endtask
 
   initial begin
@@ -1051,12 +1147,34 @@ module tb_chn_port #(
     drain("latency saturation", 20000);
     rd_max_out = 24;
 
+    // WRAP writes from every beat of the wrap region, full and random strobes
+    $display("[%0d] WRAP write lines", cycle);
+    p_req_ready = 100;
+    for (int pass = 0; pass < 2; pass++) begin
+      full_strb = (pass == 0);
+      for (int size = 0; size <= 5; size++) begin
+        for (int lg = 1; lg <= 4; lg++) begin
+          int len = (1 << lg) - 1;
+          longint base = 64'h4000 + 64'h200 * ((size * 4 + lg) % 16);
+          // Narrow bursts of one line, and those of two or more lines
+          for (int k = 0; k <= len; k++) wrap_write_lines(base + (longint'(k) << size), len, size);
+        end
+      end
+    end
+    full_strb = 0;
+    p_req_ready = 75;
+    $display("[%0d] WRAP write lines done: %0d bursts, %0d lines checked, errors so far %0d", cycle,
+             wl_bursts, wl_lines, errors);
+
     // Throughput
     err_mix = 0;
     measure(0, 63);
     measure(1, 63);
     measure(0, 1);
     measure(1, 1);
+    // WRAP writes that come back to their first line
+    measure(1, 3, 2, 64'h20);
+    measure(1, 15, 2, 64'h1E0);
     p_rready = 80;
     p_bready = 80;
     p_req_ready = 75;
