@@ -595,7 +595,10 @@ module chn_channel #(
       ((iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB) |
        (iss_cd[CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFPB));
   assign bus_slots = tm_data_slots;
-  assign busy = q_busy | ~tm_bus_idle;
+  // Bursts on the bus do not make the channel busy. An issued RD stays a request of its port,
+  // which holds its reorder lines until the R beats leave, and an MRR or the data of an issued
+  // WR is no request.
+  assign busy = q_busy;
   assign queue_occ = q_count;
   assign hs_timeout = phy_hs_timeout | lp_timeout;
 
