@@ -1154,8 +1154,8 @@ module tb_chn_port #(
       full_strb = (pass == 0);
       for (int size = 0; size <= 5; size++) begin
         for (int lg = 1; lg <= 4; lg++) begin
-          int len = (1 << lg) - 1;
-          longint base = 64'h4000 + 64'h200 * ((size * 4 + lg) % 16);
+          automatic int len = (1 << lg) - 1;
+          automatic longint base = 64'h4000 + 64'h200 * ((size * 4 + lg) % 16);
           // Narrow bursts of one line, and those of two or more lines
           for (int k = 0; k <= len; k++) wrap_write_lines(base + (longint'(k) << size), len, size);
         end
