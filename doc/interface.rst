@@ -2320,9 +2320,21 @@ in that cycle, and a refresh command that can issue goes first. The bounds on
 OSCSTART and T_OSC leave out an open PHY-update or controller-update window,
 which holds every command until it closes. They also leave out the refresh,
 MR4 and sequencer commands that issue meanwhile, each with its own spacing to
-the next command (tRFCab after REFAB, tMRR after an MR4 read). From arming a
-switch to the swap no oscillator command is requested, and a run that is due
-then starts after the swap.
+the next command (tRFCab after REFAB, tMRR after an MR4 read).
+
+A frequency switch holds back the maintenance that the controller starts on
+its own. From the cycle after a switch sets STATUS.SWITCH_BUSY, until the
+channel's queue has issued its first ACT, RD, WR or PRE after the swap or a
+cycle after the swap finds the channel's active copy empty, the channel
+requests no oscillator command and begins no controller update. A run or an
+update that falls due meanwhile waits for the end of this hold, however long
+the drain and the switch take, and is requested then. A run already started
+reads MR35 and MR36 after the hold, so its reads fall outside T_OSC. Only one
+run and one update wait, whatever number of intervals the hold spans, and the
+cadence restarts from them: the next OSCSTART is requested PHY_OSC_INTERVAL
+cycles after the deferred one issued, and the next controller update falls
+due PHY_CTRLUPD cycles after the deferred one began. A PHY-requested update
+is not held.
 
 Frequency switch
 ~~~~~~~~~~~~~~~~
@@ -2448,6 +2460,10 @@ preparation pays only with REFAB, and where an interval ends after the last
 pull-in. The REFAB of step 4 issues only from a debt of minus 2 or more, so it
 leaves the debt at minus 18 or above, and the REFPB commands of step 4 stop at
 the threshold, which is at least minus 15.
+
+No oscillator run or read and no controller update issues from the start of
+a switch to the first queue command at the new rate (see `PHY maintenance`_),
+so neither falls inside the blackout or delays that command.
 
 The AXI ports keep accepting throughout, unless the shadow copy is full for a
 port. A write still in the active copy and a read of the same line in the

@@ -398,6 +398,30 @@ module chn_channel #(
       .banks_closed(banks_closed)
   );
 
+  // Hold the oscillator and the controller update from the start of a switch until the queue
+  // has issued at the new rate or has nothing to issue, so that neither falls in the blackout
+  wire [1:0] iss_queue_cmd;
+  genvar ph;
+  generate
+    for (ph = 0; ph < 2; ph = ph + 1) begin : g_queue_cmd
+      wire [CHN_CMD_W-1:0] cmd = iss_cd[ph*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W];
+      assign iss_queue_cmd[ph] = iss_cd[ph*CHN_CD_W+CHN_CD_V] &
+          ((cmd == CHN_CMD_ACT) | (cmd == CHN_CMD_RD) | (cmd == CHN_CMD_WR) | (cmd == CHN_CMD_PRE));
+    end
+  endgenerate
+
+  reg maint_hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_hold_q <= 1'b0;
+    end else if (sw_own_power) begin
+      maint_hold_q <= 1'b1;
+    end else if ((|iss_queue_cmd) || active_empty) begin
+      maint_hold_q <= 1'b0;
+    end
+  end
+
   // PHY interface and read return buffer
   chn_phy_if #(
       .NUM_BANKS(NB),
@@ -409,7 +433,7 @@ module chn_channel #(
       .cfg_phy(cfg_phy),
       .cur_rate(cur_rate),
       .init_done(init_done),
-      .sw_armed(sw_armed),
+      .maint_hold(maint_hold_q),
       .iss_cd(iss_cd),
       .tm_rd_lat(tm_rd_lat),
       .tm_wr_lat(tm_wr_lat),

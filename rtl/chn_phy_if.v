@@ -12,7 +12,7 @@ module chn_phy_if #(
     cfg_phy,
     cur_rate,
     init_done,
-    sw_armed,
+    maint_hold,
     iss_cd,
     tm_rd_lat,
     tm_wr_lat,
@@ -80,7 +80,7 @@ module chn_phy_if #(
   input wire [CHN_CY_W-1:0] cfg_phy;
   input wire [CHN_RATE_W-1:0] cur_rate;
   input wire init_done;
-  input wire sw_armed;
+  input wire maint_hold;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [CHN_TP_W-1:0] tm_rd_lat;
   input wire [CHN_TP_W-1:0] tm_wr_lat;
@@ -345,7 +345,7 @@ module chn_phy_if #(
       .rst_n(rst_n),
       .cfg_phy(cfg_phy),
       .init_done(init_done),
-      .sw_armed(sw_armed),
+      .maint_hold(maint_hold),
       .ref_near(ref_near),
       .tm_bus_idle(tm_bus_idle),
       .dfi_idle(phy_idle & ~iss_busy),

@@ -5,7 +5,7 @@ module chn_phy_upd (
     rst_n,
     cfg_phy,
     init_done,
-    sw_armed,
+    maint_hold,
     ref_near,
     tm_bus_idle,
     dfi_idle,
@@ -59,7 +59,7 @@ module chn_phy_upd (
   input wire rst_n;
   input wire [CHN_CY_W-1:0] cfg_phy;
   input wire init_done;
-  input wire sw_armed;
+  input wire maint_hold;
   input wire ref_near;
   input wire tm_bus_idle;
   input wire dfi_idle;
@@ -115,9 +115,9 @@ module chn_phy_upd (
   assign osc_mrr = mrr_valid & (mrr_tag == CHN_MRR_DST_OSC);
   assign hs_timeout = upd_timeout | retrain_timeout;
 
-  // Keep oscillator commands back from arming to the swap, because after the relock the device
-  // already runs at the new rate while the timing engine still counts the old one
-  assign osc_req_valid = osc_pend & ~sw_armed;
+  // Keep oscillator commands back while a switch runs and until the queue has issued at the new
+  // rate, so that no run or read lengthens the blackout or delays the first queued command
+  assign osc_req_valid = osc_pend & ~maint_hold;
 
   // Request a controller update periodically
   always @(posedge clk or negedge rst_n) begin
@@ -146,9 +146,12 @@ module chn_phy_upd (
     end
   end
 
+  // Defer a due controller update while maintenance is held
+  wire ctl_start = ctl_pending & ~maint_hold;
+
   // Open no window while a refresh is urgent or a tick from it, and ask the refresh manager to
   // pay one first. A window opened earlier then ends before the refresh can turn urgent.
-  wire upd_pending = (ustate == U_IDLE) & (dfi_phyupd_req | ctl_pending);
+  wire upd_pending = (ustate == U_IDLE) & (dfi_phyupd_req | ctl_start);
   assign upd_want = upd_pending & ref_near;
 
   // Update window: hold the scheduler, drain, then run the handshake
@@ -160,7 +163,7 @@ module chn_phy_upd (
           ustate_next = U_IDLE;
         end else if (dfi_phyupd_req) begin
           ustate_next = U_PHY_DRAIN;
-        end else if (ctl_pending) begin
+        end else if (ctl_start) begin
           ustate_next = U_CTL_DRAIN;
         end
       end
@@ -262,7 +265,7 @@ module chn_phy_upd (
     end else begin
       case (ostate)
         O_IDLE: begin
-          if (osc_due && !sw_armed) begin
+          if (osc_due && !maint_hold) begin
             ostate   <= O_START;
             osc_pend <= 1'b1;
           end

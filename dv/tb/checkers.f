@@ -1,5 +1,6 @@
 dv/checkers/chn_apb_chk.sv
 dv/checkers/chn_cmdq_formal_chk.sv
+dv/checkers/chn_maint_chk.sv
 dv/checkers/chn_phy_if_chk.sv
 dv/checkers/chn_port_chk.sv
 dv/checkers/chn_port_skid_chk.sv

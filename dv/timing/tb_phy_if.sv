@@ -78,7 +78,7 @@ module tb_phy_if;
       .cfg_phy(cfg_phy),
       .cur_rate(cur_rate),
       .init_done(init_done),
-      .sw_armed(1'b0),
+      .maint_hold(1'b0),
       .iss_cd(iss_cd),
       .tm_rd_lat(tm_rd_lat),
       .tm_wr_lat(tm_wr_lat),
