@@ -2421,8 +2421,8 @@ both channels from the start of the preparation to the swap.
    come back up to 16 cycles after its enable, after the device bus is
    already quiet, so ``dfi_init_start`` can rise some cycles after the MRW.
    ``dfi_init_start`` falls in the cycle after ``dfi_init_complete`` rises.
-7. SRX in the first cycle in which the handshake is complete and tFC has
-   passed since the MRW, then tXSR of the new profile.
+7. SRX in the first command slot in which the handshake is complete and tFC
+   has passed since the MRW, then tXSR of the new profile.
 8. ZQLATCH and tZQLAT. The device keeps calibrating in the background after
    the ZQSTART of initialization, so a switch latches without a new start.
 9. Swap, in the fourth cycle before the first one that tZQLAT allows. The
@@ -2441,6 +2441,12 @@ both channels from the start of the preparation to the swap.
    its command leave the issue register. At 1600 MT/s it picks the SRX and
    the ZQLATCH in the cycle before a cycle with a CK edge, and the swap keeps
    the new rate's CK edges on the cycles of those commands.
+
+   The SRX and the ZQLATCH issue after the PHY has relocked, so they take
+   phase 0 at every target rate. The timing engine counts their parameters
+   with the old timing set and rate until the swap. At 6400 MT/s it can
+   allow phase 1 of a cycle first, and the command then goes on phase 0 of
+   the next command slot, the first one that every parameter allows.
 
 The debt never exceeds DEBT_LIMIT across a switch, at every setting that keeps
 the rules of `Refresh`_. The sequencer reads the exact signed debt of each

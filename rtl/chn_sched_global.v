@@ -219,8 +219,14 @@ module chn_sched_global #(
     end
   endgenerate
 
+  // Keep the sequencer's SRX and ZQLATCH on phase 0. A switch issues them after the PHY has
+  // relocked, while the timing engine still offers the old rate's phases until the swap.
+  wire [CHN_CMD_W-1:0] seq_cmd = seq_req_cd[CHN_CD_CMD+:CHN_CMD_W];
+  wire seq_first_phase = (seq_cmd == CHN_CMD_SRX) | (seq_cmd == CHN_CMD_ZQLATCH);
+  wire [1:0] seq_free = free & {~seq_first_phase, 1'b1};
+
   // An oscillator command takes the slot of a refresh request that cannot issue in this cycle
-  wire [1:0] seq_ok = src_ok[1:0] & free;
+  wire [1:0] seq_ok = src_ok[1:0] & seq_free;
   wire [1:0] ref_ok = src_ok[3:2] & free;
   wire [1:0] osc_ok = src_ok[5:4] & free;
   assign osc_pass = osc_req_valid & ~(|ref_ok) & (|osc_ok);

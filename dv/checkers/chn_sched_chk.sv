@@ -164,6 +164,13 @@ module chn_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (valid & ~tm_phase_mask) == 2'b00)
   else $error("sched: command on a phase the rate does not allow");
 
+  // SRX and ZQLATCH of a switch issue after the PHY has relocked to the target rate, where
+  // phase 1 may carry no CK edge
+  a_exit_first_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid[1] |-> (cmd1 != CHN_CMD_SRX) && (cmd1 != CHN_CMD_ZQLATCH))
+  else $error("sched: SRX or ZQLATCH on phase 1");
+
   a_act_two_phase :
   assert property (@(posedge clk) disable iff (!rst_n) (act[0] && tm_phase_mask[1]) |-> !valid[1])
   else $error("sched: command on the second phase of an ACT");
