@@ -1949,8 +1949,8 @@ stay closed and blocked. The sequencer's refresh before a switch can go further
 rules below ask for DEBT_LIMIT + CREDIT of at least two more than the
 self-refresh room of a switch. With PER_BANK set its REFAB can leave the debt
 at minus 18, and its REFPB commands before self-refresh entry take the debt
-down to the self-refresh threshold of the switch, also where that lies below
-minus CREDIT. While the device is in self-refresh (SR, SRPD or DS) the debt is
+down to the self-refresh threshold of the switch or below it (see Frequency
+switch), also where that lies below minus CREDIT. While the device is in self-refresh (SR, SRPD or DS) the debt is
 frozen. It does not grow, because the device refreshes itself, and nothing
 postponed before the entry is paid back. The freeze lasts until the device can
 take a refresh again. An interval that ends in the cycle in which SRE issues
@@ -2409,7 +2409,10 @@ both channels from the start of the preparation to the swap.
    with PER_BANK set because it pays a whole round. With PER_BANK set and a
    debt below minus 2 they are REFPB commands to the refresh manager's next
    bank, one for each interval by which the debt lies above the threshold. They
-   take no account of CREDIT. A PREA is issued only for a bank that is left
+   take no account of CREDIT. Each interval that takes the debt back above the
+   threshold after these REFPB commands have brought it there moves their
+   target one further below the threshold, so that the intervals that end
+   while SRE waits for tRFCpb are paid ahead. A PREA is issued only for a bank that is left
    open. Banks that close by auto-precharge need none, so SRE goes on the first
    cycle the timing parameters allow (tRPpb after the last auto-precharge and
    tCMDPD after the last command).
@@ -2465,7 +2468,8 @@ below minus 2 when a switch arms with its active copies empty, because the
 preparation pays only with REFAB, and where an interval ends after the last
 pull-in. The REFAB of step 4 issues only from a debt of minus 2 or more, so it
 leaves the debt at minus 18 or above, and the REFPB commands of step 4 stop at
-the threshold, which is at least minus 15.
+the threshold, which is at least minus 15, or at their lowered target below
+it.
 
 No oscillator run or read and no controller update issues from the start of
 a switch to the first queue command at the new rate (see `PHY maintenance`_),
@@ -2561,11 +2565,18 @@ be the number of intervals that end on the channel from the start of the
 blackout to its SRE. The debt never exceeds DEBT_LIMIT, so with PER_BANK clear
 step 4 issues at most room + K REFAB. With PER_BANK set it issues at most one
 REFAB, because a REFAB lowers the debt by 16 and the room is at most 15, and
-at most max(0, room - DEBT_LIMIT - 3) + K REFPB, because it issues REFPB only
-at a debt of minus 3 or below. K is at most one more than the wait for SRE
-divided by P. The count is finite, because with PER_BANK clear the rule
-W_AB < P of `Refresh`_ keeps ceil(tRFCab) below P, and with PER_BANK set a
-debt that climbs back to minus 2 gets the REFAB.
+at most max(0, room - DEBT_LIMIT - 3) + K + E REFPB, because it issues REFPB
+only at a debt of minus 3 or below and ends at most E below the threshold. E
+is the number of intervals that take the debt back above the threshold after
+the REFPB commands of step 4 have brought it there, each of which lowers
+their target by one. K is at most one more than the wait for SRE divided by
+P, and E is at most K. The count is finite, because with PER_BANK clear the
+rule W_AB < P of `Refresh`_ keeps ceil(tRFCab) below P, and with PER_BANK
+set a debt that climbs back to minus 2 gets the REFAB. Where the REFPB
+commands keep ahead of the intervals, a lowered target leaves room for the
+intervals that end while SRE waits for tRFCpb, so E stops growing once it
+reaches the number of intervals that can end in that wait, also where P is
+shorter than tRFCpb.
 
 Once a channel's active copy has emptied, the sequencer presents its PREA,
 REFAB, REFPB or SRE to that channel only in a cycle in which the timing

@@ -130,7 +130,11 @@ module chn_switch_chan #(
   wire [NC-1:0] ch_pay_owed;
   wire [NC-1:0] ch_pull_owed;
   wire [NC-1:0] ch_debt_ok;
+  wire [NC-1:0] ch_ahead_done;
   wire [NC*CHN_CMD_W-1:0] ch_ref_cmd;
+  reg [NC-1:0] sre_reached_q;
+  reg [NC-1:0] sre_ahead_q;
+  reg [NC*LEVEL_W-1:0] sre_target_q;
   genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_view
@@ -148,7 +152,9 @@ module chn_switch_chan #(
       assign ch_sr[c] = (pst == CHN_PST_SR);
       assign ch_pay_owed[c] = (level > pay_floor) && ((level > 0) || within_credit);
       assign ch_pull_owed[c] = (level > pay_floor) && (level <= 0) && (round_ok || credit_ok);
+      wire signed [LEVEL_W-1:0] target = sre_target_q[c*LEVEL_W+:LEVEL_W];
       assign ch_debt_ok[c] = (level <= sre_floor);
+      assign ch_ahead_done[c] = (level <= target);
       assign ch_ref_cmd[c*CHN_CMD_W+:CHN_CMD_W] = (per_bank && !round_ok) ? CHN_CMD_REFPB :
           CHN_CMD_REFAB;
     end
@@ -178,7 +184,7 @@ module chn_switch_chan #(
                 ch_ref_cmd[i*CHN_CMD_W+:CHN_CMD_W] : CHN_CMD_PREA;
           end else if (ch_banks_open[i]) begin
             step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_PREA;
-          end else if (!ch_debt_ok[i]) begin
+          end else if (!ch_debt_ok[i] || (sre_ahead_q[i] && !ch_ahead_done[i])) begin
             step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = ch_ref_cmd[i*CHN_CMD_W+:CHN_CMD_W];
           end else begin
             step_cmd[i*CHN_CMD_W+:CHN_CMD_W] = CHN_CMD_SRE;
@@ -361,6 +367,39 @@ module chn_switch_chan #(
           end else begin
             hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] <=
                 hold_wait_q[h*HOLD_WAIT_W+:HOLD_WAIT_W] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Pay ahead of the intervals that end in the wait for SRE. With PER_BANK set, each interval
+  // that takes the debt back above the threshold after the refresh of step 4 has reached it moves
+  // the target of the REFPB commands that follow one further below the threshold. Intervals
+  // shorter than tRFCpb would otherwise undo every REFPB before SRE may issue.
+  integer e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sre_reached_q <= {NC{1'b0}};
+      sre_ahead_q <= {NC{1'b0}};
+      sre_target_q <= {NC * LEVEL_W{1'b0}};
+    end else begin
+      for (e = 0; e < NC; e = e + 1) begin
+        if ((state != ST_DRAIN) || !ch_active_empty[e]) begin
+          sre_reached_q[e] <= 1'b0;
+          sre_ahead_q[e] <= 1'b0;
+          sre_target_q[e*LEVEL_W+:LEVEL_W] <= sre_floor;
+        end else begin
+          if (ch_debt_ok[e]) begin
+            sre_reached_q[e] <= 1'b1;
+          end
+          if (per_bank && pay_ref_fire[e] && sre_reached_q[e] && !sre_ahead_q[e] &&
+              !ch_debt_ok[e]) begin
+            sre_ahead_q[e] <= 1'b1;
+            sre_target_q[e*LEVEL_W+:LEVEL_W] <= sre_target_q[e*LEVEL_W+:LEVEL_W] - 1'b1;
+          end else if (ch_ahead_done[e]) begin
+            sre_ahead_q[e] <= 1'b0;
           end
         end
       end
