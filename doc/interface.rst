@@ -2409,10 +2409,10 @@ both channels from the start of the preparation to the swap.
    with PER_BANK set because it pays a whole round. With PER_BANK set and a
    debt below minus 2 they are REFPB commands to the refresh manager's next
    bank, one for each interval by which the debt lies above the threshold. They
-   take no account of CREDIT. Each interval that takes the debt back above the
-   threshold after these REFPB commands have brought it there moves their
-   target one further below the threshold, so that the intervals that end
-   while SRE waits for tRFCpb are paid ahead. A PREA is issued only for a bank that is left
+   take no account of CREDIT. After these REFPB commands have brought the
+   debt to the threshold, each interval but the first that takes it back
+   above moves their target one further below the threshold, so that the
+   intervals that end while SRE waits for tRFCpb are paid ahead. A PREA is issued only for a bank that is left
    open. Banks that close by auto-precharge need none, so SRE goes on the first
    cycle the timing parameters allow (tRPpb after the last auto-precharge and
    tCMDPD after the last command).
@@ -2567,10 +2567,10 @@ step 4 issues at most room + K REFAB. With PER_BANK set it issues at most one
 REFAB, because a REFAB lowers the debt by 16 and the room is at most 15, and
 at most max(0, room - DEBT_LIMIT - 3) + K + E REFPB, because it issues REFPB
 only at a debt of minus 3 or below and ends at most E below the threshold. E
-is the number of intervals that take the debt back above the threshold after
-the REFPB commands of step 4 have brought it there, each of which lowers
-their target by one. K is at most one more than the wait for SRE divided by
-P, and E is at most K. The count is finite, because with PER_BANK clear the
+is the number of intervals, but the first, that take the debt back above the
+threshold after the REFPB commands of step 4 have brought it there, each of
+which lowers their target by one. K is at most one more than the wait for
+SRE divided by P, and E is below K. The count is finite, because with PER_BANK clear the
 rule W_AB < P of `Refresh`_ keeps ceil(tRFCab) below P, and with PER_BANK
 set a debt that climbs back to minus 2 gets the REFAB. Where the REFPB
 commands keep ahead of the intervals, a lowered target leaves room for the

@@ -133,6 +133,7 @@ module chn_switch_chan #(
   wire [NC-1:0] ch_ahead_done;
   wire [NC*CHN_CMD_W-1:0] ch_ref_cmd;
   reg [NC-1:0] sre_reached_q;
+  reg [NC-1:0] sre_returned_q;
   reg [NC-1:0] sre_ahead_q;
   reg [NC*LEVEL_W-1:0] sre_target_q;
   genvar c;
@@ -374,20 +375,22 @@ module chn_switch_chan #(
   end
 
   // Pay ahead of the intervals that end in the wait for SRE. With PER_BANK set, each interval
-  // that takes the debt back above the threshold after the refresh of step 4 has reached it moves
-  // the target of the REFPB commands that follow one further below the threshold. Intervals
-  // shorter than tRFCpb would otherwise undo every REFPB before SRE may issue.
+  // after the first that takes the debt back above the threshold, once the refresh of step 4 has
+  // reached it, moves the target of the REFPB commands that follow one further below the
+  // threshold. Intervals shorter than tRFCpb would otherwise undo every REFPB before SRE.
   integer e;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sre_reached_q <= {NC{1'b0}};
+      sre_returned_q <= {NC{1'b0}};
       sre_ahead_q <= {NC{1'b0}};
       sre_target_q <= {NC * LEVEL_W{1'b0}};
     end else begin
       for (e = 0; e < NC; e = e + 1) begin
         if ((state != ST_DRAIN) || !ch_active_empty[e]) begin
           sre_reached_q[e] <= 1'b0;
+          sre_returned_q[e] <= 1'b0;
           sre_ahead_q[e] <= 1'b0;
           sre_target_q[e*LEVEL_W+:LEVEL_W] <= sre_floor;
         end else begin
@@ -396,8 +399,11 @@ module chn_switch_chan #(
           end
           if (per_bank && pay_ref_fire[e] && sre_reached_q[e] && !sre_ahead_q[e] &&
               !ch_debt_ok[e]) begin
-            sre_ahead_q[e] <= 1'b1;
-            sre_target_q[e*LEVEL_W+:LEVEL_W] <= sre_target_q[e*LEVEL_W+:LEVEL_W] - 1'b1;
+            sre_returned_q[e] <= 1'b1;
+            if (sre_returned_q[e]) begin
+              sre_ahead_q[e] <= 1'b1;
+              sre_target_q[e*LEVEL_W+:LEVEL_W] <= sre_target_q[e*LEVEL_W+:LEVEL_W] - 1'b1;
+            end
           end else if (ch_ahead_done[e]) begin
             sre_ahead_q[e] <= 1'b0;
           end
