@@ -2556,7 +2556,8 @@ channel grows by the spacing that follows each of them, with ceil(t) as in
 `Refresh`_ and every parameter of the old timing set:
 
 * ceil(tRFCab) after a REFAB,
-* ceil(tpbR2pbR) from a REFPB to the next REFPB,
+* ceil(tpbR2pbR) from a REFPB to the next REFPB, or up to ceil(tRFCpb) where
+  the next one pays an interval that ended while SRE waited for tRFCpb,
 * ceil(tRFCpb) from a REFPB to a REFAB or to SRE.
 
 H then takes the larger of the two channels' waits. The PREA of a bank that is

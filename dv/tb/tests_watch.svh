@@ -205,6 +205,10 @@
     return (a > b) ? a : b;
   endfunction
 
+  function automatic longint min_of(longint a, longint b);
+    return (a < b) ? a : b;
+  endfunction
+
   // Last controller cycle of the CK that lies offset CK after the CK of a slot at a cycle and
   // phase. At 1600 MT/s a CK spans the cycle of its slot and the next one.
   function automatic longint ck_last_cycle(longint at, int ph, int rate, int offset);
@@ -257,7 +261,10 @@
       for (int k = 0; k < sw_ref_at[c].size(); k++) begin
         if (sw_ref_at[c][k] <= start) continue;
         if (sw_ref_ab[c][k]) sum += watch_tp_cycles(rate, CHN_TP_TRFCAB);
-        else if (k + 1 < sw_ref_at[c].size() && !sw_ref_ab[c][k+1]) sum += watch_tp_cycles(rate, CHN_TP_TPBR2PBR);
+        else if (k + 1 < sw_ref_at[c].size() && !sw_ref_ab[c][k+1])
+          // A REFPB that pays an interval ended in the wait for SRE can come up to tRFCpb later
+          sum += max_of(watch_tp_cycles(rate, CHN_TP_TPBR2PBR),
+                        min_of(sw_ref_at[c][k+1] - sw_ref_at[c][k], watch_tp_cycles(rate, CHN_TP_TRFCPB)));
         else sum += watch_tp_cycles(rate, CHN_TP_TRFCPB);
       end
       most = max_of(most, sum);
