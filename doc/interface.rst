@@ -1997,8 +1997,8 @@ place to a due MR4 read. The sequencer's refresh before a switch can go further
 rules below ask for DEBT_LIMIT + CREDIT of at least two more than the
 self-refresh room of a switch. With PER_BANK set its REFAB can leave the debt
 at minus 18, and its REFPB commands before self-refresh entry take the debt
-down to the self-refresh threshold of the switch, also where that lies below
-minus CREDIT. While the device is in self-refresh (SR, SRPD or DS) the debt is
+down to the self-refresh threshold of the switch or below it (see Frequency
+switch), also where that lies below minus CREDIT. While the device is in self-refresh (SR, SRPD or DS) the debt is
 frozen. It does not grow, because the device refreshes itself, and nothing
 postponed before the entry is paid back. The freeze lasts until the device can
 take a refresh again. An interval that ends in the cycle in which SRE issues
@@ -2402,9 +2402,21 @@ in that cycle, and a refresh command that can issue goes first. The bounds on
 OSCSTART and T_OSC leave out an open PHY-update or controller-update window,
 which holds every command until it closes. They also leave out the refresh,
 MR4 and sequencer commands that issue meanwhile, each with its own spacing to
-the next command (tRFCab after REFAB, tMRR after an MR4 read). From arming a
-switch to the swap no oscillator command is requested, and a run that is due
-then starts after the swap.
+the next command (tRFCab after REFAB, tMRR after an MR4 read).
+
+A frequency switch holds back the maintenance that the controller starts on
+its own. From the cycle after a switch sets STATUS.SWITCH_BUSY, until the
+channel's queue has issued its first ACT, RD, WR or PRE after the swap or a
+cycle after the swap finds the channel's active copy empty, the channel
+requests no oscillator command and begins no controller update. A run or an
+update that falls due meanwhile waits for the end of this hold, however long
+the drain and the switch take, and is requested then. A run already started
+reads MR35 and MR36 after the hold, so its reads fall outside T_OSC. Only one
+run and one update wait, whatever number of intervals the hold spans, and the
+cadence restarts from them: the next OSCSTART is requested PHY_OSC_INTERVAL
+cycles after the deferred one issued, and the next controller update falls
+due PHY_CTRLUPD cycles after the deferred one began. A PHY-requested update
+is not held.
 
 An oscillator run whose OSCSTART has been requested completes, with its reads,
 after PHY_OSC_INTERVAL is written to 0, and a controller update that has begun
@@ -2483,7 +2495,10 @@ both channels from the start of the preparation to the swap.
    with PER_BANK set because it pays a whole round. With PER_BANK set and a
    debt below minus 2 they are REFPB commands to the refresh manager's next
    bank, one for each interval by which the debt lies above the threshold. They
-   take no account of CREDIT. A PREA is issued only for a bank that is left
+   take no account of CREDIT. After these REFPB commands have brought the
+   debt to the threshold, each interval but the first that takes it back
+   above moves their target one further below the threshold, so that the
+   intervals that end while SRE waits for tRFCpb are paid ahead. A PREA is issued only for a bank that is left
    open. Banks that close by auto-precharge need none, so SRE goes on the first
    cycle the timing parameters allow (tRPpb after the last auto-precharge and
    tCMDPD after the last command).
@@ -2495,10 +2510,10 @@ both channels from the start of the preparation to the swap.
    come back up to 16 cycles after its enable, after the device bus is
    already quiet, so ``dfi_init_start`` can rise some cycles after the MRW.
    ``dfi_init_start`` falls in the cycle after ``dfi_init_complete`` rises.
-7. SRX in the first cycle in which the handshake is complete and tFC has
-   passed since the MRW, then tXSR. For tFC and tXSR the sequencer waits for
-   the longer of the old and the new profile's value in cycles, each at its
-   own rate, because the timing engine still counts the old timing set.
+7. SRX in the first command slot in which the handshake is complete and tFC
+   has passed since the MRW, then tXSR. For tFC and tXSR the sequencer waits
+   for the longer of the old and the new profile's value in cycles, each at
+   its own rate, because the timing engine still counts the old timing set.
 8. ZQLATCH and tZQLAT of the new profile. The device keeps calibrating in the
    background after the ZQSTART of initialization, so a switch latches without
    a new start.
@@ -2519,6 +2534,12 @@ both channels from the start of the preparation to the swap.
    the ZQLATCH in the cycle before a cycle with a CK edge, and the swap keeps
    the new rate's CK edges on the cycles of those commands.
 
+   The SRX and the ZQLATCH issue after the PHY has relocked, so they take
+   phase 0 at every target rate. The timing engine counts their parameters
+   with the old timing set and rate until the swap. At 6400 MT/s it can
+   allow phase 1 of a cycle first, and the command then goes on phase 0 of
+   the next command slot, the first one that every parameter allows.
+
 The debt never exceeds DEBT_LIMIT across a switch, at every setting that keeps
 the rules of `Refresh`_. The sequencer reads the exact signed debt of each
 channel from the refresh manager, including the part below zero that STATUS
@@ -2536,7 +2557,12 @@ below minus 2 when a switch arms with its active copies empty, because the
 preparation pays only with REFAB, and where an interval ends after the last
 pull-in. The REFAB of step 4 issues only from a debt of minus 2 or more, so it
 leaves the debt at minus 18 or above, and the REFPB commands of step 4 stop at
-the threshold, which is at least minus 15.
+the threshold, which is at least minus 15, or at their lowered target below
+it.
+
+No oscillator run or read and no controller update issues from the start of
+a switch to the first queue command at the new rate (see `PHY maintenance`_),
+so neither falls inside the blackout or delays that command.
 
 The AXI ports keep accepting throughout, unless the shadow copy is full for a
 port. A write still in the active copy and a read of the same line in the
@@ -2622,7 +2648,8 @@ channel grows by the spacing that follows each of them, with ceil(t) as in
 `Refresh`_ and every parameter of the old timing set:
 
 * ceil(tRFCab) after a REFAB,
-* ceil(tpbR2pbR) from a REFPB to the next REFPB,
+* ceil(tpbR2pbR) from a REFPB to the next REFPB, or up to ceil(tRFCpb) where
+  the next one pays an interval that ended while SRE waited for tRFCpb,
 * ceil(tRFCpb) from a REFPB to a REFAB or to SRE.
 
 H then takes the larger of the two channels' waits. The PREA of a bank that is
@@ -2631,11 +2658,18 @@ be the number of intervals that end on the channel from the start of the
 blackout to its SRE. The debt never exceeds DEBT_LIMIT, so with PER_BANK clear
 step 4 issues at most room + K REFAB. With PER_BANK set it issues at most one
 REFAB, because a REFAB lowers the debt by 16 and the room is at most 15, and
-at most max(0, room - DEBT_LIMIT - 3) + K REFPB, because it issues REFPB only
-at a debt of minus 3 or below. K is at most one more than the wait for SRE
-divided by P. The count is finite, because with PER_BANK clear the rule
-W_AB < P of `Refresh`_ keeps ceil(tRFCab) below P, and with PER_BANK set a
-debt that climbs back to minus 2 gets the REFAB.
+at most max(0, room - DEBT_LIMIT - 3) + K + E REFPB, because it issues REFPB
+only at a debt of minus 3 or below and ends at most E below the threshold. E
+is the number of intervals, but the first, that take the debt back above the
+threshold after the REFPB commands of step 4 have brought it there, each of
+which lowers their target by one. K is at most one more than the wait for
+SRE divided by P, and E is below K. The count is finite, because with PER_BANK clear the
+rule W_AB < P of `Refresh`_ keeps ceil(tRFCab) below P, and with PER_BANK
+set a debt that climbs back to minus 2 gets the REFAB. Where the REFPB
+commands keep ahead of the intervals, a lowered target leaves room for the
+intervals that end while SRE waits for tRFCpb, so E stops growing once it
+reaches the number of intervals that can end in that wait, also where P is
+shorter than tRFCpb.
 
 Once a channel's active copy has emptied, the sequencer presents its PREA,
 REFAB, REFPB or SRE to that channel only in a cycle in which the timing
