@@ -416,11 +416,11 @@
 
   // Per-bank refresh with MR4 code 100, so that intervals are 48 cycles against a tRFCpb of 56,
   // DEBT_LIMIT 2 and CREDIT 14, which break only the switch rule that DEBT_LIMIT be at least the
-  // room minus 1 (room 6, threshold -4). After traffic a switch is requested while the idle
-  // pull-in passes a debt of -5 to -3, where the intervals of the preparation bring it to -3 at
-  // arming, above the threshold and below -2. Requests posted after
-  // arming wait in the shadow copy. The switch must complete within a bound and its refresh
-  // before self-refresh entry stay within the Frequency switch section's count and time.
+  // room minus 1 (room 6, threshold -4). After traffic an aimed switch is requested while the
+  // idle pull-in lowers the debt, timed so that channel 0 arms at a debt of -3, above the
+  // threshold and below -2, where step 4 pays with REFPB. Requests posted after arming wait in
+  // the shadow copy. Every switch must complete within a bound, serve them, and keep its refresh
+  // before self-refresh entry within the Frequency switch section's count and time.
   localparam int SI_INTERVAL = 96;
   localparam int SI_LIMIT = 2;
   localparam int SI_CREDIT = 14;
@@ -428,24 +428,69 @@
   localparam int SI_SWITCH_WAIT = 3000;
   localparam int SI_TRIES = 6;
   localparam int SI_ARM_DEBT = -3;
-  localparam int SI_SWITCHES = 4;
-  localparam int SI_PREP_GUESS = 100;
+  localparam int SI_ARM_LOW = -5;
+  localparam int SI_PULL_WAIT = 3000;
 
-  // Debt of channel 0 at arming if a switch were requested now: the preparation pulls nothing
-  // in, so every interval that ends in the preparation adds one
-  function automatic int si_debt_at_arm(int prep);
+  // Intervals at code 100 are half of REF_INTERVAL
+  localparam int SI_TICK = SI_INTERVAL / 2;
+
+  // An interval end this close to the expected arming cycle makes the debt there uncertain,
+  // because the request reaches the sequencer 2 to 4 cycles after its pclk edge
+  localparam int SI_MARGIN = 6;
+
+  // Cycles from the request to arming for each pair of rates, as measured
+  int si_length[3][3];
+  int si_reached = 0;
+  int si_step4_switches = 0;
+
+  initial
+    for (int f = 0; f < 3; f++)
+      for (int t = 0; t < 3; t++) si_length[f][t] = -1;
+
+  // Debt of channel 0 at arming for a request now that arms length cycles later, from the device
+  // model's interval timer. The preparation pulls nothing in and pays only from a debt of -2 or
+  // more, so every interval that ends before arming adds one. Also gives the distance from the
+  // arming cycle to the nearest interval end.
+  function automatic int si_debt_at_arm(int length, output int edge_gap);
     int next = dev_next_tick(0);
-    int ticks = (next >= 0 && next <= prep) ? 1 + (prep - next) / (SI_INTERVAL / 2) : 0;
+    int ticks = 0;
+    edge_gap = SI_TICK;
+    if (next < 0) return dev_debt(0);
+    for (int t = next; t <= length + SI_TICK; t += SI_TICK) begin
+      if (t <= length) ticks++;
+      if ((t > length ? t - length : length - t) < edge_gap) edge_gap = (t > length ? t - length : length - t);
+    end
     return dev_debt(0) + ticks;
   endfunction
 
+  // Wait for the idle pull-in to issue a REFPB. The request goes out in the cycle in which the
+  // device model shows the debt one lower, because the next REFPB of the pull-in is at least
+  // tpbR2pbR (36 cycles) away, later than the sequencer takes the request, and so the debt at
+  // arming follows from the intervals alone. With a length to aim at, only a REFPB after which
+  // the debt at arming comes to SI_ARM_DEBT, with no interval end near arming, will do.
+  task automatic si_wait_pull_in(int length, output bit hit, output int expected);
+    longint t0 = cycle;
+    int previous = dev_debt(0);
+    hit = 0;
+    expected = 0;
+    while (!hit && cycle - t0 < SI_PULL_WAIT) begin
+      @(posedge clk);
+      if (dev_debt(0) == previous - 1 && all_idle(NP)) begin
+        int edge_gap;
+        expected = si_debt_at_arm(length < 0 ? 0 : length, edge_gap);
+        hit = length < 0 || (expected == SI_ARM_DEBT && edge_gap > SI_MARGIN);
+      end
+      previous = dev_debt(0);
+      if (length >= 0 && dev_debt(0) <= -SI_CREDIT) break;
+    end
+  endtask
+
   // Shallow traffic lets the debt climb to -3, then the idle channel pulls refresh in with REFPB.
   // Each try keeps one more request open per port, because too shallow traffic leaves the
-  // channel idle enough to go on pulling refresh in.
-  // The request goes out as the debt passes -5 to -3, in the cycle in which the debt that it
-  // would reach at arming is SI_ARM_DEBT. A drain that lets the debt reach 2 gets the REFAB of the
-  // fallback to -14 instead, and the try is repeated.
-  task automatic si_wait_debt(string who, int i, int prep, output bit hit);
+  // channel idle enough to go on pulling refresh in. A try ends without the case where the
+  // pull-in reaches minus CREDIT, or where the drain lets the debt reach DEBT_LIMIT and the
+  // REFAB of the fallback takes it to minus CREDIT at once.
+  task automatic si_wait_debt(string who, int i, int length, output bit hit, output int expected);
     int tries = 0;
     longint t0;
     hit = 0;
@@ -453,31 +498,40 @@
       tries++;
       set_traffic_knobs(0, 100, 1 + tries);
       t0 = cycle;
-      while (dev_debt(0) < -3 && cycle - t0 < 4000) begin
+      while (dev_debt(0) < SI_ARM_DEBT && cycle - t0 < 4000) begin
         for (int p = 0; p < NP; p++)
           if (ports[p].ar_q.size() + ports[p].aw_q.size() < 1 + tries)
             post(make_txn($urandom_range(0, 1), p, 8'($urandom_range(0, 3)),
                           region_base(p) + (36'($urandom_range(0, 1023)) << 6), 8'd1, 3'd5, BURST_INCR));
         @(posedge clk);
       end
-      t0 = cycle;
-      while (!(dev_debt(0) <= -3 && dev_debt(0) >= -5 && si_debt_at_arm(prep) == SI_ARM_DEBT) && dev_debt(0) >= -5 &&
-             cycle - t0 < 2000)
-        @(posedge clk);
-      hit = dev_debt(0) <= -3 && dev_debt(0) >= -5 && si_debt_at_arm(prep) == SI_ARM_DEBT;
-      $display("[%0t] %s: switch %0d, try %0d, debt %0d after the traffic, %0d expected at arming", $time, who, i, tries,
-               dev_debt(0), si_debt_at_arm(prep));
+      $display("[%0t] %s: switch %0d, try %0d, debt %0d after the traffic, waiting for the pull-in REFPB that leads to %0d at arming %0d cycles after the request",
+               $time, who, i, tries, dev_debt(0), SI_ARM_DEBT, length);
+      si_wait_pull_in(length, hit, expected);
     end
     set_traffic_knobs(0, 100, 16);
     if (!hit)
-      report_error($sformatf("%s: switch %0d, the idle pull-in did not pass a debt of -5 to -3 that leads to %0d at arming in %0d tries (debt %0d)",
+      report_error($sformatf("%s: switch %0d, no REFPB of the idle pull-in led to a debt of %0d at arming in %0d tries (debt %0d)",
                              who, i, SI_ARM_DEBT, tries, dev_debt(0)));
   endtask
 
+  // The first switch of each pair of rates goes out at rest and measures the cycles from the
+  // request to arming, which the aimed switch of that pair then counts intervals over, because
+  // the preparation's mode-register writes run at the old rate and a REFAB that it pays adds
+  // tRFCab. An aimed switch from 6400 or 3200 MT/s arms about 95 cycles after its request, so
+  // it goes out as the pull-in passes a debt of -5.
+  // No switch is aimed from 1600 MT/s. There the traffic that raises the debt to -3 takes
+  // longer to drain than the five intervals to DEBT_LIMIT, where with code 100 the fallback
+  // REFAB pays a whole round and leaves the debt at minus CREDIT (Refresh section), so the idle
+  // pull-in starts below the case. More open requests only lengthen the drain.
+  localparam int SI_SWITCHES = 8;
+
   task automatic test_switch_refpb_short_interval();
     string who = "switch_refpb_short_interval";
-    int targets[SI_SWITCHES] = '{CHN_RATE_3200, CHN_RATE_6400, CHN_RATE_3200, CHN_RATE_1600};
-    int prep = SI_PREP_GUESS;
+    int targets[SI_SWITCHES] = '{CHN_RATE_3200, CHN_RATE_6400, CHN_RATE_3200, CHN_RATE_6400, CHN_RATE_3200,
+                                 CHN_RATE_1600, CHN_RATE_3200, CHN_RATE_1600};
+    bit aimed[SI_SWITCHES] = '{0, 0, 1, 1, 1, 0, 0, 1};
+    int aims = 0;
     $display("[%0t] %s: per-bank refresh, MR4 code 100, REF_INTERVAL %0d, DEBT_LIMIT %0d, CREDIT %0d, switches during the idle pull-in",
              $time, who, SI_INTERVAL, SI_LIMIT, SI_CREDIT);
     program_profiles();
@@ -501,27 +555,52 @@
     sf_on = 1;
     rd_count_on = 1;
 
-    // The preparation pays no refresh from these debts, so its length is the shortest seen. No
-    // switch starts from 1600 MT/s, where on the large build the traffic of the tries left the
-    // debt at minus CREDIT.
     for (int i = 0; i < SI_SWITCHES; i++) begin
       automatic int count_before = switches.size();
+      automatic int from = watch_rate(0);
+      automatic int length = si_length[from][targets[i]];
       automatic longint t0;
       automatic longint asked;
       automatic chn_axi_txn shadow[$];
       automatic bit hit;
-      si_wait_debt(who, i, prep, hit);
-      if (!hit) continue;
-      $display("[%0t] %s: switch %0d to rate %0d requested at debt %0d and %0d", $time, who, i, targets[i],
-               dev_debt(0), dev_debt(NC - 1));
+      automatic int expected = 0;
+      automatic string debts = "";
+
+      // Request on a REFPB of the pull-in, aimed or at rest
+      if (aimed[i]) begin
+        aims++;
+        if (length < 0) report_error($sformatf("%s: switch %0d, no switch from rate %0d to %0d measured before it", who, i,
+                                               from, targets[i]));
+        si_wait_debt(who, i, length, hit, expected);
+        if (!hit) continue;
+      end else begin
+        wait_idle(40000, "traffic before a switch at rest");
+        si_wait_pull_in(-1, hit, expected);
+      end
+      $display("[%0t] %s: switch %0d to rate %0d %s at debt %0d and %0d%s", $time, who, i, targets[i],
+               aimed[i] ? "aimed" : "at rest", dev_debt(0), dev_debt(NC - 1),
+               aimed[i] ? $sformatf(", %0d expected on channel 0 at arming", expected) : "");
       asked = cycle;
       request_switch(targets[i]);
 
       // Requests that enter the shadow copy
       while (probe_armed !== 1'b1 && cycle - asked < SI_SWITCH_WAIT) @(posedge clk);
-      if (cycle - asked < prep) prep = int'(cycle - asked);
-      $display("[%0t] %s: switch %0d armed %0d cycles after the request, debt %0d and %0d", $time, who, i, cycle - asked,
-               dev_debt(0), dev_debt(NC - 1));
+      if (probe_armed !== 1'b1) begin
+        report_error($sformatf("%s: switch %0d to rate %0d not armed %0d cycles after the request", who, i, targets[i],
+                               SI_SWITCH_WAIT));
+        finish_test();
+      end
+      si_length[from][targets[i]] = int'(cycle - asked);
+      @(posedge clk);
+      for (int c = 0; c < NC; c++) debts = {debts, $sformatf(" %0d", sw_arm_debt[c])};
+      $display("[%0t] %s: switch %0d armed %0d cycles after the request%s, debt at arming%s", $time, who, i, cycle - 1 - asked,
+               length >= 0 ? $sformatf(" (%0d expected)", length) : "", debts);
+      if (aimed[i]) begin
+        if (sw_arm_debt[0] >= SI_ARM_LOW && sw_arm_debt[0] <= SI_ARM_DEBT) si_reached++;
+        else
+          report_error($sformatf("%s: switch %0d to rate %0d armed at a debt of %0d on channel 0, not %0d to %0d, so the case was not reached",
+                                 who, i, targets[i], sw_arm_debt[0], SI_ARM_LOW, SI_ARM_DEBT));
+      end
       for (int p = 0; p < NP; p++) begin
         shadow.push_back(make_txn(0, p, 8'd1, region_base(p) + 36'h40 * p, 8'd1, 3'd5, BURST_INCR));
         post(shadow[$]);
@@ -540,28 +619,43 @@
       wait_switch_idle(2000, who);
       check_blackout_counter($sformatf("%s: switch %0d", who, i), count_before);
       wait_idle(20000, "reads in the shadow copy");
-      sf_judge_step4(who, i);
+
+      // Check that the reads waited in the shadow copy and were served
+      if (sf_shadow_requests(switches[$]) < NP)
+        report_error($sformatf("%s: switch %0d, only %0d of the %0d reads posted after arming were taken into the shadow copy",
+                               who, i, sf_shadow_requests(switches[$]), NP));
+      foreach (shadow[k])
+        if (!shadow[k].done) report_error($sformatf("%s: switch %0d, read on port %0d in the shadow copy not served", who, i, k));
+      sf_judge_step4(who, i, aimed[i]);
     end
     sf_on = 0;
     rd_count_on = 0;
+    $display("MEASURED %s %0d of %0d aimed switches armed at a debt of %0d to %0d on channel 0, %0d with REFPB of step 4 inside the blackout",
+             who, si_reached, aims, SI_ARM_LOW, SI_ARM_DEBT, si_step4_switches);
+    if (si_step4_switches == 0)
+      report_error($sformatf("%s: no aimed switch had REFPB before self-refresh entry inside the blackout, so the case was not reached", who));
     rd_check_counts(who, SI_LIMIT, SI_CREDIT);
   endtask
 
   // Refresh commands of step 4 of the last switch, from the start of its blackout to each
   // channel's SRE, against the Frequency switch section: with PER_BANK set at most one REFAB and
-  // max(0, room - DEBT_LIMIT - 3) + K REFPB, where K, the intervals that end on the channel
-  // meanwhile, is at most one more than the wait for SRE over P
-  function automatic void sf_judge_step4(string who, int i);
+  // max(0, room - DEBT_LIMIT - 3) + K + E REFPB, where K, the intervals that end on the channel
+  // meanwhile, is at most one more than the wait for SRE over P, and E is below K. A channel that
+  // entered self-refresh before the blackout started, where the other channel's data ended
+  // later, waited for no refresh inside it, so its SRE is looked for from arming on.
+  function automatic void sf_judge_step4(string who, int i, bit aimed);
     watch_switch_t s = switches[$];
     longint start = s.t_swap - s.blackout;
     int room = watch_room(s.to_rate);
     int limit = int'(snoop_ref_limits[3:0]);
     int period = watch_ref_period();
+    bit step4 = 0;
     for (int c = 0; c < NC; c++) begin
       automatic int refab = 0;
       automatic int refpb = 0;
       automatic longint sre = -1;
       automatic longint wait_sre;
+      automatic int intervals;
       automatic int most;
       for (int k = 0; k < sf_sre_at[c].size(); k++) if (sf_sre_at[c][k] >= s.t_arm && sre < 0) sre = sf_sre_at[c][k];
       for (int k = 0; k < sw_ref_at[c].size(); k++)
@@ -569,17 +663,20 @@
           if (sw_ref_ab[c][k]) refab++;
           else refpb++;
         end
-      // A channel may enter self-refresh before the blackout starts, where MRR data of the other
-      // channel ends later, and then waits for nothing
       wait_sre = (sre > start) ? sre - start : 0;
-      most = ((room - limit - 3 > 0) ? room - limit - 3 : 0) + 1 + int'(wait_sre / period);
-      $display("MEASURED %s switch %0d %0d->%0d ch%0d: %0d REFAB and %0d REFPB from the blackout start to SRE at +%0d, at most 1 and %0d; blackout %0d limit %0d (refresh allowance %0d)",
-               who, i, s.from_rate, s.to_rate, c, refab, refpb, sre - start, most, s.blackout, s.limit, s.allow);
+      intervals = 1 + int'(wait_sre / period);
+      most = ((room - limit - 3 > 0) ? room - limit - 3 : 0) + intervals + (intervals - 1);
+      if (c == 0 && refpb > 0) step4 = 1;
+      $display("MEASURED %s switch %0d %0d->%0d ch%0d: %0d REFAB and %0d REFPB from the blackout start to SRE %s, at most 1 and %0d; blackout %0d limit %0d (refresh allowance %0d)",
+               who, i, s.from_rate, s.to_rate, c, refab, refpb,
+               sre < 0 ? "(none)" : (sre > start ? $sformatf("at +%0d", sre - start) : $sformatf("%0d cycles before it", start - sre)),
+               most, s.blackout, s.limit, s.allow);
       if (sre < 0) report_error($sformatf("%s: switch %0d, no SRE on channel %0d after arming", who, i, c));
       if (refab > 1 || refpb > most)
         report_error($sformatf("%s: switch %0d, %0d REFAB and %0d REFPB on channel %0d before SRE inside the blackout, at most 1 and %0d",
                                who, i, refab, refpb, c, most));
     end
+    if (aimed && step4) si_step4_switches++;
   endfunction
 
   // MR4 code 101 aimed at the read whose data comes just after an urgent tick. The device model
