@@ -1976,7 +1976,8 @@ With PER_BANK set, per-bank refresh falls back to all-bank refresh when it
 could fall behind. The urgent refresh is then a REFAB, which refreshes every
 bank, pays a whole round and blocks every bank. The table gives the debt at
 which refresh becomes urgent and its command. The rate is the one that the
-last MR4 read gave, relative to the nominal rate of code 011.
+last MR4 read gave, relative to the nominal rate of code 011. With MR4_EN
+clear the rate is nominal.
 
 .. list-table::
    :header-rows: 1
@@ -1989,18 +1990,18 @@ last MR4 read gave, relative to the nominal rate of code 011.
      - any
      - DEBT_LIMIT
      - REFAB
-   * - set
-     - nominal or slower
+   * - set, MR4_EN clear
+     - nominal
      - DEBT_LIMIT
      - REFPB, or REFAB once the debt is above DEBT_LIMIT
-   * - set
-     - twice nominal (code 100)
-     - DEBT_LIMIT - 1
-     - REFAB, issued at a debt of at least min(16 - CREDIT, DEBT_LIMIT)
-   * - set
-     - four times nominal (codes 101 to 111)
+   * - set, MR4_EN set
+     - nominal or slower
+     - DEBT_LIMIT - 3
+     - REFPB, or REFAB once the debt is above DEBT_LIMIT - 3
+   * - set, MR4_EN set
+     - twice or four times nominal (codes 100 to 111)
      - DEBT_LIMIT - 2
-     - REFAB, issued at a debt of at least min(16 - CREDIT, DEBT_LIMIT)
+     - REFAB
 
 When refresh becomes urgent, the refresh manager drops an RFM or MR4 read
 that has not issued yet, and a per-bank refresh that has not issued turns into
@@ -2131,17 +2132,18 @@ The debt stays within DEBT_LIMIT only if an urgent refresh ends before the
 tick that would raise the debt above DEBT_LIMIT. You must therefore program
 
 * with PER_BANK clear, W_AB < P,
-* with PER_BANK set, W_PB < REF_INTERVAL, and with MR4_EN set also
-  W_AB < 3 x REF_INTERVAL / 4, because the REFAB of the fallback has two
-  intervals of REF_INTERVAL / 2, or three of REF_INTERVAL / 4, and
-  DEBT_LIMIT + CREDIT >= 16, or the REFAB pulls in 16 - DEBT_LIMIT
-  refreshes.
+* with PER_BANK set and MR4_EN clear, W_PB < REF_INTERVAL,
+* with PER_BANK and MR4_EN set, W_PB < REF_INTERVAL,
+  W_AB <= 3 x floor(REF_INTERVAL / 4), and DEBT_LIMIT of at least 3.
+
+With PER_BANK set and DEBT_LIMIT + CREDIT below 16, the REFAB pulls in
+16 - DEBT_LIMIT refreshes, more than CREDIT.
 
 Self-refresh adds no rule of its own, because the power manager enters it
 only at a debt of zero or less, and no interval adds to the debt before a
 refresh can issue after the exit.
 
-In the second rule, tRFCab is left out of S, because a REFAB with PER_BANK set
+In the third rule, tRFCab is left out of S, because a REFAB with PER_BANK set
 comes at least 13 intervals after the previous one (the previous REFAB lowered
 the debt by 16), so you must also keep 13 x REF_INTERVAL / 4 above
 ceil(tRFCab). The self-refresh entry of a switch follows the sequencer's own
@@ -2158,21 +2160,34 @@ threshold is at least minus 1 and a REFAB from a debt of minus 2 takes the
 debt two below it. Otherwise a refresh of step 4 falls inside the blackout,
 which then exceeds its budget.
 
+An MR4 read that returns a faster code keeps the part of the running interval
+that has passed, so the next tick can come in the cycle after the code
+applies, though never less than REF_INTERVAL / 4 after the tick before. A read
+that returns a slower code lengthens the running interval. With PER_BANK clear
+an urgent REFAB issues within W_AB < P of its tick, so before the next tick at
+any code. With PER_BANK set, a faster code turns an urgent REFPB that has not
+issued into a REFAB, and that REFAB may wait for tRFCpb of a REFPB that issued
+just before the code applied, which S of W_AB includes. Below the faster codes
+the threshold of DEBT_LIMIT - 3 leaves the REFAB three intervals of
+REF_INTERVAL / 4 after the first tick at the new rate, and at the faster codes
+the threshold of DEBT_LIMIT - 2 leaves an urgent REFAB three such intervals
+after the tick that made it urgent, so the third rule above covers both. A
+DEBT_LIMIT of at least 3 keeps the threshold at zero or above, so the debt of
+zero at the start of refresh leaves the same room. A power-down or update
+window that is open when a faster code applies began while refresh was not
+near, so the debt is then at most DEBT_LIMIT - 4 and the REFAB has one more
+interval. With PER_BANK and MR4_EN set you must therefore also keep X_PD +
+W_AB and U_PHY + W_AB, with W_AB taken with X and U of 0, within
+4 x floor(REF_INTERVAL / 4).
+
 The README's timing sets keep every rule with power-down, self-refresh,
 update windows, oscillator runs and MR4 reads enabled. With per-bank refresh
 every 97 cycles, DEBT_LIMIT and CREDIT of 8 and MR4_EN set, W_PB and W_AB are
-60 cycles at every rate, against 97 and 72.75, X_PD is at most 13 + L against
-P_NEAR = 96, and the urgent thresholds 8, 7 and 6 are above 1, 2 and 4.
-The room of a switch is 6 intervals at every target rate. Update windows of
-the PHY must then stay under 96 cycles.
-
-The rules hold while the MR4 code stays the same. An MR4 read that returns a
-faster code keeps the part of the running interval that has passed, so the
-next tick comes after the rest of that part at the new rate. If the debt is
-then at or above the new urgent threshold, the refresh is urgent at once, and
-the debt can pass DEBT_LIMIT by one until its REF command issues, at most W
-after the read. A read that returns a slower code lengthens the running
-interval.
+60 cycles at every rate, against 97 and 72, X_PD is at most 13 + L against
+P_NEAR = 96, and the urgent thresholds 5, 6 and 6 are above 1, 2 and 4.
+X_PD + W_AB and U_PHY + W_AB must stay within 96 cycles, so L must stay
+within 23 cycles and update windows of the PHY under 36 cycles. The room of a
+switch is 6 intervals at every target rate.
 
 Power states
 ~~~~~~~~~~~~
@@ -3273,7 +3288,8 @@ bound for any relock.
      - large
      - Per-bank refresh every 97 cycles with MR4 reads on, so the
        self-refresh room of a switch counts intervals of a quarter of
-       REF_INTERVAL (6 or 7 of them), and DEBT_LIMIT 2, below the room. Six
+       REF_INTERVAL (6 or 7 of them), and DEBT_LIMIT 2, below the room and
+       below the 3 that `Refresh`_ asks for with MR4 reads on. Six
        switches go through every rate under traffic, with device MR4 codes
        3, 4 and 5. The self-refresh threshold is below zero, so the sequencer
        must pull refresh in below zero before self-refresh entry. The device
@@ -3778,6 +3794,13 @@ k-induction in 3 steps.
      - 2 cycles
      - 16 cycles
      - 2 intervals
+   * - ``refresh_mr4_jump``
+     - 3 to 15
+     - 12 cycles
+     - 10 cycles
+     - 2 cycles
+     - no switch
+     -
 
 The shortest interval is REF_INTERVAL / 4, the interval at the fastest MR4
 code, and the proof takes every REF_INTERVAL from four times the table's
@@ -3826,6 +3849,14 @@ activation counters are also cut to free values, because they only decide
 when an MR4 read or an RFM is wanted and which banks an ACT may not open. A
 cut register can take every value that the real one takes, so the proofs
 hold for the refresh manager as built.
+
+``refresh_mr4_jump`` takes PER_BANK and MR4_EN set, a DEBT_LIMIT of at
+least 3 as `Refresh`_ requires for these settings, and no switch. Its grant
+bound is close to the shortest interval. A REFAB that takes the place of an
+urgent REFPB after a faster code can then wait up to 9 cycles for the grant
+of its PREA and 9 more for its own, nearly the three shortest intervals that
+the rule on W_AB allows. In the other proofs every refresh issues well within
+one shortest interval.
 
 ``refresh_room2`` takes a self-refresh room of two intervals, as in
 ``top_switch_debt_limit_pb`` (DEBT_LIMIT 1, with tXSR plus tZQLAT longer than

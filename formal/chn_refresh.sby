@@ -13,6 +13,7 @@
 prove_limit1
 prove_limit2
 prove_room2
+prove_mr4_jump
 tick_limit1
 tick_limit2
 tick_room2
@@ -22,6 +23,7 @@ cover
 prove_limit1: mode prove
 prove_limit2: mode prove
 prove_room2: mode prove
+prove_mr4_jump: mode prove
 tick_limit1: mode prove
 tick_limit1: depth 3
 tick_limit2: mode prove
@@ -35,6 +37,7 @@ cover: depth 60
 prove_limit1: abc pdr
 prove_limit2: abc pdr
 prove_room2: abc pdr
+prove_mr4_jump: abc pdr
 tick_limit1: smtbmc yices
 tick_limit2: smtbmc yices
 tick_room2: smtbmc yices
@@ -46,6 +49,7 @@ prove_limit2: read_slang -I rtl/include rtl/chn_refresh.v formal/chn_refresh_fv.
 tick_limit1: read_slang -I rtl/include rtl/chn_refresh.v formal/chn_refresh_fv.sv --top chn_refresh_fv -G LIMIT_MAX=1 -G TICK_BOUND=2
 tick_limit2: read_slang -I rtl/include rtl/chn_refresh.v formal/chn_refresh_fv.sv --top chn_refresh_fv -G LIMIT_MIN=2 -G PERIOD_MIN=12 -G GRANT_MAX=2 -G WAKE_MAX=2 -G SWAP_MAX=4 -G TICK_BOUND=2
 prove_room2: read_slang -I rtl/include rtl/chn_refresh.v formal/chn_refresh_fv.sv --top chn_refresh_fv -G PERIOD_MIN=12 -G GRANT_MAX=2 -G WAKE_MAX=2 -G SWAP_MAX=16 -G MARGIN=2
+prove_mr4_jump: read_slang -I rtl/include rtl/chn_refresh.v formal/chn_refresh_fv.sv --top chn_refresh_fv -G PERIOD_MIN=12 -G GRANT_MAX=10 -G WAKE_MAX=2 -G PB_MR4=1
 tick_room2: read_slang -I rtl/include rtl/chn_refresh.v formal/chn_refresh_fv.sv --top chn_refresh_fv -G PERIOD_MIN=12 -G GRANT_MAX=2 -G WAKE_MAX=2 -G SWAP_MAX=16 -G MARGIN=2 -G TICK_BOUND=2
 cover: read_slang -I rtl/include rtl/chn_refresh.v formal/chn_refresh_fv.sv --top chn_refresh_fv -G LIMIT_MIN=2 -G PERIOD_MIN=12 -G GRANT_MAX=2 -G WAKE_MAX=2 -G SWAP_MAX=4 -G TICK_BOUND=0 -G MARGIN=2
 prep -top chn_refresh_fv
@@ -55,6 +59,8 @@ prove_limit2: flatten
 prove_limit2: cutpoint w:dut.tick_count_q w:dut.period_q w:dut.mr4_count_q w:dut.raa_q w:dut.rfm_need_q w:dut.raa_block_q w:dut.raa_edge_q
 prove_room2: flatten
 prove_room2: cutpoint w:dut.tick_count_q w:dut.period_q w:dut.mr4_count_q w:dut.raa_q w:dut.rfm_need_q w:dut.raa_block_q w:dut.raa_edge_q
+prove_mr4_jump: flatten
+prove_mr4_jump: cutpoint w:dut.tick_count_q w:dut.period_q w:dut.mr4_count_q w:dut.raa_q w:dut.rfm_need_q w:dut.raa_block_q w:dut.raa_edge_q
 
 [files]
 rtl/include/chn_defs.vh ../rtl/include/chn_defs.vh

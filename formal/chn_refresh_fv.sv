@@ -9,7 +9,8 @@ module chn_refresh_fv #(
     parameter integer MARGIN = 1,
     parameter integer LIMIT_MIN = 1,
     parameter integer LIMIT_MAX = 15,
-    parameter integer TICK_BOUND = 1
+    parameter integer TICK_BOUND = 1,
+    parameter integer PB_MR4 = 0
 ) (
     clk,
     rst_n,
@@ -128,6 +129,18 @@ module chn_refresh_fv #(
     assume (cfg_limit >= LIMIT_MIN);
     assume (cfg_limit <= LIMIT_MAX);
   end
+
+  // Per-bank refresh with MR4 reads at a DEBT_LIMIT of at least 3, with no switch, where the
+  // grant bound can come near the fastest interval
+  generate
+    if (PB_MR4 != 0) begin : g_pb_mr4
+      always @(*) begin
+        assume (cfg_ref[CHN_CR_PER_BANK] && cfg_ref[CHN_CR_MR4_EN]);
+        assume (cfg_limit >= 4'd3);
+        assume (!sw_armed && !sw_own_power);
+      end
+    end
+  endgenerate
 
   // Initialization completes once
   reg init_done_q;

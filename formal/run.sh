@@ -37,6 +37,7 @@ proofs=(
   "refresh_tick_limit2 chn_refresh.sby tick_limit2 ci"
   "refresh_room2 chn_refresh.sby prove_room2 full"
   "refresh_tick_room2 chn_refresh.sby tick_room2 full"
+  "refresh_mr4_jump chn_refresh.sby prove_mr4_jump full"
   "cmdq_cover chn_cmdq.sby cover full"
   "regulator_small chn_regulator.sby prove_small ci"
   "regulator_large chn_regulator.sby prove_large full"

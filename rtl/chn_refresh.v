@@ -287,8 +287,11 @@ module chn_refresh #(
   end
 
   // Per-bank refresh falls back to REFAB, which pays a whole round, while the MR4 code asks for
-  // a faster rate or once the debt has passed the limit. A faster rate makes a REFAB urgent one
-  // or two intervals below the limit, so that it has that many more intervals to issue.
+  // a faster rate or once the debt has passed the urgent threshold. A faster rate makes the REFAB
+  // urgent two intervals below the limit, so that it has three of the fastest intervals to issue.
+  // Below the faster codes, with MR4 reads on, a REFPB turns urgent three below the limit. A read
+  // can raise the rate to the fastest at any moment, and the REFAB that then replaces the REFPB,
+  // which may wait out tRFCpb of a REFPB just issued, has only the intervals after the read.
   function [1:0] rate_shift;
     input [2:0] code;
     begin
@@ -303,19 +306,25 @@ module chn_refresh #(
   // Give the urgent threshold and the fallback for a debt and an MR4 code
   function [DEBT_W:0] urgency;
     input per_bank;
+    input mr4_en;
     input signed [DEBT_W-1:0] limit;
     input signed [DEBT_W-1:0] debt;
     input [2:0] code;
-    reg [1:0] shift;
+    reg faster;
     reg signed [DEBT_W-1:0] threshold;
     begin
-      shift = rate_shift(code);
-      threshold = per_bank ? limit - $signed({5'd0, shift}) : limit;
-      urgency = {per_bank & ((shift != 2'd0) | (debt > limit)), threshold};
+      faster = (rate_shift(code) != 2'd0);
+      threshold = limit;
+      if (per_bank && faster) begin
+        threshold = limit - 7'sd2;
+      end else if (per_bank && mr4_en) begin
+        threshold = limit - 7'sd3;
+      end
+      urgency = {per_bank & (faster | (debt > threshold)), threshold};
     end
   endfunction
 
-  wire [DEBT_W:0] urgency_q = urgency(cfg_per_bank, limit_s, debt_q, code_now);
+  wire [DEBT_W:0] urgency_q = urgency(cfg_per_bank, cfg_mr4_en, limit_s, debt_q, code_now);
   wire signed [DEBT_W-1:0] urgent_s = $signed(urgency_q[DEBT_W-1:0]);
   wire fallback = urgency_q[DEBT_W];
   wire mandatory = cfg_enable & init_done & (debt_q >= urgent_s);
@@ -676,7 +685,7 @@ module chn_refresh #(
   // pushed out by page hits. Registered from the next debt and MR4 code, so it matches
   // mand_banks.
   wire [2:0] code_d = ~cfg_mr4_en ? MR4_NOMINAL : mr4_data_in ? mrr_data[2:0] : mr4_code_q;
-  wire [DEBT_W:0] urgency_d = urgency(cfg_per_bank, limit_s, debt_d, code_d);
+  wire [DEBT_W:0] urgency_d = urgency(cfg_per_bank, cfg_mr4_en, limit_s, debt_d, code_d);
   wire mandatory_d = cfg_enable & init_done & (debt_d >= $signed(urgency_d[DEBT_W-1:0]));
   wire fallback_d = urgency_d[DEBT_W];
   integer n;

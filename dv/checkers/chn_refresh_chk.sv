@@ -74,48 +74,26 @@ module chn_refresh_chk #(
     else lowered_q <= over_limit & (lowered_q | ~stable_cfg);
   end
 
-  // Urgent threshold: DEBT_LIMIT, or with PER_BANK set one interval lower for each doubling of
-  // the rate by MR4, where a REFAB replaces the REFPB. Past DEBT_LIMIT, per-bank refresh also
-  // falls back to a REFAB.
+  // Urgent threshold: DEBT_LIMIT, or with PER_BANK set two lower at a faster MR4 rate, where a
+  // REFAB replaces the REFPB, and three lower at the other codes while MR4 reads are on. Past the
+  // threshold, per-bank refresh also falls back to a REFAB.
   wire enabled = init_done && cfg_ref[CHN_CR_ENABLE];
   wire per_bank = cfg_ref[CHN_CR_PER_BANK];
-  wire [2:0] code = cfg_ref[CHN_CR_MR4_EN] ? mr4_code_q : 3'b011;
-  wire [1:0] shift = (code == 3'b100) ? 2'd1 : (code > 3'b100) ? 2'd2 : 2'd0;
-
-  // Allow one above the limit after the MR4 code turns faster, until a refresh command lowers
-  // the debt, as the Refresh section allows. The rate rank is the interval timer's, as in the
-  // formal checker: codes 000 and 001 alike, then one doubling per code up to 101 and above.
-  wire [2:0] rate_rank = (code <= 3'd1) ? 3'd0 : (code >= 3'd5) ? 3'd4 : code - 3'd1;
-  reg [2:0] rank_prev_q;
-  reg signed [6:0] debt_prev_q;
-  reg raised_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rank_prev_q <= 3'd2;
-      debt_prev_q <= 7'sd0;
-      raised_q <= 1'b0;
-    end else begin
-      rank_prev_q <= rate_rank;
-      debt_prev_q <= debt;
-      if (rate_rank > rank_prev_q) raised_q <= 1'b1;
-      else if (debt < debt_prev_q) raised_q <= 1'b0;
-    end
-  end
-  wire raised_ok = raised_q && (debt <= $signed({3'b000, limit}) + 7'sd1);
+  wire mr4_on = cfg_ref[CHN_CR_MR4_EN];
+  wire [2:0] code = mr4_on ? mr4_code_q : 3'b011;
+  wire faster = code >= 3'b100;
 
   a_debt_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (stable_cfg && over_limit && !raised_ok) |-> (lowered_q && debt <= $past(
+    (stable_cfg && over_limit) |-> (lowered_q && debt <= $past(
       debt
   )))
   else $error("refresh: debt %0d above its limit %0d", debt, limit);
 
   wire signed [6:0] urgent_at = $signed(
       {3'b000, limit}
-  ) - (per_bank ? $signed(
-      {5'd0, shift}
-  ) : 7'sd0);
-  wire all_bank = !per_bank || shift != 2'd0 || debt > $signed({3'b000, limit});
+  ) - (!per_bank ? 7'sd0 : faster ? 7'sd2 : mr4_on ? 7'sd3 : 7'sd0);
+  wire all_bank = !per_bank || faster || debt > urgent_at;
   wire mandatory = enabled && (debt >= urgent_at);
   wire [NUM_BANKS-1:0] urgent_banks = !mandatory ? '0 :
       all_bank ? '1 : (NUM_BANKS'(1) << rr_bank_q);

@@ -60,31 +60,15 @@ module chn_refresh_formal_chk #(
     else rank_prev <= rank;
   end
 
-  // Allow one above the limit after the MR4 code turns faster, until a refresh command lowers
-  // the debt, as the Refresh section allows
-  logic signed [6:0] debt_prev;
-  logic raised;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      debt_prev <= '0;
-      raised <= 1'b0;
-    end else begin
-      debt_prev <= debt;
-      if (rank > rank_prev) raised <= 1'b1;
-      else if (debt < debt_prev) raised <= 1'b0;
-    end
-  end
-  wire [4:0] limit_now = {1'b0, limit} + {4'd0, raised};
-
   a_debt_limit :
   assert property (@(posedge clk) disable iff (!rst_n) !stable_cfg || debt <= $signed(
-      {2'b00, limit_now}
+      {3'b000, limit}
   ))
-  else $error("refresh: debt %0d above its limit %0d", debt, limit_now);
+  else $error("refresh: debt %0d above its limit %0d", debt, limit);
 
   a_debt_status :
-  assert property (@(posedge clk) disable iff (!rst_n) !stable_cfg || {1'b0, ref_debt} <= limit_now)
-  else $error("refresh: reported debt %0d above its limit %0d", ref_debt, limit_now);
+  assert property (@(posedge clk) disable iff (!rst_n) !stable_cfg || ref_debt <= limit)
+  else $error("refresh: reported debt %0d above its limit %0d", ref_debt, limit);
 
   wire [22:0] count_now = {5'd0, tick_count_q} << rank;
   wire [22:0] count_then = {5'd0, tick_count_q} << rank_prev;

@@ -107,9 +107,18 @@ module tb_refresh;
   reg accept_rand = 1'b0;
   integer stall = 0;
   integer stall_refpb = 0;
+  // Cycles that a REFAB waits after a REFPB, as for tRFCpb
+  integer refab_gap = 0;
+  integer refab_gap_left = 0;
+  always @(posedge clk) begin
+    if (ref_req_valid && ref_req_ready && ref_req_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFPB)
+      refab_gap_left <= refab_gap;
+    else if (refab_gap_left > 0) refab_gap_left <= refab_gap_left - 1;
+  end
   assign ref_req_ready = ref_req_valid & accept_rand &
       !(stall && (req_cmd == CHN_CMD_RFMPB || req_cmd == CHN_CMD_PRE)) &
-      !(stall_refpb && req_cmd == CHN_CMD_REFPB);
+      !(stall_refpb && req_cmd == CHN_CMD_REFPB) &
+      !(refab_gap_left > 0 && req_cmd == CHN_CMD_REFAB);
 
   // Traffic stand-in
   integer traffic = 0;
@@ -440,6 +449,7 @@ module tb_refresh;
   integer start_debt;
   integer reads_before;
   integer exit_wait;
+  integer jump_debt;
 
   initial begin
     for (int k = 0; k < NB; k++) begin
@@ -671,16 +681,16 @@ module tb_refresh;
     @(negedge clk);
     upd_want = 1'b0;
 
-    // A faster MR4 rate turns the urgent per-bank refresh into a REFAB, one interval below the
-    // limit at twice the rate and two below it at four times the rate. REFPB is held back here,
-    // so that every refresh under traffic is such a REFAB.
+    // A faster MR4 rate turns the urgent per-bank refresh into a REFAB, two intervals below the
+    // limit at twice and at four times the rate. REFPB is held back here, so that every refresh
+    // under traffic is such a REFAB.
     @(negedge clk);
     cfg_ref[CHN_CR_MR4_EN] = 1'b1;
     mr4_code = 4;
     while (model_code != 4) @(posedge clk);
     @(negedge clk);
     stall_refpb = 1;
-    urgent_at = LIMIT - 1;
+    urgent_at = LIMIT - 2;
     debt_peak = -100;
     refab_pb_count = 0;
     $display("[%0d] fallback: MR4 code x2 read, REFPB held back", cyc);
@@ -705,6 +715,39 @@ module tb_refresh;
     mr4_code = 3;
     while (model_code != 3) @(posedge clk);
     @(negedge clk);
+    urgent_at = LIMIT;
+    cfg_ref[CHN_CR_MR4_EN] = 1'b0;
+
+    // A faster MR4 code that applies just after an urgent REFPB leaves the REFAB that takes its
+    // place enough time, also when that REFAB waits more than two of the fastest intervals after
+    // the REFPB
+    @(negedge clk);
+    cfg_ref[CHN_CR_MR4_EN] = 1'b1;
+    urgent_at = LIMIT - 3;
+    refab_gap = 2 * int'(cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W] >> 2) + 6;
+    for (int offset = 0; offset < 4; offset++) begin
+      do @(negedge clk); while (!(ref_fire && req_cmd == CHN_CMD_REFPB));
+      jump_debt = debt_now;
+      mr4_code = 5;
+      mr4_reply = offset;
+      debt_peak = -100;
+      while (model_code != 5) @(posedge clk);
+      repeat (2 * INTERVAL) @(posedge clk);
+      if (debt_peak > LIMIT) begin
+        fail($sformatf("MR4 jump %0d cycles after a REFPB at debt %0d: debt peaked at %0d",
+                       offset, jump_debt, debt_peak));
+      end else begin
+        $display("[%0d] MR4 jump %0d cycles after a REFPB at debt %0d: debt peaked at %0d",
+                 cyc, offset, jump_debt, debt_peak);
+      end
+      @(negedge clk);
+      mr4_code = 3;
+      mr4_reply = 0;
+      while (model_code != 3) @(posedge clk);
+      repeat (INTERVAL) @(posedge clk);
+    end
+    @(negedge clk);
+    refab_gap = 0;
     urgent_at = LIMIT;
     cfg_ref[CHN_CR_MR4_EN] = 1'b0;
 
