@@ -15,7 +15,9 @@ module chn_refresh_chk #(
     debt_q,
     mr4_code_q,
     job_q,
+    job_bank_q,
     rr_bank_q,
+    raa_block,
     tm_bank_open,
     ref_req_valid,
     ref_req_cd,
@@ -43,7 +45,9 @@ module chn_refresh_chk #(
   input wire [6:0] debt_q;
   input wire [2:0] mr4_code_q;
   input wire [1:0] job_q;
+  input wire [$clog2(NUM_BANKS)-1:0] job_bank_q;
   input wire [$clog2(NUM_BANKS)-1:0] rr_bank_q;
+  input wire [NUM_BANKS-1:0] raa_block;
   input wire [NUM_BANKS-1:0] tm_bank_open;
   input wire ref_req_valid;
   input wire [CHN_CD_W-1:0] ref_req_cd;
@@ -172,7 +176,10 @@ module chn_refresh_chk #(
   else $error("refresh: per-bank refresh requested to an open bank");
 
   // A job ends before the next starts, except that a due MR4 read takes over from a refresh
-  // that is not urgent and from an RFM
+  // that is not urgent and from an RFM, and that during a drain with refresh owed a refresh
+  // takes over from an RFM to a bank below MMT
+  wire drain_owed = sw_armed && !active_empty && debt > 0;
+  wire rfm_below_mmt = !raa_block[job_bank_q];
   a_job_step :
   assert property (@(posedge clk) disable iff (!rst_n) (job_q != $past(
       job_q
@@ -180,6 +187,8 @@ module chn_refresh_chk #(
       job_q
   ) == 2'd0 || job_q == 2'd0 || (job_q == 2'd3 && !$past(
       mandatory
+  )) || (job_q == 2'd1 && $past(
+      job_q == 2'd2 && drain_owed && rfm_below_mmt
   ))))
   else $error("refresh: job %0d replaced by job %0d", $past(job_q), job_q);
 
@@ -219,7 +228,9 @@ bind chn_refresh chn_refresh_chk #(
     .debt_q(debt_q),
     .mr4_code_q(mr4_code_q),
     .job_q(job_q),
+    .job_bank_q(job_bank_q),
     .rr_bank_q(rr_bank_q),
+    .raa_block(raa_block),
     .tm_bank_open(tm_bank_open),
     .ref_req_valid(ref_req_valid),
     .ref_req_cd(ref_req_cd),
