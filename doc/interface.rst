@@ -1970,7 +1970,11 @@ starts a new interval, because the old count is in other units. A refresh
 that has not issued yet is dropped. Refresh postponed under the old setting is
 not made up, and refresh pulled in is not credited, so you make such a change
 while the channel is idle, which pulls the debt down to zero or below, or
-while ENABLE is clear. Clearing ENABLE also holds the debt at zero.
+while ENABLE is clear. Clearing ENABLE holds the debt at zero and drops a
+refresh that has not issued its REF command, also one whose PRE or PREA has
+issued. No command of that refresh is picked from the cycle in which the write
+takes effect, as for a change of PER_BANK or REF_INTERVAL. MR4 reads and RFM
+do not depend on ENABLE.
 
 With PER_BANK set, per-bank refresh falls back to all-bank refresh when it
 could fall behind. The urgent refresh is then a REFAB, which refreshes every

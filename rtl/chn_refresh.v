@@ -545,8 +545,11 @@ module chn_refresh #(
       active_empty;
   // A job taken before the sequencer paid the debt off would go below zero
   wire prep_stop = (job_q == JOB_REF) & sw_own_power & ~sw_armed & ~debt_pos;
-  assign job_cancel = cfg_change | ((job_q == JOB_REF) & (debt_q <= credit_s)) | drain_stop |
-      prep_stop | ((job_q == JOB_RFM) & ~rfm_cand[job_bank_q]) |
+  // Drop a refresh job in the cycle in which ENABLE clears or the unit of the debt changes, so
+  // that no command of it is picked after the write
+  wire ref_off = (job_q == JOB_REF) & (~cfg_enable | cfg_change);
+  assign job_cancel = cfg_change | ref_off | ((job_q == JOB_REF) & (debt_q <= credit_s)) |
+      drain_stop | prep_stop | ((job_q == JOB_RFM) & ~rfm_cand[job_bank_q]) |
       ((job_q != JOB_REF) & (job_q != JOB_NONE) & mandatory);
 
   wire refab_wait = (job_q == JOB_REF) & job_all_q & cfg_per_bank & ~any_open & refab_low;
@@ -556,7 +559,7 @@ module chn_refresh #(
   wire rfm_stale = (job_q == JOB_RFM) & ~rfm_cand[job_bank_q];
 
   assign ref_req_valid = (job_q != JOB_NONE) & can_start & ~drain_stop & ~prep_stop & ~refab_wait &
-      ~rfm_stale;
+      ~rfm_stale & ~ref_off;
   assign ref_req_cd = req_cd;
 
   always @(posedge clk or negedge rst_n) begin

@@ -107,6 +107,7 @@ module tb_refresh;
   reg accept_rand = 1'b0;
   integer stall = 0;
   integer stall_refpb = 0;
+  integer stall_refab = 0;
   // Cycles that a REFAB waits after a REFPB, as for tRFCpb
   integer refab_gap = 0;
   integer refab_gap_left = 0;
@@ -118,7 +119,7 @@ module tb_refresh;
   assign ref_req_ready = ref_req_valid & accept_rand &
       !(stall && (req_cmd == CHN_CMD_RFMPB || req_cmd == CHN_CMD_PRE)) &
       !(stall_refpb && req_cmd == CHN_CMD_REFPB) &
-      !(refab_gap_left > 0 && req_cmd == CHN_CMD_REFAB);
+      !((stall_refab || refab_gap_left > 0) && req_cmd == CHN_CMD_REFAB);
 
   // Traffic stand-in
   integer traffic = 0;
@@ -220,7 +221,8 @@ module tb_refresh;
         level_off_run = 0;
       end
       level_checked++;
-      if (on && ref_level > 0 && !ref_sr_block) fail("self-refresh entry allowed with debt owed");
+      if (on && cfg_ref[CHN_CR_ENABLE] && ref_level > 0 && !ref_sr_block)
+        fail("self-refresh entry allowed with debt owed");
       if (ref_sr_block && ref_level < 0) fail("self-refresh entry refused below zero");
 
       // Step the own count with this cycle's settings, tick and commands
@@ -450,6 +452,7 @@ module tb_refresh;
   integer reads_before;
   integer exit_wait;
   integer jump_debt;
+  integer ref_cmds_off;
 
   initial begin
     for (int k = 0; k < NB; k++) begin
@@ -750,6 +753,26 @@ module tb_refresh;
     refab_gap = 0;
     urgent_at = LIMIT;
     cfg_ref[CHN_CR_MR4_EN] = 1'b0;
+
+    // Clearing ENABLE drops a refresh whose PREA has issued, and none of its commands follows
+    @(negedge clk);
+    cfg_ref[CHN_CR_PER_BANK] = 1'b0;
+    stall_refab = 1;
+    do @(negedge clk); while (!(ref_fire && req_cmd == CHN_CMD_PREA));
+    repeat (5) @(negedge clk);
+    if (!ref_req_valid || req_cmd != CHN_CMD_REFAB) fail("enable: no REFAB waiting after its PREA");
+    cfg_ref[CHN_CR_ENABLE] = 1'b0;
+    stall_refab = 0;
+    ref_cmds_off = 0;
+    repeat (3 * INTERVAL) begin
+      if (ref_fire && req_cmd != CHN_CMD_MRR && req_cmd != CHN_CMD_RFMPB) ref_cmds_off++;
+      @(negedge clk);
+    end
+    if (ref_cmds_off != 0) fail($sformatf("enable: %0d refresh commands after ENABLE cleared",
+                                          ref_cmds_off));
+    else $display("[%0d] enable: the waiting REFAB was dropped with ENABLE", cyc);
+    cfg_ref[CHN_CR_ENABLE] = 1'b1;
+    cfg_ref[CHN_CR_PER_BANK] = 1'b1;
 
     // A new refresh unit or interval restarts the debt at zero and drops the running job
     while (ref_debt < LIMIT - 1) @(posedge clk);
