@@ -1175,15 +1175,16 @@ module chn_lpddr5_model
 
   // Debt at which refresh turns urgent under an MR4 code, by the table of the Refresh section
   function automatic int urgent_level(int code);
-    if (!guard_per_bank || (code & 7) <= 3) return guard_limit;
-    if ((code & 7) == 4) return guard_limit - 1;
-    return guard_limit - 2;
+    if (!guard_per_bank) return guard_limit;
+    if ((code & 7) >= 4) return guard_limit - 2;
+    if (guard_mr4_en) return guard_limit - 3;
+    return guard_limit;
   endfunction
 
   // Whether a refresh command can be an urgent one, at either code in use around an MR4 read.
   // With per-bank refresh at the nominal rate or slower the urgent command is REFPB, and REFAB
-  // only above DEBT_LIMIT, and at a faster rate it is REFAB. The controller's count may lead the
-  // device's by one for the phase of its interval timer.
+  // only above the urgent level, and at a faster rate it is REFAB. The controller's count may
+  // lead the device's by one for the phase of its interval timer.
   function automatic bit maybe_urgent(bit all_bank, int debt);
     int codes[2];
     bit urgent;
@@ -1192,10 +1193,9 @@ module chn_lpddr5_model
     codes[1] = guard_next_code;
     urgent = 1'b0;
     foreach (codes[k]) begin
-      if ((codes[k] & 7) <= 3 && !all_bank && debt >= guard_limit - 1) urgent = 1'b1;
-      if ((codes[k] & 7) <= 3 && all_bank && debt >= guard_limit) urgent = 1'b1;
-      if ((codes[k] & 7) == 4 && all_bank && debt >= guard_limit - 2) urgent = 1'b1;
-      if ((codes[k] & 7) >= 5 && all_bank && debt >= guard_limit - 3) urgent = 1'b1;
+      if ((codes[k] & 7) <= 3 && !all_bank && debt >= urgent_level(codes[k]) - 1) urgent = 1'b1;
+      if ((codes[k] & 7) <= 3 && all_bank && debt >= urgent_level(codes[k])) urgent = 1'b1;
+      if ((codes[k] & 7) >= 4 && all_bank && debt >= urgent_level(codes[k]) - 1) urgent = 1'b1;
     end
     return urgent;
   endfunction
