@@ -731,20 +731,24 @@ module tb_refresh;
     for (int offset = 0; offset < 4; offset++) begin
       do @(negedge clk); while (!(ref_fire && req_cmd == CHN_CMD_REFPB));
       jump_debt = debt_now;
-      mr4_code = 5;
+      mr4_code  = 5;
       mr4_reply = offset;
       debt_peak = -100;
       while (model_code != 5) @(posedge clk);
       repeat (2 * INTERVAL) @(posedge clk);
       if (debt_peak > LIMIT) begin
-        fail($sformatf("MR4 jump %0d cycles after a REFPB at debt %0d: debt peaked at %0d",
-                       offset, jump_debt, debt_peak));
+        fail($sformatf(
+             "MR4 jump %0d cycles after a REFPB at debt %0d: debt peaked at %0d",
+             offset,
+             jump_debt,
+             debt_peak
+             ));
       end else begin
-        $display("[%0d] MR4 jump %0d cycles after a REFPB at debt %0d: debt peaked at %0d",
-                 cyc, offset, jump_debt, debt_peak);
+        $display("[%0d] MR4 jump %0d cycles after a REFPB at debt %0d: debt peaked at %0d", cyc,
+                 offset, jump_debt, debt_peak);
       end
       @(negedge clk);
-      mr4_code = 3;
+      mr4_code  = 3;
       mr4_reply = 0;
       while (model_code != 3) @(posedge clk);
       repeat (INTERVAL) @(posedge clk);
@@ -768,10 +772,10 @@ module tb_refresh;
       if (ref_fire && req_cmd != CHN_CMD_MRR && req_cmd != CHN_CMD_RFMPB) ref_cmds_off++;
       @(negedge clk);
     end
-    if (ref_cmds_off != 0) fail($sformatf("enable: %0d refresh commands after ENABLE cleared",
-                                          ref_cmds_off));
+    if (ref_cmds_off != 0)
+      fail($sformatf("enable: %0d refresh commands after ENABLE cleared", ref_cmds_off));
     else $display("[%0d] enable: the waiting REFAB was dropped with ENABLE", cyc);
-    cfg_ref[CHN_CR_ENABLE] = 1'b1;
+    cfg_ref[CHN_CR_ENABLE]   = 1'b1;
     cfg_ref[CHN_CR_PER_BANK] = 1'b1;
 
     // A new refresh unit or interval restarts the debt at zero and drops the running job
