@@ -107,9 +107,19 @@ module tb_refresh;
   reg accept_rand = 1'b0;
   integer stall = 0;
   integer stall_refpb = 0;
+  integer stall_refab = 0;
+  // Cycles that a REFAB waits after a REFPB, as for tRFCpb
+  integer refab_gap = 0;
+  integer refab_gap_left = 0;
+  always @(posedge clk) begin
+    if (ref_req_valid && ref_req_ready && ref_req_cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFPB)
+      refab_gap_left <= refab_gap;
+    else if (refab_gap_left > 0) refab_gap_left <= refab_gap_left - 1;
+  end
   assign ref_req_ready = ref_req_valid & accept_rand &
       !(stall && (req_cmd == CHN_CMD_RFMPB || req_cmd == CHN_CMD_PRE)) &
-      !(stall_refpb && req_cmd == CHN_CMD_REFPB);
+      !(stall_refpb && req_cmd == CHN_CMD_REFPB) &
+      !((stall_refab || refab_gap_left > 0) && req_cmd == CHN_CMD_REFAB);
 
   // Traffic stand-in
   integer traffic = 0;
@@ -211,7 +221,8 @@ module tb_refresh;
         level_off_run = 0;
       end
       level_checked++;
-      if (on && ref_level > 0 && !ref_sr_block) fail("self-refresh entry allowed with debt owed");
+      if (on && cfg_ref[CHN_CR_ENABLE] && ref_level > 0 && !ref_sr_block)
+        fail("self-refresh entry allowed with debt owed");
       if (ref_sr_block && ref_level < 0) fail("self-refresh entry refused below zero");
 
       // Step the own count with this cycle's settings, tick and commands
@@ -440,6 +451,8 @@ module tb_refresh;
   integer start_debt;
   integer reads_before;
   integer exit_wait;
+  integer jump_debt;
+  integer ref_cmds_off;
 
   initial begin
     for (int k = 0; k < NB; k++) begin
@@ -671,16 +684,16 @@ module tb_refresh;
     @(negedge clk);
     upd_want = 1'b0;
 
-    // A faster MR4 rate turns the urgent per-bank refresh into a REFAB, one interval below the
-    // limit at twice the rate and two below it at four times the rate. REFPB is held back here,
-    // so that every refresh under traffic is such a REFAB.
+    // A faster MR4 rate turns the urgent per-bank refresh into a REFAB, two intervals below the
+    // limit at twice and at four times the rate. REFPB is held back here, so that every refresh
+    // under traffic is such a REFAB.
     @(negedge clk);
     cfg_ref[CHN_CR_MR4_EN] = 1'b1;
     mr4_code = 4;
     while (model_code != 4) @(posedge clk);
     @(negedge clk);
     stall_refpb = 1;
-    urgent_at = LIMIT - 1;
+    urgent_at = LIMIT - 2;
     debt_peak = -100;
     refab_pb_count = 0;
     $display("[%0d] fallback: MR4 code x2 read, REFPB held back", cyc);
@@ -707,6 +720,63 @@ module tb_refresh;
     @(negedge clk);
     urgent_at = LIMIT;
     cfg_ref[CHN_CR_MR4_EN] = 1'b0;
+
+    // A faster MR4 code that applies just after an urgent REFPB leaves the REFAB that takes its
+    // place enough time, also when that REFAB waits more than two of the fastest intervals after
+    // the REFPB
+    @(negedge clk);
+    cfg_ref[CHN_CR_MR4_EN] = 1'b1;
+    urgent_at = LIMIT - 3;
+    refab_gap = 2 * int'(cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W] >> 2) + 6;
+    for (int offset = 0; offset < 4; offset++) begin
+      do @(negedge clk); while (!(ref_fire && req_cmd == CHN_CMD_REFPB));
+      jump_debt = debt_now;
+      mr4_code  = 5;
+      mr4_reply = offset;
+      debt_peak = -100;
+      while (model_code != 5) @(posedge clk);
+      repeat (2 * INTERVAL) @(posedge clk);
+      if (debt_peak > LIMIT) begin
+        fail($sformatf(
+             "MR4 jump %0d cycles after a REFPB at debt %0d: debt peaked at %0d",
+             offset,
+             jump_debt,
+             debt_peak
+             ));
+      end else begin
+        $display("[%0d] MR4 jump %0d cycles after a REFPB at debt %0d: debt peaked at %0d", cyc,
+                 offset, jump_debt, debt_peak);
+      end
+      @(negedge clk);
+      mr4_code  = 3;
+      mr4_reply = 0;
+      while (model_code != 3) @(posedge clk);
+      repeat (INTERVAL) @(posedge clk);
+    end
+    @(negedge clk);
+    refab_gap = 0;
+    urgent_at = LIMIT;
+    cfg_ref[CHN_CR_MR4_EN] = 1'b0;
+
+    // Clearing ENABLE drops a refresh whose PREA has issued, and none of its commands follows
+    @(negedge clk);
+    cfg_ref[CHN_CR_PER_BANK] = 1'b0;
+    stall_refab = 1;
+    do @(negedge clk); while (!(ref_fire && req_cmd == CHN_CMD_PREA));
+    repeat (5) @(negedge clk);
+    if (!ref_req_valid || req_cmd != CHN_CMD_REFAB) fail("enable: no REFAB waiting after its PREA");
+    cfg_ref[CHN_CR_ENABLE] = 1'b0;
+    stall_refab = 0;
+    ref_cmds_off = 0;
+    repeat (3 * INTERVAL) begin
+      if (ref_fire && req_cmd != CHN_CMD_MRR && req_cmd != CHN_CMD_RFMPB) ref_cmds_off++;
+      @(negedge clk);
+    end
+    if (ref_cmds_off != 0)
+      fail($sformatf("enable: %0d refresh commands after ENABLE cleared", ref_cmds_off));
+    else $display("[%0d] enable: the waiting REFAB was dropped with ENABLE", cyc);
+    cfg_ref[CHN_CR_ENABLE]   = 1'b1;
+    cfg_ref[CHN_CR_PER_BANK] = 1'b1;
 
     // A new refresh unit or interval restarts the debt at zero and drops the running job
     while (ref_debt < LIMIT - 1) @(posedge clk);
