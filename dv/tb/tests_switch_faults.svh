@@ -9,8 +9,13 @@
   longint sf_upd_from[NC][$];
   longint sf_upd_to[NC][$];
   longint sf_sre_at[NC][$];
+  int sf_sre_debt[NC][$];
+  longint sf_sre_tick_gap[NC][$];
   longint sf_accept_at[$];
   logic [NC-1:0] sf_upd_q = '0;
+
+  // Cycles from SRE on the DFI to the reading of the frozen debt
+  localparam int SF_SRE_SETTLE = 4;
 
   // Results over the run
   int sf_judged = 0;
@@ -25,6 +30,8 @@
       sf_upd_from[c].delete();
       sf_upd_to[c].delete();
       sf_sre_at[c].delete();
+      sf_sre_debt[c].delete();
+      sf_sre_tick_gap[c].delete();
     end
     sf_accept_at.delete();
   endfunction
@@ -40,6 +47,14 @@
             sf_osc_cmd[c].push_back(cmd == CHN_CMD_OSCSTART ? 0 : int'(ma));
           end
           if (cmd == CHN_CMD_SRE) sf_sre_at[c].push_back(cycle);
+        end
+
+        // Take the device model's debt a few cycles into self-refresh, where it is frozen, and
+        // the distance from the last interval end before the entry
+        if (sf_sre_debt[c].size() < sf_sre_at[c].size() && cycle >= sf_sre_at[c][sf_sre_debt[c].size()] + SF_SRE_SETTLE) begin
+          automatic longint at = sf_sre_at[c][sf_sre_debt[c].size()];
+          sf_sre_debt[c].push_back(dev_debt(c));
+          sf_sre_tick_gap[c].push_back((sw_tick_last[c] >= 0 && sw_tick_last[c] <= at) ? at - sw_tick_last[c] : -1);
         end
         if (dfi_ctrlupd_req[c] === 1'b1 && !sf_upd_q[c]) begin
           sf_upd_from[c].push_back(cycle);
@@ -435,8 +450,11 @@
   localparam int SI_TICK = SI_INTERVAL / 2;
 
   // An interval end this close to the expected arming cycle makes the debt there uncertain,
-  // because the request reaches the sequencer 2 to 4 cycles after its pclk edge
+  // because the request reaches the sequencer 2 to 4 cycles after its pclk edge. An end before
+  // arming needs more, because after a REF_INTERVAL write the controller's interval ends trail
+  // the device model's by up to 7 cycles.
   localparam int SI_MARGIN = 6;
+  localparam int SI_MARGIN_BEFORE = 10;
 
   // Cycles from the request to arming for each pair of rates, as measured
   int si_length[3][3];
@@ -450,15 +468,18 @@
   // Debt of channel 0 at arming for a request now that arms length cycles later, from the device
   // model's interval timer. The preparation pulls nothing in and pays only from a debt of -2 or
   // more, so every interval that ends before arming adds one. Also gives the distance from the
-  // arming cycle to the nearest interval end.
-  function automatic int si_debt_at_arm(int length, output int edge_gap);
+  // arming cycle to the nearest interval end at or before it and after it.
+  function automatic int si_debt_at_arm(int length, output int gap_before, output int gap_after);
     int next = dev_next_tick(0);
     int ticks = 0;
-    edge_gap = SI_TICK;
+    gap_before = SI_TICK;
+    gap_after = SI_TICK;
     if (next < 0) return dev_debt(0);
     for (int t = next; t <= length + SI_TICK; t += SI_TICK) begin
-      if (t <= length) ticks++;
-      if ((t > length ? t - length : length - t) < edge_gap) edge_gap = (t > length ? t - length : length - t);
+      if (t <= length) begin
+        ticks++;
+        if (length - t < gap_before) gap_before = length - t;
+      end else if (t - length < gap_after) gap_after = t - length;
     end
     return dev_debt(0) + ticks;
   endfunction
@@ -476,9 +497,10 @@
     while (!hit && cycle - t0 < SI_PULL_WAIT) begin
       @(posedge clk);
       if (dev_debt(0) == previous - 1 && all_idle(NP)) begin
-        int edge_gap;
-        expected = si_debt_at_arm(length < 0 ? 0 : length, edge_gap);
-        hit = length < 0 || (expected == SI_ARM_DEBT && edge_gap > SI_MARGIN);
+        int gap_before;
+        int gap_after;
+        expected = si_debt_at_arm(length < 0 ? 0 : length, gap_before, gap_after);
+        hit = length < 0 || (expected == SI_ARM_DEBT && gap_before > SI_MARGIN_BEFORE && gap_after > SI_MARGIN);
       end
       previous = dev_debt(0);
       if (length >= 0 && dev_debt(0) <= -SI_CREDIT) break;
@@ -571,6 +593,19 @@
         aims++;
         if (length < 0) report_error($sformatf("%s: switch %0d, no switch from rate %0d to %0d measured before it", who, i,
                                                from, targets[i]));
+
+        // Restart both counts of the debt while idle, because an interval that ends just before
+        // an earlier SRE can leave the device model's count one above the controller's. Zero is
+        // urgent at code 100, so wait for the REFAB that follows.
+        wait_idle(40000, "traffic before an aimed switch");
+        u_apb.wr(CHN_REG_REF_INTERVAL, 32'(SI_INTERVAL + 1));
+        u_apb.wr(CHN_REG_REF_INTERVAL, 32'(SI_INTERVAL));
+        t0 = cycle;
+        while (dev_debt(0) >= SI_ARM_DEBT && cycle - t0 < SI_PULL_WAIT) @(posedge clk);
+        if (dev_debt(0) >= SI_ARM_DEBT)
+          report_error($sformatf("%s: switch %0d, debt %0d %0d cycles after the restart, with no REFAB at a debt of 2",
+                                 who, i, dev_debt(0), SI_PULL_WAIT));
+        $display("[%0t] %s: switch %0d, debt restarted, %0d and %0d after the REFAB", $time, who, i, dev_debt(0), dev_debt(NC - 1));
         si_wait_debt(who, i, length, hit, expected);
         if (!hit) continue;
       end else begin
@@ -633,7 +668,7 @@
     $display("MEASURED %s %0d of %0d aimed switches armed at a debt of %0d to %0d on channel 0, %0d with REFPB of step 4 inside the blackout",
              who, si_reached, aims, SI_ARM_LOW, SI_ARM_DEBT, si_step4_switches);
     if (si_step4_switches == 0)
-      report_error($sformatf("%s: no aimed switch had REFPB before self-refresh entry inside the blackout, so the case was not reached", who));
+      report_error($sformatf("%s: no aimed switch had REFPB before self-refresh entry inside the blackout", who));
     rd_check_counts(who, SI_LIMIT, SI_CREDIT);
   endtask
 
@@ -642,7 +677,8 @@
   // max(0, room - DEBT_LIMIT - 3) + K + E REFPB, where K, the intervals that end on the channel
   // meanwhile, is at most one more than the wait for SRE over P, and E is below K. A channel that
   // entered self-refresh before the blackout started, where the other channel's data ended
-  // later, waited for no refresh inside it, so its SRE is looked for from arming on.
+  // later, waited for no refresh inside it, so its SRE is looked for from arming on. The debt at
+  // that SRE must be at most the self-refresh threshold, DEBT_LIMIT minus the room.
   function automatic void sf_judge_step4(string who, int i, bit aimed);
     watch_switch_t s = switches[$];
     longint start = s.t_swap - s.blackout;
@@ -654,10 +690,15 @@
       automatic int refab = 0;
       automatic int refpb = 0;
       automatic longint sre = -1;
+      automatic int sre_index = -1;
       automatic longint wait_sre;
       automatic int intervals;
       automatic int most;
-      for (int k = 0; k < sf_sre_at[c].size(); k++) if (sf_sre_at[c][k] >= s.t_arm && sre < 0) sre = sf_sre_at[c][k];
+      for (int k = 0; k < sf_sre_at[c].size(); k++)
+        if (sf_sre_at[c][k] >= s.t_arm && sre < 0) begin
+          sre = sf_sre_at[c][k];
+          sre_index = k;
+        end
       for (int k = 0; k < sw_ref_at[c].size(); k++)
         if (sw_ref_at[c][k] > start && (sre < 0 || sw_ref_at[c][k] < sre)) begin
           if (sw_ref_ab[c][k]) refab++;
@@ -672,6 +713,21 @@
                sre < 0 ? "(none)" : (sre > start ? $sformatf("at +%0d", sre - start) : $sformatf("%0d cycles before it", start - sre)),
                most, s.blackout, s.limit, s.allow);
       if (sre < 0) report_error($sformatf("%s: switch %0d, no SRE on channel %0d after arming", who, i, c));
+
+      // Check the debt at SRE against the self-refresh threshold of step 4. The controller's
+      // count can trail the model's by one just after an interval end.
+      if (sre >= 0 && sre_index < sf_sre_debt[c].size()) begin
+        automatic int threshold = limit - ((room > 15) ? 15 : room);
+        automatic longint gap = sf_sre_tick_gap[c][sre_index];
+        automatic int allowed = threshold + ((gap >= 0 && gap <= SW_TICK_PHASE) ? 1 : 0);
+        $display("MEASURED %s switch %0d ch%0d: debt %0d at SRE, self-refresh threshold %0d (%0d allowed, last interval end %s)",
+                 who, i, c, sf_sre_debt[c][sre_index], threshold, allowed,
+                 gap < 0 ? "not seen" : $sformatf("%0d cycles before", gap));
+        if (sf_sre_debt[c][sre_index] > allowed)
+          report_error($sformatf("%s: switch %0d, SRE on channel %0d at a debt of %0d, above the self-refresh threshold %0d of step 4 (DEBT_LIMIT %0d, room %0d), with %0d REFPB and %0d REFAB after the blackout start",
+                                 who, i, c, sf_sre_debt[c][sre_index], threshold, limit, room, refpb, refab));
+      end else if (sre >= 0)
+        report_error($sformatf("%s: switch %0d, no debt taken at the SRE of channel %0d", who, i, c));
       if (refab > 1 || refpb > most)
         report_error($sformatf("%s: switch %0d, %0d REFAB and %0d REFPB on channel %0d before SRE inside the blackout, at most 1 and %0d",
                                who, i, refab, refpb, c, most));
