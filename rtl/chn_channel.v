@@ -245,6 +245,7 @@ module chn_channel #(
   wire ref_due;
   wire ref_urgent;
   wire mr4_wake;
+  wire mr4_flight;
 
   // Write data RAM read port
   wire wd_rd_en;
@@ -532,6 +533,7 @@ module chn_channel #(
       .ref_near(ref_near),
       .ref_sr_block(ref_sr_block),
       .mr4_wake(mr4_wake),
+      .mr4_flight(mr4_flight),
       .mr4_alarm(mr4_alarm),
       .ref_refab_issued(refab_issued),
       .ref_refpb_issued(refpb_issued)

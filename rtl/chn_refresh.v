@@ -35,6 +35,7 @@ module chn_refresh #(
     ref_near,
     ref_sr_block,
     mr4_wake,
+    mr4_flight,
     mr4_alarm,
     ref_refab_issued,
     ref_refpb_issued
@@ -78,6 +79,7 @@ module chn_refresh #(
   output wire ref_near;
   output wire ref_sr_block;
   output wire mr4_wake;
+  output wire mr4_flight;
   output wire mr4_alarm;
   output wire ref_refab_issued;
   output wire ref_refpb_issued;
@@ -352,6 +354,7 @@ module chn_refresh #(
   // Read MR4 periodically
   reg [CHN_CR_MR4_INTERVAL_W-1:0] mr4_count_q;
   reg mr4_due_q;
+  reg mr4_flight_q;
   localparam [CHN_CR_MR4_INTERVAL_W:0] MR4_LEAD = 2;
   wire mr4_run = cfg_mr4_en & init_done & (cfg_mr4_interval != {CHN_CR_MR4_INTERVAL_W{1'b0}});
   // Set the read due one cycle early, so that its request comes MR4_INTERVAL after the last MRR
@@ -572,6 +575,7 @@ module chn_refresh #(
       mr4_code_q <= MR4_NOMINAL;
       mr4_count_q <= {CHN_CR_MR4_INTERVAL_W{1'b0}};
       mr4_due_q <= 1'b0;
+      mr4_flight_q <= 1'b0;
     end else begin
       job_q <= job_d;
       job_bank_q <= job_bank_d;
@@ -601,6 +605,13 @@ module chn_refresh #(
       end
       if (mr4_data_in) begin
         mr4_code_q <= mrr_data[2:0];
+      end
+
+      // Hold the flight flag from the MRR to the cycle its code applies
+      if (!init_done || mr4_data_in) begin
+        mr4_flight_q <= 1'b0;
+      end else if (job_done && job_q == JOB_MR4) begin
+        mr4_flight_q <= 1'b1;
       end
     end
   end
@@ -716,6 +727,9 @@ module chn_refresh #(
   assign ref_sr_block = init_done & cfg_enable & (debt_pos | (tick_add & ~debt_q[DEBT_W-1]));
   // A due MR4 read wakes the device from every parked state, which cannot absorb it
   assign mr4_wake = init_done & want_mr4;
+  // An MR4 read is in flight until its code applies, so no power-down or update window can span
+  // a change of the refresh rate
+  assign mr4_flight = mr4_flight_q;
   assign ref_debt = ~debt_pos ? {CHN_CR_DEBT_W{1'b0}} :
       (debt_q > 7'sd15) ? {CHN_CR_DEBT_W{1'b1}} : debt_q[CHN_CR_DEBT_W-1:0];
   assign ref_level = debt_q;
