@@ -340,9 +340,10 @@ module chn_refresh #(
   wire signed [DEBT_W-1:0] lead_s = $signed({{(DEBT_W - 3) {1'b0}}, lead});
   wire wake_debt = debt_pos & (debt_q >= urgent_s - lead_s);
 
-  // A REFAB with PER_BANK set waits, with its banks closed, until it pulls in no more than
-  // CREDIT. It never waits past DEBT_LIMIT, which matters only where DEBT_LIMIT + CREDIT is
-  // below a round.
+  // A REFAB with PER_BANK set that is not urgent waits, with its banks closed, until it pulls in
+  // no more than CREDIT. It never waits past DEBT_LIMIT, which matters only where DEBT_LIMIT +
+  // CREDIT is below a round. An urgent one issues at once, because its threshold can lie below
+  // that debt.
   wire signed [DEBT_W-1:0] round_floor = nb_s + credit_s;
   wire signed [DEBT_W-1:0] refab_floor = (round_floor < limit_s) ? round_floor : limit_s;
   wire refab_low = debt_q < refab_floor;
@@ -355,6 +356,10 @@ module chn_refresh #(
   reg [CHN_CR_MR4_INTERVAL_W-1:0] mr4_count_q;
   reg mr4_due_q;
   reg mr4_flight_q;
+  // Count the MR4 reads in flight. With a short MR4_INTERVAL at a long read latency the next
+  // MRR can issue before the data of the last one has returned.
+  localparam integer MR4_PEND_W = 4;
+  reg [MR4_PEND_W-1:0] mr4_pend_q;
   localparam [CHN_CR_MR4_INTERVAL_W:0] MR4_LEAD = 2;
   wire mr4_run = cfg_mr4_en & init_done & (cfg_mr4_interval != {CHN_CR_MR4_INTERVAL_W{1'b0}});
   // Set the read due one cycle early, so that its request comes MR4_INTERVAL after the last MRR
@@ -539,23 +544,38 @@ module chn_refresh #(
 
   assign job_done = job_issue & (req_cmd != CHN_CMD_PRE) & (req_cmd != CHN_CMD_PREA);
 
-  // Drop a refresh job once no more can be paid, once the debt is paid while a switch prepares
-  // or, while armed, once it is optional and the active copy has emptied, an RFM job once its
+  // Count an MR4 read from its MRR to its data
+  wire mr4_sent = job_done & (job_q == JOB_MR4);
+  reg [MR4_PEND_W-1:0] mr4_pend_d;
+  always @(*) begin
+    mr4_pend_d = mr4_pend_q;
+    if (mr4_sent && !mr4_data_in) begin
+      mr4_pend_d = mr4_pend_q + 1'b1;
+    end else if (!mr4_sent && mr4_data_in && (mr4_pend_q != {MR4_PEND_W{1'b0}})) begin
+      mr4_pend_d = mr4_pend_q - 1'b1;
+    end
+  end
+
+  // Drop a refresh job that is not urgent once no more can be paid, once the debt is paid while
+  // a switch prepares or, while armed, once the active copy has emptied, an RFM job once its
   // bank was relieved, once the bank has no request left during a switch or, while armed, once
   // the active copy has emptied, and any other job when refresh turns mandatory so that the debt
   // cannot pass its limit
   wire drain_stop = ((job_q == JOB_RFM) | ((job_q == JOB_REF) & ~mandatory)) & sw_armed &
       active_empty;
-  // A job taken before the sequencer paid the debt off would go below zero
-  wire prep_stop = (job_q == JOB_REF) & sw_own_power & ~sw_armed & ~debt_pos;
+  // A job taken before the sequencer paid the debt off would go below zero. An urgent job stays,
+  // because its threshold can be zero.
+  wire prep_stop = (job_q == JOB_REF) & sw_own_power & ~sw_armed & ~debt_pos & ~mandatory;
   // Drop a refresh job in the cycle in which ENABLE clears or the unit of the debt changes, so
   // that no command of it is picked after the write
   wire ref_off = (job_q == JOB_REF) & (~cfg_enable | cfg_change);
-  assign job_cancel = cfg_change | ref_off | ((job_q == JOB_REF) & (debt_q <= credit_s)) |
+  wire credit_stop = (job_q == JOB_REF) & ~mandatory & (debt_q <= credit_s);
+  assign job_cancel = cfg_change | ref_off | credit_stop |
       drain_stop | prep_stop | ((job_q == JOB_RFM) & ~rfm_cand[job_bank_q]) |
       ((job_q != JOB_REF) & (job_q != JOB_NONE) & mandatory);
 
-  wire refab_wait = (job_q == JOB_REF) & job_all_q & cfg_per_bank & ~any_open & refab_low;
+  wire refab_wait = (job_q == JOB_REF) & job_all_q & cfg_per_bank & ~any_open & refab_low &
+      ~mandatory;
 
   // Present no RFMPB in the cycle in which a refresh has already relieved its bank or, during a
   // switch, the bank's last request has left
@@ -576,6 +596,7 @@ module chn_refresh #(
       mr4_count_q <= {CHN_CR_MR4_INTERVAL_W{1'b0}};
       mr4_due_q <= 1'b0;
       mr4_flight_q <= 1'b0;
+      mr4_pend_q <= {MR4_PEND_W{1'b0}};
     end else begin
       job_q <= job_d;
       job_bank_q <= job_bank_d;
@@ -607,11 +628,13 @@ module chn_refresh #(
         mr4_code_q <= mrr_data[2:0];
       end
 
-      // Hold the flight flag from the MRR to the cycle its code applies
-      if (!init_done || mr4_data_in) begin
+      // Hold the flight flag from the MRR to the cycle the code of the last read applies
+      if (!init_done) begin
+        mr4_pend_q   <= {MR4_PEND_W{1'b0}};
         mr4_flight_q <= 1'b0;
-      end else if (job_done && job_q == JOB_MR4) begin
-        mr4_flight_q <= 1'b1;
+      end else begin
+        mr4_pend_q   <= mr4_pend_d;
+        mr4_flight_q <= (mr4_pend_d != {MR4_PEND_W{1'b0}});
       end
     end
   end

@@ -27,7 +27,12 @@ module chn_refresh_chk #(
     ref_debt,
     ref_near,
     ref_sr_block,
-    refab_seen
+    refab_seen,
+    ref_req_ready,
+    mrr_valid,
+    mrr_tag,
+    mrr_data,
+    mr4_flight
 );
 
   `include "chn_defs.vh"
@@ -58,6 +63,11 @@ module chn_refresh_chk #(
   input wire ref_near;
   input wire ref_sr_block;
   input wire refab_seen;
+  input wire ref_req_ready;
+  input wire mrr_valid;
+  input wire [CHN_TAG_W-1:0] mrr_tag;
+  input wire [CHN_OP_W-1:0] mrr_data;
+  input wire mr4_flight;
 
   wire [CHN_CR_DEBT_W-1:0] limit = cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W];
   wire [CHN_CR_DEBT_W-1:0] credit = cfg_ref[CHN_CR_CREDIT+:CHN_CR_DEBT_W];
@@ -116,31 +126,35 @@ module chn_refresh_chk #(
         urgent_banks
     );
 
-  // Pull-in stops at minus CREDIT. Only the sequencer's REFAB before a switch, and a REFAB with
-  // PER_BANK set where DEBT_LIMIT + CREDIT is below a round, go further.
-  wire [5:0] limit_credit = {2'b00, limit} + {2'b00, credit};
-  wire short_round = limit_credit < NUM_BANKS;
-  wire within_credit = debt >= -$signed({3'b000, credit});
+  // Pull-in stops at minus CREDIT. An urgent refresh issues at whatever debt it has, so it can go
+  // one below DEBT_LIMIT with PER_BANK clear, and with PER_BANK set a REFAB urgent at DEBT_LIMIT
+  // - 2 can go a round below that. The sequencer's REFAB before a switch can go to minus 18.
+  wire signed [6:0] limit_s = $signed({3'b000, limit});
+  wire signed [6:0] credit_floor = -$signed({3'b000, credit});
+  wire signed [6:0] urgent_floor = per_bank ? limit_s - $signed(NUM_BANKS + 2) : limit_s - 7'sd1;
+  wire signed [6:0] debt_floor = (urgent_floor < credit_floor) ? urgent_floor : credit_floor;
+  wire within_floor = debt >= debt_floor;
   reg switch_pull_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) switch_pull_q <= 1'b0;
-    else switch_pull_q <= sw_own_power | (switch_pull_q & ~within_credit);
+    else switch_pull_q <= sw_own_power | (switch_pull_q & ~within_floor);
   end
 
   a_debt_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) stable_cfg |-> (within_credit ||
-      (per_bank && (switch_pull_q || short_round) && debt >= -$signed(
+  assert property (@(posedge clk) disable iff (!rst_n) stable_cfg |-> (within_floor ||
+      (per_bank && switch_pull_q && debt >= -$signed(
       NUM_BANKS + 2
   ))))
-  else $error("refresh: debt %0d below its credit", debt);
+  else $error("refresh: debt %0d below its floor %0d", debt, debt_floor);
 
-  // A REFAB with PER_BANK set pulls in no more than CREDIT, or issues at DEBT_LIMIT
+  // A REFAB with PER_BANK set that is not urgent pulls in no more than CREDIT, or issues at
+  // DEBT_LIMIT. An urgent one issues at DEBT_LIMIT - 2 or above.
   wire signed [6:0] round_floor = $signed(NUM_BANKS) - $signed({3'b000, credit});
-  wire signed [6:0] limit_s = $signed({3'b000, limit});
   a_refab_round :
   assert property (@(posedge clk) disable iff (!rst_n)
     (refab_seen && per_bank && enabled && !sw_own_power && stable_cfg)
-        |-> (debt >= round_floor || debt >= limit_s))
+        |-> (debt >= round_floor || debt >= limit_s ||
+      ((mandatory || $past(mandatory)) && debt >= limit_s - 7'sd2)))
   else $error("refresh: per-bank REFAB at debt %0d pulls in past CREDIT %0d", debt, credit);
 
   // Self-refresh entry is refused while anything is owed
@@ -206,6 +220,39 @@ module chn_refresh_chk #(
   )-1:0]])
   else $error("refresh: RFMPB during a switch to bank %0d with no request left", req_bank);
 
+  // An MR4 read is in flight from the handshake of its MRR, whose issue cycle comes next, to the
+  // cycle in which mr4_code_q takes its code, the third after the dfi_rddata_valid of its first
+  // beat. Reads are counted here from the handshake and the tagged data.
+  wire mr4_sent = ref_req_valid && ref_req_ready && req_cmd == CHN_CMD_MRR &&
+      ref_req_cd[CHN_CD_TAG+:CHN_TAG_W] == CHN_MRR_DST_REFRESH;
+  wire mr4_back = mrr_valid && mrr_tag == CHN_MRR_DST_REFRESH;
+  int mr4_pend;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mr4_pend <= 0;
+    else if (!init_done) mr4_pend <= 0;
+    else mr4_pend <= mr4_pend + (mr4_sent ? 1 : 0) - ((mr4_back && (mr4_pend > 0 || mr4_sent)) ? 1 : 0);
+  end
+
+  a_mr4_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) mr4_flight == (init_done && mr4_pend > 0))
+  else $error("refresh: MR4 flight flag %0d with %0d reads in flight", mr4_flight, mr4_pend);
+
+  a_mr4_flight_room :
+  assert property (@(posedge clk) disable iff (!rst_n) mr4_pend < 15)
+  else $error("refresh: %0d MR4 reads in flight, more than the flag counts", mr4_pend);
+
+  a_mr4_code_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mr4_code_q != $past(mr4_code_q)) |-> ($past(mr4_flight) && $past(mr4_back) &&
+        mr4_code_q == $past(mrr_data[2:0])))
+  else $error("refresh: MR4 code changed to %0d outside a read's flight", mr4_code_q);
+
+  a_mr4_flight_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ($fell(mr4_flight) && $past(init_done) && init_done) |-> ($past(mr4_back) &&
+        mr4_code_q == $past(mrr_data[2:0])))
+  else $error("refresh: MR4 flight ended without its code applying");
+
   a_clear_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
     ref_clear |-> (ref_debt < limit || !init_done || !cfg_ref[CHN_CR_ENABLE]))
@@ -240,5 +287,10 @@ bind chn_refresh chn_refresh_chk #(
     .ref_debt(ref_debt),
     .ref_near(ref_near),
     .ref_sr_block(ref_sr_block),
-    .refab_seen(refab_seen)
+    .refab_seen(refab_seen),
+    .ref_req_ready(ref_req_ready),
+    .mrr_valid(mrr_valid),
+    .mrr_tag(mrr_tag),
+    .mrr_data(mrr_data),
+    .mr4_flight(mr4_flight)
 );

@@ -24,6 +24,7 @@ module tb_refresh;
   reg [CHN_CR_W-1:0] cfg_ref = '0;
   reg init_done = 1'b0;
   reg sw_armed = 1'b0;
+  reg sw_prep = 1'b0;
   reg [CHN_PST_W-1:0] pstate = CHN_PST_RESET;
   reg q_empty = 1'b1;
   reg active_empty = 1'b1;
@@ -48,6 +49,7 @@ module tb_refresh;
   wire ref_sr_block;
   reg upd_want = 1'b0;
   wire mr4_wake;
+  wire mr4_flight;
   wire mr4_alarm;
   wire ref_refab_issued;
   wire ref_refpb_issued;
@@ -60,7 +62,7 @@ module tb_refresh;
       .cfg_ref(cfg_ref),
       .init_done(init_done),
       .sw_armed(sw_armed),
-      .sw_own_power(sw_armed),
+      .sw_own_power(sw_armed | sw_prep),
       .pstate(pstate),
       .q_empty(q_empty),
       .active_empty(active_empty),
@@ -87,6 +89,7 @@ module tb_refresh;
       .ref_near(ref_near),
       .ref_sr_block(ref_sr_block),
       .mr4_wake(mr4_wake),
+      .mr4_flight(mr4_flight),
       .mr4_alarm(mr4_alarm),
       .ref_refab_issued(ref_refab_issued),
       .ref_refpb_issued(ref_refpb_issued)
@@ -126,9 +129,42 @@ module tb_refresh;
   integer hammer_bank = -1;
   integer mr4_code = 3;
   integer mr4_reply = -1;
+  // Reply times of the MR4 reads in flight, and the cycles from an MRR to its data
+  integer reply_at[$];
+  integer mr4_delay = 6;
+  // MR4 reads issued and not yet answered, the cycles the flight flag was wrong, and the cycles
+  // with more than one read in flight
+  integer mr4_out = 0;
+  integer flight_bad = 0;
+  integer flight_overlap = 0;
   integer mr4_reads = 0;
   integer last_mr4 = 0;
   integer mr4_gap_bad = 0;
+
+  // MR4 code in force, taken from the returned data in the cycle after it
+  integer chk_code = 3;
+
+  // Urgent threshold and urgent command of the Refresh section's table
+  function automatic integer spec_urgent();
+    integer lim;
+    lim = int'(cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W]);
+    if (!cfg_ref[CHN_CR_PER_BANK] || !cfg_ref[CHN_CR_MR4_EN]) return lim;
+    return (chk_code >= 4) ? lim - 2 : lim - 3;
+  endfunction
+
+  function automatic bit spec_refab_urgent(input integer debt);
+    if (debt < spec_urgent()) return 1'b0;
+    if (!cfg_ref[CHN_CR_PER_BANK]) return 1'b1;
+    return (cfg_ref[CHN_CR_MR4_EN] && chk_code >= 4) || debt > spec_urgent();
+  endfunction
+
+  // Cycles from the first cycle that shows an urgent debt to the REF command, checked while
+  // w_check is set against W_BENCH, the bound of this stand-in issue path
+  localparam integer W_BENCH = 20;
+  reg w_check = 1'b0;
+  integer urgent_from = -1;
+  integer w_seen = 0;
+  integer w_refs = 0;
 
   // Counters of the issued maintenance commands
   integer n_ref = 0;
@@ -143,9 +179,7 @@ module tb_refresh;
   integer block_seen = 0;
   integer raa_max = 0;
 
-  // Debt at which an urgent refresh may start under traffic, the peak of the debt, and the debt
-  // when a REFAB issued with PER_BANK set
-  integer urgent_at = LIMIT;
+  // Peak of the debt, and the debt when a REFAB issued with PER_BANK set
   integer debt_peak = -100;
   integer refab_pb_debt = -100;
   integer refab_pb_count = 0;
@@ -345,7 +379,7 @@ module tb_refresh;
         case (req_cmd)
           CHN_CMD_REFAB: begin
             if (tm_bank_open != '0) fail("REFAB issued with banks open");
-            if (busy_run > 10 && !sw_armed && debt_now < urgent_at) begin
+            if (busy_run > 10 && !sw_armed && debt_now < spec_urgent()) begin
               fail($sformatf("REFAB while traffic pending below the limit (debt %0d)", ref_debt));
             end
             if (sw_armed && active_empty && ref_debt < LIMIT) begin
@@ -353,8 +387,14 @@ module tb_refresh;
             end
             n_ref++;
             if (cfg_ref[CHN_CR_PER_BANK]) begin
-              if (debt_now < ((NB - CREDIT < LIMIT) ? NB - CREDIT : LIMIT))
-                fail($sformatf("per-bank REFAB at debt %0d pulls in past CREDIT", debt_now));
+              integer round_floor;
+              integer lim;
+              lim = int'(cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W]);
+              round_floor = NB - int'(cfg_ref[CHN_CR_CREDIT+:CHN_CR_DEBT_W]);
+              if (round_floor > lim) round_floor = lim;
+              if (debt_now < round_floor && !spec_refab_urgent(debt_now))
+                fail($sformatf("per-bank REFAB at debt %0d, not urgent, pulls in past CREDIT",
+                               debt_now));
               refab_pb_debt = debt_now;
               refab_pb_count++;
             end
@@ -393,11 +433,28 @@ module tb_refresh;
             mr4_reads++;
             if (last_mr4 != 0 && cyc - last_mr4 < MR4_INTERVAL) mr4_gap_bad++;
             last_mr4  = cyc;
-            mr4_reply = 6;
+            reply_at.push_back(cyc + mr4_delay);
           end
           default: fail($sformatf("unexpected refresh command %0d", req_cmd));
         endcase
       end
+
+      // Time the urgent refresh from the first cycle that shows its debt to its REF command
+      if (ref_fire && (req_cmd == CHN_CMD_REFAB || req_cmd == CHN_CMD_REFPB)) begin
+        if (w_check && urgent_from >= 0) begin
+          if (cyc - urgent_from > w_seen) w_seen = cyc - urgent_from;
+          w_refs++;
+          if (cyc - urgent_from > W_BENCH)
+            fail($sformatf("urgent refresh at debt %0d issued %0d cycles after it turned urgent",
+                           debt_now, cyc - urgent_from));
+        end
+        urgent_from = -1;
+      end else if (cfg_ref[CHN_CR_ENABLE] && init_done && debt_now >= spec_urgent()) begin
+        if (urgent_from < 0) urgent_from = cyc;
+      end else begin
+        urgent_from = -1;
+      end
+      if (mrr_valid && mrr_tag == CHN_MRR_DST_REFRESH) chk_code = int'(mrr_data[2:0]);
 
       // Apply the traffic command
       if (cand_ok) begin
@@ -420,9 +477,20 @@ module tb_refresh;
 
       // MR4 reply
       mrr_valid  <= 1'b0;
+      // Hold the flight flag to the reads issued and not answered before this cycle
+      if (mr4_flight !== (mr4_out > 0)) begin
+        flight_bad++;
+        if (flight_bad <= 5)
+          fail($sformatf("MR4 flight flag %0d with %0d reads in flight", mr4_flight, mr4_out));
+      end
+      if (mr4_out > 1) flight_overlap++;
+      if (ref_fire && req_cmd == CHN_CMD_MRR) mr4_out++;
+      if (mrr_valid && mrr_tag == CHN_MRR_DST_REFRESH && mr4_out > 0) mr4_out--;
+
       if (mr4_reply > 0) mr4_reply--;
-      else if (mr4_reply == 0) begin
-        mr4_reply = -1;
+      if (mr4_reply == 0 || (reply_at.size() > 0 && reply_at[0] <= cyc)) begin
+        if (mr4_reply == 0) mr4_reply = -1;
+        else void'(reply_at.pop_front());
         mrr_valid <= 1'b1;
         mrr_tag   <= CHN_MRR_DST_REFRESH;
         mrr_data  <= 8'(mr4_code) | 8'hA8;
@@ -693,9 +761,11 @@ module tb_refresh;
     while (model_code != 4) @(posedge clk);
     @(negedge clk);
     stall_refpb = 1;
-    urgent_at = LIMIT - 2;
     debt_peak = -100;
     refab_pb_count = 0;
+    w_check = 1'b1;
+    w_seen = 0;
+    w_refs = 0;
     $display("[%0d] fallback: MR4 code x2 read, REFPB held back", cyc);
     repeat (2 * NB * (INTERVAL / 8)) @(posedge clk);
     expect_range("fallback REFAB at x2 in 32 intervals", refab_pb_count, 1, 3);
@@ -705,7 +775,6 @@ module tb_refresh;
     mr4_code = 5;
     while (model_code != 5) @(posedge clk);
     @(negedge clk);
-    urgent_at = LIMIT - 2;
     debt_peak = -100;
     refab_pb_count = 0;
     repeat (2 * NB * (INTERVAL / 16)) @(posedge clk);
@@ -713,20 +782,25 @@ module tb_refresh;
     if (debt_peak > LIMIT) fail($sformatf("fallback at x4: debt peaked at %0d", debt_peak));
     else $display("[%0d] fallback at x4: debt peaked at %0d, limit %0d", cyc, debt_peak, LIMIT);
     if (n_ref == 0 || refab_pb_debt != -100) fail("fallback: REFAB not paid as a round");
+    if (w_refs == 0) fail("fallback: no urgent REFAB timed");
+    else
+      $display("[%0d] fallback: %0d urgent REFAB within %0d cycles of turning urgent, bound %0d",
+               cyc, w_refs, w_seen, W_BENCH);
     @(negedge clk);
+    w_check = 1'b0;
     stall_refpb = 0;
     mr4_code = 3;
     while (model_code != 3) @(posedge clk);
     @(negedge clk);
-    urgent_at = LIMIT;
     cfg_ref[CHN_CR_MR4_EN] = 1'b0;
 
     // A faster MR4 code that applies just after an urgent REFPB leaves the REFAB that takes its
     // place enough time, also when that REFAB waits more than two of the fastest intervals after
-    // the REFPB
+    // the REFPB. The code is returned here without an MRR, to place it, so the checker's rule that
+    // a code applies only at the end of an MR4 read is off meanwhile.
+    $assertoff(0, u_dut.u_refresh_chk.a_mr4_code_flight);
     @(negedge clk);
     cfg_ref[CHN_CR_MR4_EN] = 1'b1;
-    urgent_at = LIMIT - 3;
     refab_gap = 2 * int'(cfg_ref[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W] >> 2) + 6;
     for (int offset = 0; offset < 4; offset++) begin
       do @(negedge clk); while (!(ref_fire && req_cmd == CHN_CMD_REFPB));
@@ -755,7 +829,63 @@ module tb_refresh;
     end
     @(negedge clk);
     refab_gap = 0;
-    urgent_at = LIMIT;
+    $asserton(0, u_dut.u_refresh_chk.a_mr4_code_flight);
+
+    // With a short MR4_INTERVAL and a long read latency several MR4 reads are in flight, and the
+    // flight flag stays up until the code of the last one applies
+    @(negedge clk);
+    cfg_ref[CHN_CR_MR4_INTERVAL+:CHN_CR_MR4_INTERVAL_W] = 24'd12;
+    mr4_delay = 40;
+    flight_overlap = 0;
+    reads_before = mr4_reads;
+    repeat (400) @(posedge clk);
+    @(negedge clk);
+    cfg_ref[CHN_CR_MR4_INTERVAL+:CHN_CR_MR4_INTERVAL_W] = 24'(MR4_INTERVAL);
+    while (reply_at.size() > 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+    mr4_delay = 6;
+    if (flight_overlap == 0) fail("MR4 flight: no overlapping reads");
+    else
+      $display("[%0d] MR4 flight: %0d reads, more than one in flight in %0d cycles, flag wrong in %0d",
+               cyc, mr4_reads - reads_before, flight_overlap, flight_bad);
+
+    // At DEBT_LIMIT 3 with MR4 reads on the nominal code makes refresh urgent at a debt of zero.
+    // Its REFPB issues within the bound in a switch's preparation, which pays the debt only down
+    // to zero, and with a CREDIT of zero, where pull-in stops at zero.
+    @(negedge clk);
+    cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W] = 4'd3;
+    while (debt_now > 0 || refab_gap_left > 0) @(posedge clk);
+    while (debt_now < 0) @(posedge clk);
+    @(negedge clk);
+    sw_prep = 1'b1;
+    debt_peak = -100;
+    w_check = 1'b1;
+    w_seen = 0;
+    w_refs = 0;
+    $display("[%0d] threshold zero: switch preparation, DEBT_LIMIT 3, MR4 code %0d", cyc, chk_code);
+    window(8 * INTERVAL / 4, refs);
+    expect_range("threshold zero in preparation: refreshes in 8 intervals", refs, 7, 9);
+    if (w_refs < 6) fail($sformatf("threshold zero in preparation: %0d urgent REFPB timed", w_refs));
+    else
+      $display("[%0d] threshold zero in preparation: %0d urgent REFPB within %0d cycles", cyc,
+               w_refs, w_seen);
+    @(negedge clk);
+    sw_prep = 1'b0;
+    cfg_ref[CHN_CR_CREDIT+:CHN_CR_DEBT_W] = 4'd0;
+    w_seen = 0;
+    w_refs = 0;
+    $display("[%0d] threshold zero: CREDIT 0", cyc);
+    window(8 * INTERVAL / 4, refs);
+    expect_range("threshold zero at CREDIT 0: refreshes in 8 intervals", refs, 7, 9);
+    if (w_refs < 6) fail($sformatf("threshold zero at CREDIT 0: %0d urgent REFPB timed", w_refs));
+    else
+      $display("[%0d] threshold zero at CREDIT 0: %0d urgent REFPB within %0d cycles", cyc, w_refs,
+               w_seen);
+    if (debt_peak > 3) fail($sformatf("threshold zero: debt peaked at %0d", debt_peak));
+    @(negedge clk);
+    w_check = 1'b0;
+    cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W] = 4'(LIMIT);
+    cfg_ref[CHN_CR_CREDIT+:CHN_CR_DEBT_W] = 4'(CREDIT);
     cfg_ref[CHN_CR_MR4_EN] = 1'b0;
 
     // Clearing ENABLE drops a refresh whose PREA has issued, and none of its commands follows
