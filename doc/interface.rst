@@ -1963,7 +1963,13 @@ follows the nominal code while MR4_EN is clear. The first interval starts in
 the cycle after the ZQLATCH of initialization, when INIT_DONE is set. A code
 read from MR4 applies from the third cycle after the cycle in which
 ``dfi_rddata_valid`` carries the first beat of its MRR data, for a faster and
-a slower code alike.
+a slower code alike. An MR4 read is in flight from the cycle in which its MRR
+issues to the cycle in which its code applies, and while more than one read
+is in flight, to the cycle in which the code of the last one applies. No
+PDE issues from ACTIVE, no PHY-update window is granted and no controller
+update begins while an MR4 read is in flight (see Power states and PHY
+maintenance), so the rate never changes inside a power-down or an update
+window.
 
 Each interval adds one to the refresh debt of the channel. The debt counts
 commands of the programmed kind, so with PER_BANK set it counts REFPB. The
@@ -1986,19 +1992,27 @@ While traffic is pending the refresh manager postpones refresh until the
 refresh becomes urgent, which is at DEBT_LIMIT unless the fallback below
 applies. When the channel is idle it pulls refresh in, down to a debt of minus
 CREDIT. While a frequency switch prepares it pulls nothing in, and the
-sequencer pays the debt (see Frequency switch). No command of the refresh manager
-takes the debt below minus CREDIT. A REFAB with PER_BANK set lowers the debt by
-16, so it issues only once the debt is at least 16 - CREDIT, or at DEBT_LIMIT
-where DEBT_LIMIT + CREDIT is below 16. While it waits for that debt, its banks
-stay closed and blocked. It keeps waiting after an MR4 read returns a slower
-code, until the debt reaches that level or, no longer urgent, it gives its
-place to a due MR4 read. The sequencer's refresh before a switch can go further
-(see Frequency switch). With PER_BANK clear it stays within CREDIT, because the
-rules below ask for DEBT_LIMIT + CREDIT of at least two more than the
-self-refresh room of a switch. With PER_BANK set its REFAB can leave the debt
-at minus 18, and its REFPB commands before self-refresh entry take the debt
-down to the self-refresh threshold of the switch or below it (see Frequency
-switch), also where that lies below minus CREDIT. While the device is in self-refresh (SR, SRPD or DS) the debt is
+sequencer pays the debt (see Frequency switch). A refresh that is not urgent
+never takes the debt below minus CREDIT. An urgent refresh issues whatever the
+debt, so it can go further. With PER_BANK set an urgent REFAB takes the debt
+to its debt at issue less 16, which is DEBT_LIMIT - 18 at the least (minus 10
+with DEBT_LIMIT 8), and an urgent REFPB to one below its urgent threshold.
+With PER_BANK clear an urgent REFAB takes the debt down to one below
+DEBT_LIMIT at the least. The lowest debt that the refresh manager's own
+commands leave is therefore the lower of minus CREDIT and DEBT_LIMIT - 18 with
+PER_BANK set, and the lower of minus CREDIT and DEBT_LIMIT - 1 with PER_BANK
+clear. The refresh manager starts a REFAB with PER_BANK set only for an urgent
+refresh. If it is no longer urgent before it issues, for example after a write
+that clears MR4_EN, it waits until the debt is at least 16 - CREDIT, or
+DEBT_LIMIT where DEBT_LIMIT + CREDIT is below 16, with its banks closed and
+blocked, or it gives its place to a due MR4 read. The sequencer's refresh
+before a switch can go further (see Frequency switch). With PER_BANK clear it
+stays within CREDIT, because the rules below ask for DEBT_LIMIT + CREDIT of at
+least two more than the self-refresh room of a switch. With PER_BANK set its
+REFAB can leave the debt at minus 18, and its REFPB commands before
+self-refresh entry take the debt down to the self-refresh threshold of the
+switch or below it (see Frequency switch), also where that lies below minus
+CREDIT. While the device is in self-refresh (SR, SRPD or DS) the debt is
 frozen. It does not grow, because the device refreshes itself, and nothing
 postponed before the entry is paid back. The freeze lasts until the device can
 take a refresh again. An interval that ends in the cycle in which SRE issues
@@ -2008,13 +2022,13 @@ after the SRX), adds nothing to the debt. After the SRX of a switch that cycle
 is at the latest the one in which the ZQLATCH issues, so the tZQLAT that
 follows the ZQLATCH, which a REFAB must also wait for, is not frozen. The
 interval timer runs on throughout, so the next interval can end in the cycle
-after. No refresh is required between a
-self-refresh exit and the next entry, because the power manager enters
-self-refresh only at a debt of zero or less and the device refreshes itself
-while it is there. The timing engine counts tXSR after the SRX of a switch with
-the timing set and rate in force before the swap (see Timing and power-state
-rules under Formal proofs). The debt never exceeds DEBT_LIMIT, also across a
-switch, as long as you keep to the programming rules below.
+after. No refresh is required between a self-refresh exit and the next entry,
+because the power manager enters self-refresh only at a debt of zero or less
+and the device refreshes itself while it is there. The timing engine counts
+tXSR after the SRX of a switch with the timing set and rate in force before
+the swap (see Timing and power-state rules under Formal proofs). The debt
+never exceeds DEBT_LIMIT, also across a switch, as long as you keep to the
+programming rules below.
 
 A write that changes PER_BANK or REF_INTERVAL restarts the debt at zero and
 starts a new interval, because the old count is in other units. A refresh
@@ -2202,9 +2216,6 @@ tick that would raise the debt above DEBT_LIMIT. You must therefore program
 * with PER_BANK and MR4_EN set, W_PB < REF_INTERVAL,
   W_AB <= 3 x floor(REF_INTERVAL / 4), and DEBT_LIMIT of at least 3.
 
-With PER_BANK set and DEBT_LIMIT + CREDIT below 16, the REFAB pulls in
-16 - DEBT_LIMIT refreshes, more than CREDIT.
-
 Self-refresh adds no rule of its own, because the power manager enters it
 only at a debt of zero or less, and no interval adds to the debt before a
 refresh can issue after the exit.
@@ -2240,21 +2251,17 @@ REF_INTERVAL / 4 after the first tick at the new rate, and at the faster codes
 the threshold of DEBT_LIMIT - 2 leaves an urgent REFAB three such intervals
 after the tick that made it urgent, so the third rule above covers both. A
 DEBT_LIMIT of at least 3 keeps the threshold at zero or above, so the debt of
-zero at the start of refresh leaves the same room. A power-down or update
-window that is open when a faster code applies began while refresh was not
-near, so the debt is then at most DEBT_LIMIT - 4 and the REFAB has one more
-interval. With PER_BANK and MR4_EN set you must therefore also keep X_PD +
-W_AB and U_PHY + W_AB, with W_AB taken with X and U of 0, within
-4 x floor(REF_INTERVAL / 4).
+zero at the start of refresh leaves the same room. No power-down or update
+window is open when a code applies, so each runs at one rate from start to
+end, and the terms X and U of W hold at every code.
 
 The README's timing sets keep every rule with power-down, self-refresh,
 update windows, oscillator runs and MR4 reads enabled. With per-bank refresh
 every 97 cycles, DEBT_LIMIT and CREDIT of 8 and MR4_EN set, W_PB and W_AB are
 60 cycles at every rate, against 97 and 72, X_PD is at most 13 + L against
-P_NEAR = 96, and the urgent thresholds 5, 6 and 6 are above 1, 2 and 4.
-X_PD + W_AB and U_PHY + W_AB must stay within 96 cycles, so L must stay
-within 23 cycles and update windows of the PHY under 36 cycles. The room of a
-switch is 6 intervals at every target rate.
+P_NEAR = 96, and the urgent thresholds 5, 6 and 6 are above 1, 2 and 4. L
+must therefore stay below 83 cycles and update windows of the PHY below 96
+cycles. The room of a switch is 6 intervals at every target rate.
 
 Power states
 ~~~~~~~~~~~~
