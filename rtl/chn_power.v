@@ -15,8 +15,12 @@ module chn_power #(
     q_latcrit_pending,
     ref_due,
     ref_urgent,
+    ref_near,
+    ref_busy,
+    ref_level,
     ref_sr_block,
     mr4_wake,
+    mr4_flight,
     osc_due,
     upd_hold,
     upd_wake,
@@ -54,8 +58,12 @@ module chn_power #(
   input wire q_latcrit_pending;
   input wire ref_due;
   input wire ref_urgent;
+  input wire ref_near;
+  input wire ref_busy;
+  input wire signed [CHN_REF_LEVEL_W-1:0] ref_level;
   input wire ref_sr_block;
   input wire mr4_wake;
+  input wire mr4_flight;
   input wire osc_due;
   input wire upd_hold;
   input wire upd_wake;
@@ -195,13 +203,16 @@ module chn_power #(
     end
   end
 
-  // Once a walk into self-refresh has started, only an urgent refresh or an MR4 read stops it,
-  // because a pull-in refresh in the ACTIVE cycle after PDX would otherwise always win. The
-  // device refreshes itself there, and an oscillator run waits for the next wake. The same
-  // holds while ACTIVE counts toward self-refresh with power-down off, because a pull-in there
-  // would restart the idle timer at every refresh interval.
-  wire toward_self = goal_self | (st_active & (goal_q == CHN_PST_ACTIVE) & ~cfg_pd_en & cfg_sr_en);
-  wire ref_wake = ref_due & (~toward_self | ref_urgent);
+  // A refresh job presented at a debt of zero or less is a pull-in, which wakes nothing and
+  // restarts no idle timer, because the idle channel pulls one in at every refresh interval.
+  // It is dropped at the entry and waits for the next wake.
+  wire debt_pos = ~ref_level[CHN_REF_LEVEL_W-1] & (|ref_level[CHN_REF_LEVEL_W-2:0]);
+  wire ref_pull = ref_busy & ~debt_pos & ~ref_near & ~ref_urgent;
+
+  // Once a walk into self-refresh has started, only an urgent refresh or an MR4 read stops it.
+  // The refresh owed after power-down is paid before SRE instead, and an oscillator run waits
+  // for the next wake, because the device refreshes itself there.
+  wire ref_wake = ref_due & ~ref_pull & (~goal_self | ref_urgent);
 
   // An open oscillator run keeps the device out of power-down until its last read has issued
   wire osc_wake = (osc_due | osc_open_q) & ~goal_self;
@@ -317,6 +328,10 @@ module chn_power #(
 
   wire step_entry = (step_cmd == CHN_CMD_PDE) | (step_cmd == CHN_CMD_SRE) |
       (step_cmd == CHN_CMD_DSE) | (step_cmd == CHN_CMD_PREA);
+
+  // Keep power-down off while an MR4 read is in flight, so that its code never changes the
+  // refresh rate inside a power-down
+  wire pde_active = st_active & (step_cmd == CHN_CMD_PDE);
   wire want_hold = ~passive & (st_parked | (step_cmd != CHN_CMD_NOP));
 
   // DFI low-power handshake
@@ -374,7 +389,7 @@ module chn_power #(
   // Issue power commands while the scheduler is held. An entry waits in the cycle a wake
   // appears, before the goal has turned back.
   reg hold_q;
-  wire step_ok = tm_cmd_ok[{1'b0, step_cmd}] & ~upd_hold & lp_clear &
+  wire step_ok = tm_cmd_ok[{1'b0, step_cmd}] & ~upd_hold & lp_clear & ~(pde_active & mr4_flight) &
       (~step_entry | (q_empty & tm_bus_idle & ~sw_own_power & ~maint_wake & ~upd_wake));
   wire iss_empty = ~iss_cd[CHN_CD_V] & ~iss_cd[CHN_CD_W+CHN_CD_V];
   wire issue = hold_q & ~passive & (step_cmd != CHN_CMD_NOP) & step_ok & iss_empty;
@@ -392,24 +407,27 @@ module chn_power #(
   reg [CHN_CD_W-1:0] cd;
   reg entry_q;
   reg sre_q;
+  reg pde_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cd <= {CHN_CD_W{1'b0}};
       entry_q <= 1'b0;
       sre_q <= 1'b0;
+      pde_q <= 1'b0;
     end else begin
       cd <= {CHN_CD_W{1'b0}};
       cd[CHN_CD_V] <= issue;
       cd[CHN_CD_CMD+:CHN_CMD_W] <= issue ? step_cmd : CHN_CMD_NOP;
       entry_q <= issue & (step_cmd != CHN_CMD_PREA) & step_entry;
       sre_q <= issue & (step_cmd == CHN_CMD_SRE);
+      pde_q <= issue & pde_active;
     end
   end
 
   // Drop an entry in the cycle it would issue when a wake or a refresh tick appears in it, as
   // in the cycle of the decision
   wire entry_drop = (entry_q & (maint_wake | ~q_empty | sw_own_power | upd_wake)) |
-      (sre_q & ref_sr_block);
+      (sre_q & ref_sr_block) | (pde_q & mr4_flight);
 
   assign pwr_cd = {cd[CHN_CD_W-1:1], cd[CHN_CD_V] & ~entry_drop};
   assign pwr_hold = hold_q & ~passive;

@@ -9,7 +9,12 @@ module chn_power_chk #(
     sw_armed,
     sw_own_power,
     ref_due,
+    ref_urgent,
+    ref_near,
+    ref_busy,
+    ref_level,
     ref_sr_block,
+    mr4_flight,
     upd_wake,
     iss_cd,
     pwr_cd,
@@ -30,7 +35,12 @@ module chn_power_chk #(
   input wire sw_armed;
   input wire sw_own_power;
   input wire ref_due;
+  input wire ref_urgent;
+  input wire ref_near;
+  input wire ref_busy;
+  input wire signed [CHN_REF_LEVEL_W-1:0] ref_level;
   input wire ref_sr_block;
+  input wire mr4_flight;
   input wire upd_wake;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [CHN_CD_W-1:0] pwr_cd;
@@ -111,7 +121,11 @@ module chn_power_chk #(
   ))
   else $error("power: handshake timeout with no handshake waiting");
 
-  // No self-refresh entry while refresh is owed, and no power-down while refresh is due
+  // No self-refresh entry while refresh is owed, and no power-down while refresh is due, near
+  // or urgent. A pull-in, presented at a debt of zero or less, is the one refresh job that
+  // power-down may cut short.
+  wire pde_active = pwr_valid && pwr_cmd == CHN_CMD_PDE && pstate == CHN_PST_ACTIVE;
+
   a_sre_paid :
   assert property (@(posedge clk) disable iff (!rst_n)
     (pwr_valid && pwr_cmd == CHN_CMD_SRE) |-> !ref_sr_block)
@@ -119,8 +133,22 @@ module chn_power_chk #(
 
   a_pde_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pwr_valid && pwr_cmd == CHN_CMD_PDE && pstate == CHN_PST_ACTIVE) |-> !ref_due)
-  else $error("power: power-down entry with refresh due");
+    pde_active |-> (ref_level <= 0 && !ref_near && !ref_urgent))
+  else $error("power: power-down entry with refresh due (debt %0d, near %0b, urgent %0b)",
+              ref_level, ref_near, ref_urgent);
+
+  a_pde_job :
+  assert property (@(posedge clk) disable iff (!rst_n) pde_active |-> (!ref_due || ref_busy))
+  else $error("power: power-down entry with refresh-manager work due other than a pull-in");
+
+  // No power-down spans an MR4 read, from its MRR to the cycle its code applies
+  a_pde_mr4 :
+  assert property (@(posedge clk) disable iff (!rst_n) pde_active |-> !mr4_flight)
+  else $error("power: power-down entry with an MR4 read in flight");
+
+  a_pd_mr4 :
+  assert property (@(posedge clk) disable iff (!rst_n) pstate == CHN_PST_PD |-> !mr4_flight)
+  else $error("power: MR4 read in flight in power-down");
 
   // No power-down entry inside an oscillator run, from its OSCSTART to the MRR of MR36
   function automatic bit phase_is(input int ph, input logic [CHN_CMD_W-1:0] cmd);
@@ -173,7 +201,12 @@ bind chn_power chn_power_chk #(
     .sw_armed(sw_armed),
     .sw_own_power(sw_own_power),
     .ref_due(ref_due),
+    .ref_urgent(ref_urgent),
+    .ref_near(ref_near),
+    .ref_busy(ref_busy),
+    .ref_level(ref_level),
     .ref_sr_block(ref_sr_block),
+    .mr4_flight(mr4_flight),
     .upd_wake(upd_wake),
     .iss_cd(iss_cd),
     .pwr_cd(pwr_cd),

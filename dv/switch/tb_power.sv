@@ -30,8 +30,12 @@ module tb_power;
   reg q_latcrit_pending = 1'b0;
   reg ref_due = 1'b0;
   reg ref_urgent = 1'b0;
+  reg ref_near = 1'b0;
+  reg ref_busy = 1'b0;
+  reg signed [CHN_REF_LEVEL_W-1:0] ref_level = '0;
   reg ref_sr_block = 1'b0;
   reg mr4_wake = 1'b0;
+  reg mr4_flight = 1'b0;
   reg osc_due = 1'b0;
   reg upd_hold = 1'b0;
   reg upd_wake = 1'b0;
@@ -78,8 +82,12 @@ module tb_power;
       .q_latcrit_pending(q_latcrit_pending),
       .ref_due(ref_due | pull_due),
       .ref_urgent(ref_urgent),
+      .ref_near(ref_near),
+      .ref_busy(ref_busy | pull_due),
+      .ref_level(ref_level),
       .ref_sr_block(ref_sr_block),
       .mr4_wake(mr4_wake),
+      .mr4_flight(mr4_flight),
       .osc_due(osc_due),
       .upd_hold(upd_hold),
       .upd_wake(upd_wake | upd_hold),
@@ -182,7 +190,9 @@ module tb_power;
       // Apply and check an issued power command
       if (pwr_cd[CHN_CD_V]) begin
         integer cmd;
+        integer dev_before;
         cmd = pwr_cd[CHN_CD_CMD+:CHN_CMD_W];
+        dev_before = dev;
         cmd_count[cmd]++;
         if (!pwr_hold_q)
           fail($sformatf("command %0d issued while the scheduler was not held", cmd));
@@ -232,18 +242,25 @@ module tb_power;
         if ((ref_urgent || mr4_wake) && (cmd == CHN_CMD_PDE || cmd == CHN_CMD_SRE)) begin
           fail($sformatf("entry command %0d with an urgent refresh or MR4 read due", cmd));
         end
+        if (dev_before == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE && (ref_level > 0 || ref_near)) begin
+          fail($sformatf("power-down entry with refresh due (debt %0d, near %0b)", ref_level,
+                         ref_near));
+        end
+        if (dev_before == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE && mr4_flight) begin
+          fail("power-down entry with an MR4 read in flight");
+        end
         if (ref_sr_block && cmd == CHN_CMD_SRE) fail("self-refresh entry with refresh owed");
-        if (osc_due && dev == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE) begin
+        if (osc_due && dev_before == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE) begin
           fail("power-down entry with an oscillator run due");
         end
-        if (osc_open && dev == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE) begin
+        if (osc_open && dev_before == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE) begin
           fail("power-down entry inside an oscillator run");
         end
         if ((upd_wake || upd_hold) && (cmd == CHN_CMD_PDE || cmd == CHN_CMD_SRE ||
                                        cmd == CHN_CMD_DSE)) begin
           fail($sformatf("entry command %0d with an update pending", cmd));
         end
-        if (pull_due && dev == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE) pull_pde++;
+        if (pull_due && dev_before == CHN_PST_ACTIVE && cmd == CHN_CMD_PDE) pull_pde++;
         last_cmd_cyc = cyc;
       end
 
@@ -813,18 +830,82 @@ module tb_power;
       $display("[%0d] pull-in: self-refresh after %0d idle cycles, pull-ins every %0d", cyc,
                cyc - t_state, pull_period);
 
-    // With power-down on, a pull-in in ACTIVE still holds the entry to power-down
+    // With power-down on and pull-ins more often than PWR_PD_IDLE, power-down follows the idle
+    // time all the same, cutting a pull-in short
     queue_request(1, 1);
     wait_state(CHN_PST_ACTIVE, 200, took);
     if (took < 0) fail("pull-in: no wake from self-refresh");
     @(negedge clk);
     cfg_pwr[CHN_CW_PD_EN] = 1'b1;
-    drain_queue();
-    wait_state(CHN_PST_PD, 4 * SR_IDLE, took);
-    if (took < 0) fail("pull-in: no power-down between pull-ins");
-    if (pull_pde != 0) fail($sformatf("pull-in: %0d PDE with a pull-in due", pull_pde));
+    pull_period = PD_IDLE / 2;
+    pull_pde = 0;
+    for (int round = 0; round < 4; round++) begin
+      if (round > 0) begin
+        queue_request(1, 1);
+        wait_state(CHN_PST_ACTIVE, 200, took);
+        if (took < 0) fail("pull-in: no wake from power-down");
+      end
+      // Move the end of the traffic against the pull-ins, so that one entry meets a pull-in
+      repeat (3 * round) @(posedge clk);
+      drain_queue();
+      t_state = cyc;
+      wait_state(CHN_PST_PD, 4 * SR_IDLE, took);
+      if (took < 0) begin
+        fail($sformatf("pull-in: no power-down with a pull-in every %0d cycles", pull_period));
+      end else if (cyc - t_state < PD_IDLE || cyc - t_state > PD_IDLE + 12) begin
+        fail($sformatf("pull-in: power-down %0d idle cycles after the queue emptied, expected %0d",
+                       cyc - t_state, PD_IDLE));
+      end else begin
+        $display("[%0d] pull-in: power-down after %0d idle cycles, pull-ins every %0d", cyc,
+                 cyc - t_state, pull_period);
+      end
+    end
+    if (pull_pde == 0) fail("pull-in: no power-down entry cut a pull-in short");
     @(negedge clk);
     pull_period = 0;
+
+    // A refresh job at a debt above zero, or a near refresh, is due and holds power-down off
+    queue_request(1, 1);
+    wait_state(CHN_PST_ACTIVE, 200, took);
+    if (took < 0) fail("due job: no wake from power-down");
+    @(negedge clk);
+    ref_due = 1'b1;
+    ref_busy = 1'b1;
+    ref_level = 1;
+    drain_queue();
+    hold_for(3 * PD_IDLE, "refresh job at a debt above zero");
+    @(negedge clk);
+    ref_level = 0;
+    ref_near = 1'b1;
+    hold_for(3 * PD_IDLE, "near refresh job");
+    @(negedge clk);
+    ref_due = 1'b0;
+    ref_busy = 1'b0;
+    ref_near = 1'b0;
+    t_state = cyc;
+    wait_state(CHN_PST_PD, 4 * PD_IDLE, took);
+    if (took < 0) fail("due job: no power-down once the refresh was paid");
+    else if (cyc - t_state < PD_IDLE)
+      fail($sformatf("due job: power-down %0d cycles after the refresh", cyc - t_state));
+    else $display("[%0d] due job: power-down %0d cycles after the refresh", cyc, cyc - t_state);
+
+    // An MR4 read in flight holds power-down off until its code applies, without restarting the
+    // idle time
+    queue_request(1, 1);
+    wait_state(CHN_PST_ACTIVE, 200, took);
+    if (took < 0) fail("MR4 flight: no wake from power-down");
+    drain_queue();
+    mr4_flight = 1'b1;
+    hold_for(3 * PD_IDLE, "MR4 read in flight");
+    @(negedge clk);
+    mr4_flight = 1'b0;
+    t_state = cyc;
+    wait_state(CHN_PST_PD, 4 * PD_IDLE, took);
+    if (took < 0) fail("MR4 flight: no power-down once the code applied");
+    else if (cyc - t_state > 8)
+      fail($sformatf("MR4 flight: power-down %0d cycles after the code applied", cyc - t_state));
+    else $display("[%0d] MR4 flight: power-down %0d cycles after the code applied", cyc,
+                  cyc - t_state);
 
     $display("parked %0d cycles, scheduler clock off %0d cycles of %0d", parked_cycles,
              gated_cycles, cyc);
