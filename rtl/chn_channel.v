@@ -401,30 +401,6 @@ module chn_channel #(
       .banks_closed(banks_closed)
   );
 
-  // Hold the oscillator and the controller update from the start of a switch until the queue
-  // has issued at the new rate or has nothing to issue, so that neither falls in the blackout
-  wire [1:0] iss_queue_cmd;
-  genvar ph;
-  generate
-    for (ph = 0; ph < 2; ph = ph + 1) begin : g_queue_cmd
-      wire [CHN_CMD_W-1:0] cmd = iss_cd[ph*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W];
-      assign iss_queue_cmd[ph] = iss_cd[ph*CHN_CD_W+CHN_CD_V] &
-          ((cmd == CHN_CMD_ACT) | (cmd == CHN_CMD_RD) | (cmd == CHN_CMD_WR) | (cmd == CHN_CMD_PRE));
-    end
-  endgenerate
-
-  reg maint_hold_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      maint_hold_q <= 1'b0;
-    end else if (sw_own_power) begin
-      maint_hold_q <= 1'b1;
-    end else if ((|iss_queue_cmd) || active_empty) begin
-      maint_hold_q <= 1'b0;
-    end
-  end
-
   // PHY interface and read return buffer
   chn_phy_if #(
       .NUM_BANKS(NB),
@@ -436,7 +412,9 @@ module chn_channel #(
       .cfg_phy(cfg_phy),
       .cur_rate(cur_rate),
       .init_done(init_done),
-      .maint_hold(maint_hold_q),
+      .sw_own_power(sw_own_power),
+      .sw_swap(sw_swap),
+      .active_empty(active_empty),
       .iss_cd(iss_cd),
       .tm_rd_lat(tm_rd_lat),
       .tm_wr_lat(tm_wr_lat),
@@ -455,6 +433,7 @@ module chn_channel #(
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
       .ref_near(ref_near),
+      .mr4_flight(mr4_flight),
       .pwr_awake(pwr_awake),
       .upd_hold(upd_hold),
       .upd_want(upd_want),
@@ -555,8 +534,12 @@ module chn_channel #(
       .q_latcrit_pending(q_latcrit_pending),
       .ref_due(ref_due),
       .ref_urgent(ref_urgent),
+      .ref_near(ref_near),
+      .ref_busy(ref_busy),
+      .ref_level(ref_level),
       .ref_sr_block(ref_sr_block),
       .mr4_wake(mr4_wake),
+      .mr4_flight(mr4_flight),
       .osc_due(osc_req_valid),
       .upd_hold(upd_hold),
       .upd_wake(upd_wake),

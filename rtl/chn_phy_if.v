@@ -12,7 +12,9 @@ module chn_phy_if #(
     cfg_phy,
     cur_rate,
     init_done,
-    maint_hold,
+    sw_own_power,
+    sw_swap,
+    active_empty,
     iss_cd,
     tm_rd_lat,
     tm_wr_lat,
@@ -31,6 +33,7 @@ module chn_phy_if #(
     osc_req_cd,
     osc_req_ready,
     ref_near,
+    mr4_flight,
     pwr_awake,
     upd_hold,
     upd_want,
@@ -82,7 +85,9 @@ module chn_phy_if #(
   input wire [CHN_CY_W-1:0] cfg_phy;
   input wire [CHN_RATE_W-1:0] cur_rate;
   input wire init_done;
-  input wire maint_hold;
+  input wire sw_own_power;
+  input wire sw_swap;
+  input wire active_empty;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [CHN_TP_W-1:0] tm_rd_lat;
   input wire [CHN_TP_W-1:0] tm_wr_lat;
@@ -101,6 +106,7 @@ module chn_phy_if #(
   output wire [CHN_CD_W-1:0] osc_req_cd;
   input wire osc_req_ready;
   input wire ref_near;
+  input wire mr4_flight;
   input wire pwr_awake;
   output wire upd_hold;
   output wire upd_want;
@@ -142,6 +148,8 @@ module chn_phy_if #(
 
   localparam integer LINE_W = (RRB_LINES > 1) ? $clog2(RRB_LINES) : 1;
   localparam integer POS_W = 8;
+  localparam integer HOLD_AGE_W = 6;
+  localparam [HOLD_AGE_W-1:0] HOLD_AGE_LAST = {HOLD_AGE_W{1'b1}};
 
   // Position of this cycle in CK of the current rate
   wire rate_6400 = (cur_rate == CHN_RATE_6400);
@@ -165,6 +173,7 @@ module chn_phy_if #(
   // Decode the issued commands
   wire [1:0] rd_hit;
   wire [1:0] wr_hit;
+  wire [1:0] queue_hit;
   wire [1:0] mrr_hit;
   wire [1:0] cmd_bl16;
   wire [1:0] cmd_half;
@@ -188,6 +197,8 @@ module chn_phy_if #(
       wire [CHN_CMD_W-1:0] code = cd[CHN_CD_V] ? cd[CHN_CD_CMD+:CHN_CMD_W] : CHN_CMD_NOP;
       assign rd_hit[q] = (code == CHN_CMD_RD);
       assign wr_hit[q] = (code == CHN_CMD_WR);
+      assign queue_hit[q] = (code == CHN_CMD_ACT) | (code == CHN_CMD_RD) | (code == CHN_CMD_WR) |
+          (code == CHN_CMD_PRE);
       assign mrr_hit[q] = (code == CHN_CMD_MRR);
       assign cmd_bl16[q] = cd[CHN_CD_BL16];
       assign cmd_half[q] = cd[CHN_CD_HALF];
@@ -343,14 +354,38 @@ module chn_phy_if #(
   // No write data left to send and no read or MRR data left to come back
   assign phy_idle = wr_idle & rd_idle;
 
+  // Hold the oscillator and the controller update from the start of a switch until the queue
+  // has issued at the new rate, has nothing to issue, or 64 cycles have passed since the swap.
+  // The last bound covers requests that cannot issue, such as those of a port at rate 0.
+  reg maint_hold_q;
+  reg [HOLD_AGE_W-1:0] hold_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_hold_q <= 1'b0;
+      hold_age_q   <= {HOLD_AGE_W{1'b0}};
+    end else if (sw_own_power) begin
+      maint_hold_q <= 1'b1;
+      hold_age_q   <= {{(HOLD_AGE_W - 1) {1'b0}}, sw_swap};
+    end else begin
+      if ((|queue_hit) || active_empty || (hold_age_q == HOLD_AGE_LAST)) begin
+        maint_hold_q <= 1'b0;
+      end
+      if (maint_hold_q && (hold_age_q != HOLD_AGE_LAST)) begin
+        hold_age_q <= hold_age_q + 1'b1;
+      end
+    end
+  end
+
   // Run update windows, oscillator reads and retraining
   chn_phy_upd u_upd (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_phy(cfg_phy),
       .init_done(init_done),
-      .maint_hold(maint_hold),
+      .maint_hold(maint_hold_q),
       .ref_near(ref_near),
+      .mr4_flight(mr4_flight),
       .tm_bus_idle(tm_bus_idle),
       .dfi_idle(phy_idle & ~iss_busy),
       .pwr_awake(pwr_awake),

@@ -7,6 +7,7 @@ module chn_phy_upd (
     init_done,
     maint_hold,
     ref_near,
+    mr4_flight,
     tm_bus_idle,
     dfi_idle,
     pwr_awake,
@@ -63,6 +64,7 @@ module chn_phy_upd (
   input wire init_done;
   input wire maint_hold;
   input wire ref_near;
+  input wire mr4_flight;
   input wire tm_bus_idle;
   input wire dfi_idle;
   input wire pwr_awake;
@@ -115,7 +117,9 @@ module chn_phy_upd (
   wire osc_mrr;
   wire [2*CHN_OP_W-1:0] drift;
 
-  assign quiet = tm_bus_idle & dfi_idle & pwr_awake & (drain_count == 2'd3);
+  // Grant no window while an MR4 read is in flight, so that its code never changes the refresh
+  // rate inside one. The hold stops a new MRR, so the drain only waits for the code.
+  assign quiet = tm_bus_idle & dfi_idle & pwr_awake & ~mr4_flight & (drain_count == 2'd3);
   assign osc_mrr = mrr_valid & (mrr_tag == CHN_MRR_DST_OSC);
   assign hs_timeout = upd_timeout | retrain_timeout;
 

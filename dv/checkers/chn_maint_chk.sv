@@ -5,6 +5,7 @@ module chn_maint_chk (
     rst_n,
     sw_own_power,
     sw_armed,
+    sw_swap,
     active_empty,
     iss_cd,
     dfi_ctrlupd_req
@@ -16,6 +17,7 @@ module chn_maint_chk (
   input wire rst_n;
   input wire sw_own_power;
   input wire sw_armed;
+  input wire sw_swap;
   input wire active_empty;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire dfi_ctrlupd_req;
@@ -37,20 +39,26 @@ module chn_maint_chk (
   end
 
   // Follow a switch from its start, and from its arming, to the first queue command after the
-  // swap or an empty active copy then
+  // swap, an empty active copy then, or the end of the hold's bound after the swap
+  localparam int HOLD_LIMIT = 64;
+  int unsigned since_swap;
   logic own_span_q;
   logic own_span_qq;
   logic arm_span_q;
+  wire span_end = |queue_cmd || active_empty || since_swap == HOLD_LIMIT - 1;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      since_swap  <= 0;
       own_span_q  <= 1'b0;
       own_span_qq <= 1'b0;
       arm_span_q  <= 1'b0;
     end else begin
+      if (sw_swap) since_swap <= 1;
+      else if (since_swap != 0 && since_swap < HOLD_LIMIT) since_swap <= since_swap + 1;
       if (sw_own_power) own_span_q <= 1'b1;
-      else if (|queue_cmd || active_empty) own_span_q <= 1'b0;
+      else if (span_end) own_span_q <= 1'b0;
       if (sw_armed) arm_span_q <= 1'b1;
-      else if (|queue_cmd || active_empty) arm_span_q <= 1'b0;
+      else if (span_end) arm_span_q <= 1'b0;
       own_span_qq <= own_span_q;
     end
   end
@@ -74,6 +82,7 @@ bind chn_channel chn_maint_chk u_maint_chk (
     .rst_n(rst_n),
     .sw_own_power(sw_own_power),
     .sw_armed(sw_armed),
+    .sw_swap(sw_swap),
     .active_empty(active_empty),
     .iss_cd(iss_cd),
     .dfi_ctrlupd_req(dfi_ctrlupd_req)

@@ -8,7 +8,11 @@ module chn_phy_if_chk #(
     iss_cd,
     upd_hold,
     ref_near,
+    mr4_flight,
     pwr_awake,
+    sw_own_power,
+    sw_swap,
+    maint_hold,
     tm_wr_lat,
     pos,
     rate_mask,
@@ -39,7 +43,11 @@ module chn_phy_if_chk #(
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire upd_hold;
   input wire ref_near;
+  input wire mr4_flight;
   input wire pwr_awake;
+  input wire sw_own_power;
+  input wire sw_swap;
+  input wire maint_hold;
   input wire [CHN_TP_W-1:0] tm_wr_lat;
   input wire [7:0] pos;
   input wire [1:0] rate_mask;
@@ -218,6 +226,26 @@ module chn_phy_if_chk #(
       dfi_phyupd_ack || dfi_ctrlupd_req |-> pwr_awake)
   else $error("phy_if: update window open with the device not awake");
 
+  // No window is open while an MR4 read is in flight, from its MRR to the cycle its code applies
+  a_upd_mr4 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_phyupd_ack || dfi_ctrlupd_req |-> !mr4_flight)
+  else $error("phy_if: update window open with an MR4 read in flight");
+
+  // The maintenance hold of a switch ends 64 cycles after the swap at the latest
+  localparam int HOLD_LIMIT = 64;
+  int unsigned since_swap;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_swap <= 0;
+    else if (sw_swap) since_swap <= 1;
+    else if (since_swap != 0 && since_swap < HOLD_LIMIT) since_swap <= since_swap + 1;
+  end
+
+  a_maint_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!sw_own_power && since_swap == HOLD_LIMIT) |-> !maint_hold)
+  else $error("phy_if: maintenance still held %0d cycles after the swap", HOLD_LIMIT);
+
   a_ctrlupd_hold_req :
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_ctrlupd_req && !dfi_ctrlupd_ack |=> dfi_ctrlupd_req)
@@ -233,7 +261,11 @@ bind chn_phy_if chn_phy_if_chk #(
     .iss_cd(iss_cd),
     .upd_hold(upd_hold),
     .ref_near(ref_near),
+    .mr4_flight(mr4_flight),
     .pwr_awake(pwr_awake),
+    .sw_own_power(sw_own_power),
+    .sw_swap(sw_swap),
+    .maint_hold(maint_hold_q),
     .tm_wr_lat(tm_wr_lat),
     .pos(pos),
     .rate_mask(rate_mask),

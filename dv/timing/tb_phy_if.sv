@@ -17,6 +17,10 @@ module tb_phy_if;
   logic [CHN_CY_W-1:0] cfg_phy;
   logic [CHN_RATE_W-1:0] cur_rate;
   logic init_done;
+  logic sw_own_power = 1'b0;
+  logic sw_swap = 1'b0;
+  logic active_empty = 1'b1;
+  logic mr4_flight = 1'b0;
   logic [2*CHN_CD_W-1:0] iss_cd;
   logic [CHN_TP_W-1:0] tm_rd_lat;
   logic [CHN_TP_W-1:0] tm_wr_lat;
@@ -78,7 +82,9 @@ module tb_phy_if;
       .cfg_phy(cfg_phy),
       .cur_rate(cur_rate),
       .init_done(init_done),
-      .maint_hold(1'b0),
+      .sw_own_power(sw_own_power),
+      .sw_swap(sw_swap),
+      .active_empty(active_empty),
       .iss_cd(iss_cd),
       .tm_rd_lat(tm_rd_lat),
       .tm_wr_lat(tm_wr_lat),
@@ -97,6 +103,7 @@ module tb_phy_if;
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
       .ref_near(1'b0),
+      .mr4_flight(mr4_flight),
       .pwr_awake(1'b1),
       .upd_hold(upd_hold),
       .upd_want(),
@@ -274,6 +281,32 @@ module tb_phy_if;
   logic [CHN_CD_W-1:0] cd;
   int stim_mode;
   bit osc_taken;
+  // Only oscillator requests are served, for the switch hold segments
+  bit osc_only = 1'b0;
+
+  // An MR4 read is in flight from its MRR for a random time, standing in for its data and code
+  int flight_left = 0;
+  int flight_holds = 0;
+
+  task automatic issue_mrr(int q);
+    int first, k;
+    bit mr4;
+    first = pos + q + tm_rd_lat;
+    if (!slots_free(rd_busy, first, 1)) return;
+    cd = '0;
+    cd[CHN_CD_V] = 1'b1;
+    cd[CHN_CD_CMD+:CHN_CMD_W] = CHN_CMD_MRR;
+    cd[CHN_CD_MA+:CHN_MA_W] = 8'd5;
+    cd[CHN_CD_TAG+:CHN_TAG_W] = CHN_MRR_DST_SEQ;
+    for (k = 0; k < 2; k++) begin
+      rd_busy[first+k]   = 1;
+      exp_rslot[first+k] = '{line_id: -1, part: k, mrr: 1, first: (k == 0)};
+    end
+    mrr_value[first] = $urandom_range(0, 255);
+    iss_cd[q*CHN_CD_W+:CHN_CD_W] = cd;
+    mr4 = $urandom_range(0, 1);
+    if (mr4) flight_left = $urandom_range(4, 40);
+  endtask
 
   // The stand-in's commands are those of the issue register, picked in the cycle before, which
   // an update hold of that cycle stopped
@@ -285,8 +318,19 @@ module tb_phy_if;
     bit bl16, half;
     iss_cd = '0;
     osc_req_ready = 1'b0;
-    if (!cmd_cyc || upd_hold || upd_hold_q) return;
+    if (flight_left > 0) flight_left--;
+    mr4_flight = (flight_left > 0);
+    if (!cmd_cyc || upd_hold_q) return;
     q = (cur_rate == CHN_RATE_6400) ? $urandom_range(0, 1) : 0;
+
+    // A read picked in the cycle before the hold issues in its first cycle
+    if (upd_hold) begin
+      if (!osc_only && $urandom_range(0, 1) == 0) begin
+        issue_mrr(q);
+        mr4_flight = (flight_left > 0);
+      end
+      return;
+    end
 
     // Oscillator requests go first when present
     if (osc_req_valid && $urandom_range(0, 3) == 0) begin
@@ -307,6 +351,7 @@ module tb_phy_if;
       if (cd[CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_OSCSTART) osc_start_now = 1'b1;
       return;
     end
+    if (osc_only) return;
 
     case ($urandom_range(
         0, 9
@@ -372,20 +417,9 @@ module tb_phy_if;
         iss_cd[q*CHN_CD_W+:CHN_CD_W] = cd;
       end
       7: begin
-        // Mode-register read for the sequencer
-        first = pos + q + tm_rd_lat;
-        if (!slots_free(rd_busy, first, 1)) return;
-        cd = '0;
-        cd[CHN_CD_V] = 1'b1;
-        cd[CHN_CD_CMD+:CHN_CMD_W] = CHN_CMD_MRR;
-        cd[CHN_CD_MA+:CHN_MA_W] = 8'd5;
-        cd[CHN_CD_TAG+:CHN_TAG_W] = CHN_MRR_DST_SEQ;
-        for (k = 0; k < 2; k++) begin
-          rd_busy[first+k]   = 1;
-          exp_rslot[first+k] = '{line_id: -1, part: k, mrr: 1, first: (k == 0)};
-        end
-        mrr_value[first] = $urandom_range(0, 255);
-        iss_cd[q*CHN_CD_W+:CHN_CD_W] = cd;
+        // Mode-register read, half of them MR4 reads that are in flight for a while
+        issue_mrr(q);
+        mr4_flight = (flight_left > 0);
       end
       default: begin
         // A row command goes to the pins only
@@ -596,6 +630,14 @@ module tb_phy_if;
     if (hs_timeout) timeouts_seen++;
   endtask
 
+  // No update window is open while an MR4 read is in flight
+  task automatic check_flight();
+    if (mr4_flight && (dfi_phyupd_ack || dfi_ctrlupd_req))
+      fail($sformatf("update window open with an MR4 read in flight (ack %0b, ctrlupd %0b)",
+                     dfi_phyupd_ack, dfi_ctrlupd_req));
+    if (mr4_flight && upd_hold) flight_holds++;
+  endtask
+
   task automatic run_segment(int seg, int rate);
     int e0;
     int drift_seen;
@@ -606,6 +648,8 @@ module tb_phy_if;
     iss_cd = '0;
     iss_prev = '0;
     osc_req_ready = 1'b0;
+    flight_left = 0;
+    mr4_flight = 1'b0;
     dfi_rddata_valid = '0;
     dfi_rddata = '0;
     dfi_phyupd_req = 1'b0;
@@ -663,6 +707,7 @@ module tb_phy_if;
     for (int n = 0; n < CYCLES; n++) begin
       // Inputs of this cycle
       drive_cycle();
+      check_flight();
       drive_beats();
       tm_bus_idle = (exp_wdata.size() == 0 && exp_rslot.size() == 0);
       // Odd segments hold the return path back so the buffer fills
@@ -688,6 +733,8 @@ module tb_phy_if;
 
     // Drain and check nothing is left behind
     iss_cd = '0;
+    flight_left = 0;
+    mr4_flight = 1'b0;
     for (int n = 0; n < 200; n++) begin
       drive_beats();
       ret_ready = 1'b1;
@@ -719,6 +766,115 @@ module tb_phy_if;
         phyupd_done, ctrlupd_done, retrains, full_cycles, errors - e0);
   endtask
 
+  // A switch holds oscillator runs and controller updates from its start until the first queue
+  // command after the swap, an empty active copy then, or 64 cycles after the swap. Both fall
+  // due during the switch and must be requested once the hold ends. Variant 0 issues nothing
+  // after the swap, variant 1 an ACT 10 cycles after it, and variant 2 empties the active copy
+  // 5 cycles after it.
+  localparam int HOLD_START = 30;
+  localparam int HOLD_SWAP = 430;
+  localparam int HOLD_LIMIT = 64;
+
+  task automatic run_hold_segment(int variant);
+    int e0;
+    int first_osc;
+    int first_ctl;
+    int hold_end;
+    e0 = errors;
+    rst_n = 1'b0;
+    cur_rate = CHN_RATE_6400;
+    init_done = 1'b0;
+    iss_cd = '0;
+    iss_prev = '0;
+    osc_req_ready = 1'b0;
+    flight_left = 0;
+    mr4_flight = 1'b0;
+    dfi_rddata_valid = '0;
+    dfi_rddata = '0;
+    dfi_phyupd_req = 1'b0;
+    dfi_ctrlupd_ack = 1'b0;
+    dfi_retrain_ack = 1'b0;
+    tm_bus_idle = 1'b1;
+    tm_wck_on = 1'b0;
+    ret_ready = 1'b1;
+    slow_ctrl = 1'b0;
+    tm_rd_lat = 8;
+    tm_wr_lat = 8;
+    cfg_phy = '0;
+    cfg_phy[CHN_CY_CTRLUPD+:CHN_CY_INTERVAL_W] = 150;
+    cfg_phy[CHN_CY_OSC_INTERVAL+:CHN_CY_INTERVAL_W] = 100;
+    cfg_phy[CHN_CY_OSC_THRESH+:16] = 16;
+    cfg_phy[CHN_CY_OSC_RUNTIME+:16] = 30;
+    cfg_phy[CHN_CY_HS_TIMEOUT+:16] = 40;
+    exp_rslot.delete();
+    rd_busy.delete();
+    beats.delete();
+    mrr_pending_value.delete();
+    phyupd_timer = 1 << 30;
+    ctrl_delay = 0;
+    osc_only = 1'b1;
+    sw_own_power = 1'b0;
+    sw_swap = 1'b0;
+    active_empty = 1'b0;
+    first_osc = -1;
+    first_ctl = -1;
+    repeat (3) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    init_done = 1'b1;
+    cyc = 0;
+    pos = 0;
+    cmd_cyc = 1;
+    for (int n = 0; n < HOLD_SWAP + 400; n++) begin
+      sw_own_power = (n >= HOLD_START && n <= HOLD_SWAP);
+      sw_swap = (n == HOLD_SWAP);
+      if (variant == 2 && n == HOLD_SWAP + 5) active_empty = 1'b1;
+      drive_cycle();
+      if (variant == 1 && n == HOLD_SWAP + 10) begin
+        iss_cd = '0;
+        iss_cd[CHN_CD_V] = 1'b1;
+        iss_cd[CHN_CD_CMD+:CHN_CMD_W] = CHN_CMD_ACT;
+        osc_req_ready = 1'b0;
+      end
+      if (n > HOLD_START && first_osc < 0 && osc_req_valid) first_osc = n;
+      if (n > HOLD_START && first_ctl < 0 && dfi_ctrlupd_req) first_ctl = n;
+      drive_beats();
+      tm_bus_idle = (exp_rslot.size() == 0);
+      check_return();
+      @(posedge clk);
+      #0.1;
+      iss_prev = iss_cd;
+      pos_prev = pos;
+      cmd_cyc_prev = 1'b1;
+      pos += 2;
+      cyc++;
+      check_dfi();
+      phy_handshakes();
+    end
+    osc_only = 1'b0;
+    sw_own_power = 1'b0;
+    sw_swap = 1'b0;
+    active_empty = 1'b1;
+    phyupd_timer = 0;
+
+    // The hold ends in the cycle after the ACT, the cycle after the empty copy, or 64 cycles
+    // after the swap. The oscillator request follows a cycle later, and the controller update
+    // after its drain.
+    hold_end = (variant == 1) ? HOLD_SWAP + 11 : (variant == 2) ? HOLD_SWAP + 6 :
+        HOLD_SWAP + HOLD_LIMIT;
+    if (first_osc < 0) fail($sformatf("hold %0d: no oscillator request after the swap", variant));
+    else if (first_osc < hold_end || first_osc > hold_end + 2)
+      fail($sformatf("hold %0d: oscillator request %0d cycles after the swap, expected %0d",
+                     variant, first_osc - HOLD_SWAP, hold_end + 1 - HOLD_SWAP));
+    if (first_ctl < 0) fail($sformatf("hold %0d: no controller update after the swap", variant));
+    else if (first_ctl < hold_end || first_ctl > hold_end + 8)
+      fail($sformatf("hold %0d: controller update %0d cycles after the swap, expected %0d to %0d",
+                     variant, first_ctl - HOLD_SWAP, hold_end - HOLD_SWAP,
+                     hold_end + 8 - HOLD_SWAP));
+    $display("hold segment %0d: oscillator request %0d and controller update %0d cycles after the swap, %0d errors",
+             variant, first_osc - HOLD_SWAP, first_ctl - HOLD_SWAP, errors - e0);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -729,6 +885,9 @@ module tb_phy_if;
     for (int s = 0; s < 6; s++) begin
       run_segment(s, (s % 3 == 0) ? CHN_RATE_6400 : ((s % 3 == 1) ? CHN_RATE_3200 : CHN_RATE_1600));
     end
+    $display("update windows held %0d cycles by an MR4 read in flight", flight_holds);
+    if (flight_holds == 0) fail("no update window met an MR4 read in flight");
+    for (int v = 0; v < 3; v++) run_hold_segment(v);
     if (errors == 0) begin
       $display("PASS tb_phy_if: %0d lines, %0d write slots", lines_checked, writes_checked);
     end else begin
