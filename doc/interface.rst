@@ -2291,11 +2291,15 @@ Power states
 A channel is idle when both its queue copies are empty, no oscillator run is
 open and no refresh, MR4 read, update or oscillator read is due. The idle
 timers run only while the channel is idle, each from the entry of the state
-before. While the timer of ACTIVE leads to SR (PD_EN clear and SR_EN set),
-only an urgent refresh counts as due, because self-refresh absorbs the rest,
-so a pull-in does not restart that timer. Power-down is active power-down
-when a bank is open and precharge power-down otherwise. From PD the device
-goes to SR by way of PDX.
+before. A refresh is due while the debt is above zero or the refresh is near
+or urgent (see Refresh). A refresh that the idle channel pulls in, taken at a
+debt of zero or less, is never due for the idle timers. It restarts no timer
+and does not hold an entry back, and an entry drops it until the next wake.
+No PDE issues from ACTIVE while a refresh is due, and none from the cycle in
+which the MRR of an MR4 read issues to the cycle in which its code applies,
+so the refresh rate never changes inside a power-down. Power-down is active
+power-down when a bank is open and precharge power-down otherwise. From PD
+the device goes to SR by way of PDX.
 
 New traffic, a refresh or MR4 read that the state cannot absorb, a PHY or
 controller update and a switch bring the device back to ACTIVE, paying every
@@ -2315,14 +2319,13 @@ falls due until the window has closed.
 Once the idle timer of self-refresh has run out, the walk into self-refresh
 goes on through the PDX and PREA that lead there, also when SR_EN is cleared
 meanwhile. On that walk, only an urgent refresh (see Refresh), a due MR4 read,
-new traffic, an update and a switch bring the device back. A refresh that would
-only take the debt below zero
-and an oscillator run wait for the next wake, because the device refreshes itself in
-self-refresh. No PDE or SRE issues in the cycle in which a wake appears. SRE
-issues only at a refresh debt of zero or less, counting a tick in its own
-cycle. On the walk, the power manager therefore leaves the scheduler free in
-ACTIVE until the refresh manager has pulled the debt down to zero, and no PDE
-issues from ACTIVE while a refresh is due or near (see Refresh). The wake hold keeps the
+new traffic, an update and a switch bring the device back. A refresh that is
+due but not urgent is paid before SRE, and an oscillator run waits for the
+next wake, because the device refreshes itself in self-refresh. No PDE or SRE
+issues in the cycle in which a wake appears. SRE issues only at a refresh
+debt of zero or less, counting a tick in its own cycle. On the walk, the
+power manager therefore leaves the scheduler free in ACTIVE until the refresh
+manager has brought the debt down to zero. The wake hold keeps the
 device parked until the oldest queued request of the channel is WAKE_AGE
 cycles old or WAKE_COUNT requests are queued. A request of a LAT_CRIT port
 wakes the device at once.
@@ -2424,18 +2427,33 @@ MR4 and sequencer commands that issue meanwhile, each with its own spacing to
 the next command (tRFCab after REFAB, tMRR after an MR4 read).
 
 A frequency switch holds back the maintenance that the controller starts on
-its own. From the cycle after a switch sets STATUS.SWITCH_BUSY, until the
-channel's queue has issued its first ACT, RD, WR or PRE after the swap or a
-cycle after the swap finds the channel's active copy empty, the channel
-requests no oscillator command and begins no controller update. A run or an
-update that falls due meanwhile waits for the end of this hold, however long
-the drain and the switch take, and is requested then. A run already started
+its own. From the cycle after a switch sets STATUS.SWITCH_BUSY, the channel
+requests no oscillator command and begins no controller update until the
+first of these:
+
+* the channel's queue issues its first ACT, RD, WR or PRE after the swap,
+* a cycle after the swap finds the channel's active copy empty,
+* 64 cycles have passed since the swap.
+
+The last bound ends the hold also when the waiting requests cannot issue, for
+example those of a port at rate 0 with HARD_LIMIT set. A run or an update that
+falls due meanwhile waits for the end of this hold, however long the drain and
+the switch take, and is requested then. With no queue command and a non-empty
+active copy after the swap, an oscillator run that fell due is requested in
+the 65th cycle after the swap. A run already started
 reads MR35 and MR36 after the hold, so its reads fall outside T_OSC. Only one
 run and one update wait, whatever number of intervals the hold spans, and the
 cadence restarts from them: the next OSCSTART is requested PHY_OSC_INTERVAL
 cycles after the deferred one issued, and the next controller update falls
 due PHY_CTRLUPD cycles after the deferred one began. A PHY-requested update
 is not held.
+
+No PHY-update window is granted and no controller update begins while an MR4
+read of the refresh manager is in flight, from the cycle in which its MRR
+issues to the cycle in which its code applies. ``dfi_phyupd_ack`` and
+``dfi_ctrlupd_req`` do not rise in that span, and the window waits in its
+drain with the scheduler held, which stops further MRRs. The refresh rate
+therefore never changes inside an update window.
 
 An oscillator run whose OSCSTART has been requested completes, with its reads,
 after PHY_OSC_INTERVAL is written to 0, and a controller update that has begun
