@@ -60,7 +60,7 @@ module chn_power #(
   input wire ref_urgent;
   input wire ref_near;
   input wire ref_busy;
-  input wire signed [CHN_REF_LEVEL_W-1:0] ref_level;
+  input wire [CHN_REF_LEVEL_W-1:0] ref_level;
   input wire ref_sr_block;
   input wire mr4_wake;
   input wire mr4_flight;

@@ -38,7 +38,7 @@ module chn_power_chk #(
   input wire ref_urgent;
   input wire ref_near;
   input wire ref_busy;
-  input wire signed [CHN_REF_LEVEL_W-1:0] ref_level;
+  input wire [CHN_REF_LEVEL_W-1:0] ref_level;
   input wire ref_sr_block;
   input wire mr4_flight;
   input wire upd_wake;
@@ -133,9 +133,14 @@ module chn_power_chk #(
 
   a_pde_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pde_active |-> (ref_level <= 0 && !ref_near && !ref_urgent))
-  else $error("power: power-down entry with refresh due (debt %0d, near %0b, urgent %0b)",
-              ref_level, ref_near, ref_urgent);
+    pde_active |-> ($signed(ref_level) <= 0 && !ref_near && !ref_urgent))
+  else
+    $error(
+        "power: power-down entry with refresh due (debt %0d, near %0b, urgent %0b)",
+        $signed(ref_level),
+        ref_near,
+        ref_urgent
+    );
 
   a_pde_job :
   assert property (@(posedge clk) disable iff (!rst_n) pde_active |-> (!ref_due || ref_busy))
