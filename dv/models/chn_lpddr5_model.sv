@@ -170,6 +170,7 @@ module chn_lpddr5_model
   bit guard_trace;
   longint guard_under_since;
   bit guard_credit_exempt;
+  bit guard_refab_urgent;
   bit seq_source_known;
   bit seq_refab_seen;
   bit seq_refab_drained;
@@ -876,6 +877,7 @@ module chn_lpddr5_model
       guard_credit_over = 1'b0;
       guard_under_since = -1;
       guard_credit_exempt = 1'b0;
+      guard_refab_urgent = 1'b0;
       guard_seq_entry = 1'b0;
     end
   endfunction
@@ -929,11 +931,15 @@ module chn_lpddr5_model
     return lowest;
   endfunction
 
-  // Refreshes that may be pulled in: CREDIT, or down to the self-refresh threshold after a refresh
-  // command of the sequencer's self-refresh entry
+  // Refreshes that may be pulled in: CREDIT, down to the self-refresh threshold after a refresh
+  // command of the sequencer's self-refresh entry, or down to DEBT_LIMIT - 18 after an urgent
+  // REFAB with per-bank refresh, which issues whatever the debt and pays a whole round
   function automatic int guard_credit_allowed();
-    if (guard_seq_entry && -sr_threshold() > guard_credit) return -sr_threshold();
-    return guard_credit;
+    int allowed;
+    allowed = guard_credit;
+    if (guard_seq_entry && -sr_threshold() > allowed) allowed = -sr_threshold();
+    if (guard_refab_urgent && 18 - guard_limit > allowed) allowed = 18 - guard_limit;
+    return allowed;
   endfunction
 
   function automatic void set_sequencer_known(bit known);
@@ -987,6 +993,7 @@ module chn_lpddr5_model
     temp_late = 1'b0;
     guard_under_since = -1;
     guard_credit_exempt = 1'b0;
+    guard_refab_urgent = 1'b0;
     seq_refab_seen = 1'b0;
     seq_refpb_bank = -1;
     guard_seq_entry = 1'b0;
@@ -1126,9 +1133,10 @@ module chn_lpddr5_model
       end
     end else guard_over_since = -1;
 
-    // Pull-in stops at CREDIT. A REFAB with per-bank refresh goes further, and the REFPB of a
-    // switch's self-refresh entry go on to its threshold. One interval more covers an MR4 code
-    // that the two sides apply some cycles apart.
+    // Pull-in stops at CREDIT. The sequencer's REFAB with per-bank refresh goes further, an urgent
+    // one of the refresh manager to DEBT_LIMIT - 18, and the REFPB of a switch's self-refresh entry
+    // go on to its threshold. One interval more covers an MR4 code that the two sides apply some
+    // cycles apart.
     if (-debt > guard_credit_allowed() + 1 && !guard_credit_exempt) begin
       if (guard_under_since < 0) guard_under_since = now;
       if (now - guard_under_since == guard_tolerance + 1)
@@ -1137,7 +1145,8 @@ module chn_lpddr5_model
              -debt,
              guard_credit,
              guard_credit_allowed(),
-             guard_seq_entry ? " after the sequencer's refresh before self-refresh entry" : "",
+             guard_seq_entry ? " after the sequencer's refresh before self-refresh entry" :
+             guard_refab_urgent ? " after an urgent REFAB" : "",
              now - guard_under_since
              ));
     end else guard_under_since = -1;
@@ -1218,6 +1227,7 @@ module chn_lpddr5_model
     // debt below minus CREDIT. Without word of the sequencer's commands every REFAB may.
     guard_credit_exempt = guard_per_bank && all_bank &&
         (!seq_source_known || seq_refab_seen || guard_limit + guard_credit < 16);
+    guard_refab_urgent = guard_per_bank && all_bank && e.maybe_urgent;
     // The sequencer's refresh before self-refresh entry goes on to the threshold
     if (guard_per_bank) guard_seq_entry = !all_bank && bank == seq_refpb_bank;
     else guard_seq_entry = all_bank && seq_refab_seen && seq_refab_drained;
