@@ -5,8 +5,9 @@
 // and +PHY_RELOCK_MAX=N set them at run time). +PHY_CTRLUPD_ACK_MIN=N and +PHY_CTRLUPD_ACK_MAX=N
 // bound the wait from dfi_ctrlupd_req to dfi_ctrlupd_ack, and +PHY_RD_DELAY=N fixes the read
 // return at N cycles after the enable. PHYUPD_INTERVAL > 0
-// (or set_phyupd()) raises PHY updates about that often. LP_NOACK_PCT leaves that share of
-// low-power requests unanswered. START_INIT starts the PHY and device initialized at START_RATE.
+// (or set_phyupd()) raises PHY updates about that often, request_phyupd() raises one at once, and
+// set_phyupd_window() sets the cycles from dfi_phyupd_ack to the drop of the request. LP_NOACK_PCT
+// leaves that share of low-power requests unanswered. START_INIT starts the PHY and device initialized at START_RATE.
 module chn_phy_model
   import chn_dv_pkg::*;
 #(
@@ -120,6 +121,9 @@ module chn_phy_model
   int phyupd_timer;
   int phyupd_wait;
   int phyupd_drop;
+  int phyupd_hold_min;
+  int phyupd_hold_max;
+  bit phyupd_now;
   logic phyupd_ack_q;
 
   // Utilization
@@ -129,6 +133,16 @@ module chn_phy_model
   function automatic void set_phyupd(int interval);
     phyupd_interval = interval;
     phyupd_timer = interval;
+  endfunction
+
+  // Raise a PHY update in the next cycle unless one is already requested
+  function automatic void request_phyupd();
+    phyupd_now = 1'b1;
+  endfunction
+
+  function automatic void set_phyupd_window(int hold_min, int hold_max);
+    phyupd_hold_min = hold_min;
+    phyupd_hold_max = hold_max;
   endfunction
 
   function automatic void util_reset();
@@ -256,6 +270,9 @@ module chn_phy_model
     void'($value$plusargs("PHY_RD_DELAY=%d", rd_delay_fixed));
     phyupd_interval = PHYUPD_INTERVAL;
     phyupd_timer = PHYUPD_INTERVAL;
+    phyupd_hold_min = 1;
+    phyupd_hold_max = HS_LAT_MAX;
+    phyupd_now = 1'b0;
     busy_slots = 0;
     elapsed_ticks = 0;
   end
@@ -550,7 +567,11 @@ module chn_phy_model
         fail("data enable while PHY update is acknowledged");
       if ((dfi_ctrlupd_req || dfi_ctrlupd_ack) && (dfi_wrdata_en != 0 || dfi_rddata_en != 0))
         fail("data enable during a controller update");
-      if (phyupd_interval > 0 && !dfi_phyupd_req && !dfi_phyupd_ack && dfi_init_complete && !dfi_init_start) begin
+      if (phyupd_now && !dfi_phyupd_req && !dfi_phyupd_ack && dfi_init_complete && !dfi_init_start) begin
+        dfi_phyupd_req <= 1'b1;
+        phyupd_wait = 0;
+      end else if (phyupd_interval > 0 && !dfi_phyupd_req && !dfi_phyupd_ack && dfi_init_complete &&
+                   !dfi_init_start) begin
         if (phyupd_timer > 0) phyupd_timer--;
         else begin
           dfi_phyupd_req <= 1'b1;
@@ -558,8 +579,9 @@ module chn_phy_model
           phyupd_timer = rnd(phyupd_interval / 2, phyupd_interval + phyupd_interval / 2);
         end
       end
+      phyupd_now = 1'b0;
       if (dfi_phyupd_req) begin
-        if (dfi_phyupd_ack && phyupd_drop < 0) phyupd_drop = rnd(1, HS_LAT_MAX);
+        if (dfi_phyupd_ack && phyupd_drop < 0) phyupd_drop = rnd(phyupd_hold_min, phyupd_hold_max);
         if (!dfi_phyupd_ack) begin
           phyupd_wait++;
           if (phyupd_wait == PHYUPD_WAIT_MAX)
