@@ -830,7 +830,9 @@ All DFI handshakes are level based and run per channel.
        device back to ACTIVE (see Power states), stops issuing, waits
        until no data is in flight and raises ``dfi_phyupd_ack``. While a
        refresh is near or urgent (see Refresh), the controller first pays
-       one refresh before it stops issuing. The PHY drops
+       one refresh before it stops issuing. A refresh that turns near while
+       the controller waits for the idle bus makes it resume issuing and pay
+       the refresh before it stops again. The PHY drops
        the request, then the controller drops the acknowledge and resumes.
    * - Controller update
      - PHY_CTRLUPD cycles after the previous controller update began (after
@@ -2238,8 +2240,11 @@ debt two below it. Otherwise a refresh of step 4 falls inside the blackout,
 which then exceeds its budget.
 
 An MR4 read that returns a faster code keeps the part of the running interval
-that has passed, so the next tick can come in the cycle after the code
-applies, though never less than REF_INTERVAL / 4 after the tick before. A read
+that has passed. The count of whole cycles that have passed in it is halved,
+rounded down, once for each doubling of the rate, and the tick comes when
+that count reaches the new interval. The next tick can therefore come in the
+cycle after the code applies, though never less than REF_INTERVAL / 4 after
+the tick before. A read
 that returns a slower code keeps the cycles of the running interval that have
 passed, so the tick comes when they reach the longer interval. With PER_BANK clear
 an urgent REFAB issues within W_AB < P of its tick, so before the next tick at

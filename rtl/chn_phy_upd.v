@@ -147,8 +147,10 @@ module chn_phy_upd (
         end else begin
           ctl_timer <= ctl_timer + 1'b1;
         end
+        // Take the update back to pending when a near refresh ends its drain, so that it begins
+        // again once the refresh is paid
         if (ustate == U_CTL_DRAIN) begin
-          ctl_pending <= 1'b0;
+          ctl_pending <= (ustate_next == U_IDLE);
         end
       end
     end
@@ -162,7 +164,9 @@ module chn_phy_upd (
   wire upd_pending = (ustate == U_IDLE) & (dfi_phyupd_req | ctl_start);
   assign upd_want = upd_pending & ref_near;
 
-  // Update window: once the device is up, hold the scheduler, drain, then run the handshake
+  // Update window: once the device is up, hold the scheduler, drain, then run the handshake.
+  // A refresh that turns near during the drain, by a tick or by a faster MR4 code, sends the
+  // window back to wait, so that the scheduler is released to pay it.
   always @(*) begin
     ustate_next = ustate;
     case (ustate)
@@ -176,7 +180,7 @@ module chn_phy_upd (
         end
       end
       U_PHY_DRAIN: begin
-        if (!dfi_phyupd_req) begin
+        if (!dfi_phyupd_req || ref_near) begin
           ustate_next = U_IDLE;
         end else if (quiet) begin
           ustate_next = U_PHY_ACK;
@@ -188,7 +192,9 @@ module chn_phy_upd (
         end
       end
       U_CTL_DRAIN: begin
-        if (quiet) begin
+        if (ref_near) begin
+          ustate_next = U_IDLE;
+        end else if (quiet) begin
           ustate_next = U_CTL_REQ;
         end
       end

@@ -220,6 +220,12 @@ module chn_phy_if_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $rose(upd_hold) |-> !$past(ref_near))
   else $error("phy_if: update window opened with a refresh near");
 
+  // No window is granted while a refresh is near, also one that turned near during the drain
+  a_upd_grant_near :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(dfi_phyupd_ack) || $rose(dfi_ctrlupd_req) |-> !$past(ref_near))
+  else $error("phy_if: update window granted with a refresh near");
+
   // A window opens and stays open only with the device up and its exit time paid
   a_upd_awake :
   assert property (@(posedge clk) disable iff (!rst_n)
