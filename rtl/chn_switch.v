@@ -131,7 +131,6 @@ module chn_switch #(
   localparam integer CYC_W = CHN_TP_W + 2;
   localparam integer MARGIN_W = CHN_CR_DEBT_W;
   localparam integer LEVEL_W = CHN_SW_LEVEL_W;
-  localparam signed [LEVEL_W-1:0] LEVEL_MAX = 127;
 
   localparam integer TP_LAST_NUM = CHN_TP_NUM - 1;
   localparam [CHN_TP_IDX_W-1:0] TP_LAST = TP_LAST_NUM[CHN_TP_IDX_W-1:0];
@@ -176,8 +175,12 @@ module chn_switch #(
   // Refresh margin for the switch
   reg [CYC_W-1:0] margin_rem_q;
   reg [MARGIN_W-1:0] margin_q;
+  reg [CYC_W-1:0] margin_basis_q;
   reg signed [LEVEL_W-1:0] sre_thr_q;
   reg signed [LEVEL_W-1:0] pay_thr_q;
+  reg [CHN_CR_DEBT_W-1:0] thr_limit_q;
+  reg thr_per_bank_q;
+  reg thr_ready_q;
 
   // Switch requests
   reg req_pend_q;
@@ -340,6 +343,61 @@ module chn_switch #(
   wire margin_full = (margin_q == {MARGIN_W{1'b1}});
   wire margin_end = (margin_rem_q == {CYC_W{1'b0}}) | margin_full;
 
+  // Count the refresh ticks that can fall from self-refresh exit to the first refresh after the
+  // swap, at the shortest interval that MR4_EN allows, rounded up and at least one. Count again
+  // whenever a write changes that interval before the swap, so that the room follows it.
+  wire room_used = own_q && !init_mode_q && (state_q != ST_WAKE) && (state_q != ST_LOAD);
+  wire margin_stale = (margin_basis_q != interval_min);
+  wire margin_start = room_used && ((margin_q == {MARGIN_W{1'b0}}) || margin_stale);
+  wire margin_ready = (margin_q != {MARGIN_W{1'b0}}) && margin_end && !margin_stale;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      margin_rem_q <= {CYC_W{1'b0}};
+      margin_q <= {MARGIN_W{1'b0}};
+      margin_basis_q <= {CYC_W{1'b0}};
+    end else if (state_q == ST_LOAD) begin
+      margin_rem_q <= {CYC_W{1'b0}};
+      margin_q <= {MARGIN_W{1'b0}};
+    end else if (margin_start) begin
+      margin_rem_q <= exit_window;
+      margin_q <= {{(MARGIN_W - 1) {1'b0}}, 1'b1};
+      margin_basis_q <= interval_min;
+      if (interval_min == {CYC_W{1'b0}}) begin
+        margin_q <= {MARGIN_W{1'b1}};
+      end
+    end else if (!margin_end) begin
+      if (margin_rem_q > interval_min) begin
+        margin_rem_q <= margin_rem_q - interval_min;
+        margin_q <= margin_q + 1'b1;
+      end else begin
+        margin_rem_q <= {CYC_W{1'b0}};
+      end
+    end
+  end
+
+  // Register the floors every cycle from the room and the live DEBT_LIMIT and PER_BANK. The
+  // preparation and the drain stop while a count runs and in the cycle of a write that changes
+  // DEBT_LIMIT or PER_BANK, when the registered floors are stale.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sre_thr_q <= {LEVEL_W{1'b0}};
+      pay_thr_q <= {LEVEL_W{1'b0}};
+      thr_limit_q <= {CHN_CR_DEBT_W{1'b0}};
+      thr_per_bank_q <= 1'b0;
+      thr_ready_q <= 1'b0;
+    end else begin
+      sre_thr_q <= sre_level;
+      pay_thr_q <= (pay_level < pay_base) ? pay_level : pay_base;
+      thr_limit_q <= cfg_limit;
+      thr_per_bank_q <= cfg_per_bank;
+      thr_ready_q <= margin_ready;
+    end
+  end
+
+  wire floors_ok = thr_ready_q && margin_ready && (thr_limit_q == cfg_limit) &&
+      (thr_per_bank_q == cfg_per_bank);
+
   // Pending request, latest target wins
   wire req_in = ctl_sw_req | gov_req;
   wire [CHN_RATE_W-1:0] req_in_target = ctl_sw_req ? ctl_sw_target : gov_target;
@@ -371,10 +429,6 @@ module chn_switch #(
       tset_en_q <= 1'b0;
       tset_idx_q <= {CHN_TP_IDX_W{1'b0}};
       tset_data_q <= {CHN_TP_W{1'b0}};
-      margin_rem_q <= {CYC_W{1'b0}};
-      margin_q <= {MARGIN_W{1'b0}};
-      sre_thr_q <= {LEVEL_W{1'b0}};
-      pay_thr_q <= {LEVEL_W{1'b0}};
       req_pend_q <= 1'b0;
       req_target_q <= CHN_RATE_6400;
       armed_q <= 1'b0;
@@ -452,8 +506,6 @@ module chn_switch #(
             if (init_mode_q) begin
               state_q <= ST_INIT_SWAP;
             end else begin
-              margin_rem_q <= {CYC_W{1'b0}};
-              margin_q <= {MARGIN_W{1'b0}};
               state_q <= ST_MARGIN;
             end
           end
@@ -559,28 +611,10 @@ module chn_switch #(
           end
         end
 
-        // Count the refresh ticks that can fall from self-refresh exit to the first refresh after
-        // the swap, at the shortest interval that MR4_EN allows, rounded up and at least one
+        // Wait for the room
         ST_MARGIN: begin
-          if (margin_q == {MARGIN_W{1'b0}} && margin_rem_q == {CYC_W{1'b0}}) begin
-            margin_rem_q <= exit_window;
-            margin_q <= {{(MARGIN_W - 1) {1'b0}}, 1'b1};
-            if (interval_min == {CYC_W{1'b0}}) begin
-              margin_q <= {MARGIN_W{1'b1}};
-            end
-          end else if (margin_end) begin
-            sre_thr_q <= sre_level;
-            pay_thr_q <= (pay_level < pay_base) ? pay_level : pay_base;
-            if (!cfg_ref_enable) begin
-              sre_thr_q <= LEVEL_MAX;
-              pay_thr_q <= LEVEL_MAX;
-            end
+          if (margin_ready) begin
             state_q <= ST_MR16;
-          end else if (margin_rem_q > interval_min) begin
-            margin_rem_q <= margin_rem_q - interval_min;
-            margin_q <= margin_q + 1'b1;
-          end else begin
-            margin_rem_q <= {CYC_W{1'b0}};
           end
         end
 
@@ -679,8 +713,10 @@ module chn_switch #(
       .uniform_need(step_need),
       .step_ma(step_ma),
       .step_op(step_op),
+      .ref_enable(cfg_ref_enable),
       .per_bank(cfg_per_bank),
       .credit(cfg_credit),
+      .floors_ok(floors_ok),
       .sre_thr(sre_thr_q),
       .pay_thr(pay_thr_q),
       .rfcab_cycles(rfcab_cycles),

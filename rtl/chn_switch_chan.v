@@ -12,8 +12,10 @@ module chn_switch_chan #(
     uniform_need,
     step_ma,
     step_op,
+    ref_enable,
     per_bank,
     credit,
+    floors_ok,
     sre_thr,
     pay_thr,
     rfcab_cycles,
@@ -62,8 +64,10 @@ module chn_switch_chan #(
   input wire [NC-1:0] uniform_need;
   input wire [CHN_MA_W-1:0] step_ma;
   input wire [CHN_OP_W-1:0] step_op;
+  input wire ref_enable;
   input wire per_bank;
   input wire [CHN_CR_DEBT_W-1:0] credit;
+  input wire floors_ok;
   input wire [LEVEL_W-1:0] sre_thr;
   input wire [LEVEL_W-1:0] pay_thr;
   input wire [CYC_W-1:0] rfcab_cycles;
@@ -121,6 +125,8 @@ module chn_switch_chan #(
   // CREDIT while requests remain, so that no REFAB of the drain or of self-refresh entry takes
   // the debt below minus 18. The preparation keeps to REFAB, because a REFPB after every tick
   // could keep it from ending.
+  // While ENABLE is clear the refresh manager holds the debt at zero, so both floors count as met
+  // and no refresh of the sequencer is owed.
   localparam signed [LEVEL_W-1:0] ROUND_FLOOR = -3;
   wire signed [LEVEL_W-1:0] credit_floor = -$signed({{(LEVEL_W - CHN_CR_DEBT_W) {1'b0}}, credit});
   wire signed [LEVEL_W-1:0] pay_floor = pay_thr;
@@ -151,11 +157,12 @@ module chn_switch_chan #(
 
       assign ch_active[c] = (pst == CHN_PST_ACTIVE);
       assign ch_sr[c] = (pst == CHN_PST_SR);
-      assign ch_pay_owed[c] = (level > pay_floor) && ((level > 0) || within_credit);
-      assign ch_pull_owed[c] = (level > pay_floor) && (level <= 0) && (round_ok || credit_ok);
+      assign ch_pay_owed[c] = ref_enable && (level > pay_floor) && ((level > 0) || within_credit);
+      assign ch_pull_owed[c] = ref_enable && (level > pay_floor) && (level <= 0) &&
+          (round_ok || credit_ok);
       wire signed [LEVEL_W-1:0] target = sre_target_q[c*LEVEL_W+:LEVEL_W];
-      assign ch_debt_ok[c] = (level <= sre_floor);
-      assign ch_ahead_done[c] = (level <= target);
+      assign ch_debt_ok[c] = !ref_enable || (level <= sre_floor);
+      assign ch_ahead_done[c] = !ref_enable || (level <= target);
       assign ch_ref_cmd[c*CHN_CMD_W+:CHN_CMD_W] = (per_bank && !round_ok) ? CHN_CMD_REFPB :
           CHN_CMD_REFAB;
     end
@@ -223,10 +230,12 @@ module chn_switch_chan #(
   // a due MR4 read is not held behind it. The step still counts as owed meanwhile.
   wire [NC-1:0] mr_wait = {NC{mr_step & prep_mode}} & ~ch_seq_timing_ok;
 
-  // Present the step on every channel that still owes it
+  // Present the step on every channel that still owes it. The preparation and the drain wait
+  // while the floors catch up with a refresh write.
   wire multi_issue = (state == ST_PAY) || (state == ST_DRAIN);
+  wire floor_wait = multi_issue && !floors_ok;
   wire [NC-1:0] cmd_valid = step_need & ~cmd_done_q & ~settle_q & {NC{step_gate}} & ~ref_yield &
-      ~mr_wait;
+      ~mr_wait & ~{NC{floor_wait}};
   wire [NC-1:0] cmd_fire = cmd_valid & seq_cmd_ready;
 
   // Self-refresh entries of the drain, tracked here so that the FSP-OP write need not wait for
@@ -374,10 +383,22 @@ module chn_switch_chan #(
     end
   end
 
+  // Floors of the cycle before
+  reg floors_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floors_ok_q <= 1'b0;
+    end else begin
+      floors_ok_q <= floors_ok;
+    end
+  end
+
   // Pay ahead of the intervals that end in the wait for SRE. With PER_BANK set, each interval
   // after the first that takes the debt back above the threshold, once the refresh of step 4 has
   // reached it, moves the target of the REFPB commands that follow one further below the
   // threshold. Intervals shorter than tRFCpb would otherwise undo every REFPB before SRE.
+  // A refresh write that moves the threshold starts the target again from it.
   integer e;
 
   always @(posedge clk or negedge rst_n) begin
@@ -388,7 +409,7 @@ module chn_switch_chan #(
       sre_target_q <= {NC * LEVEL_W{1'b0}};
     end else begin
       for (e = 0; e < NC; e = e + 1) begin
-        if ((state != ST_DRAIN) || !ch_active_empty[e]) begin
+        if ((state != ST_DRAIN) || !ch_active_empty[e] || !floors_ok || !floors_ok_q) begin
           sre_reached_q[e] <= 1'b0;
           sre_returned_q[e] <= 1'b0;
           sre_ahead_q[e] <= 1'b0;
@@ -490,7 +511,7 @@ module chn_switch_chan #(
   assign step_done = &(cmd_done_q | cmd_fire | ~step_need);
   // The debt is paid and its last refresh is over, so that its tRFC does not fall inside the
   // blackout
-  assign pay_done = ~(|ch_pay_owed) & ~(|settle_q) & ~(|pay_rfc_run);
+  assign pay_done = ~(|ch_pay_owed) & ~(|settle_q) & ~(|pay_rfc_run) & floors_ok;
   assign drain_done = (&(ch_sr | sre_q | sre_fire)) & ~(|settle_q);
   assign seq_hold = hold_q;
   assign bo_count = bo_count_q;

@@ -6,6 +6,7 @@ module chn_switch_chk #(
     clk,
     rst_n,
     state_q,
+    cfg_ref,
     init_done,
     sw_armed,
     sw_swap,
@@ -24,10 +25,15 @@ module chn_switch_chk #(
 );
 
   `include "chn_defs.vh"
+  `include "chn_regs.vh"
 
   input wire clk;
   input wire rst_n;
   input wire [4:0] state_q;
+  // Only REF_CTRL.ENABLE is checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CHN_CR_W-1:0] cfg_ref;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire init_done;
   input wire sw_armed;
   input wire sw_swap;
@@ -99,6 +105,19 @@ module chn_switch_chk #(
     return found;
   endfunction
 
+  // Refresh commands among the presented ones
+  function automatic bit has_ref_cmd(input logic [NUM_CH-1:0] valid,
+                                     input logic [NUM_CH*CHN_CD_W-1:0] cd);
+    logic [CHN_CMD_W-1:0] cmd;
+    bit found;
+    found = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      cmd = cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W];
+      if (valid[c] && (cmd == CHN_CMD_REFAB || cmd == CHN_CMD_REFPB)) found = 1'b1;
+    end
+    return found;
+  endfunction
+
   function automatic bit all_in_sr(input logic [NUM_CH*CHN_PST_W-1:0] pst);
     for (int c = 0; c < NUM_CH; c++) begin
       if (pst[c*CHN_PST_W+:CHN_PST_W] != CHN_PST_SR) return 1'b0;
@@ -157,6 +176,12 @@ module chn_switch_chk #(
   ) |-> sw_own_power)
   else $error("switch: power command while not the owner");
 
+  a_no_refresh_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_ref[CHN_CR_ENABLE] |-> !has_ref_cmd(
+      seq_cmd_valid, seq_cmd_cd
+  ))
+  else $error("switch: refresh presented while REF_CTRL.ENABLE is clear");
+
   a_quiet_outside :
   assert property (@(posedge clk) disable iff (!rst_n)
     (init_done && !sw_own_power) |-> seq_cmd_valid == '0)
@@ -190,6 +215,7 @@ bind chn_switch chn_switch_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .state_q(state_q),
+    .cfg_ref(cfg_ref),
     .init_done(init_done),
     .sw_armed(sw_armed),
     .sw_swap(sw_swap),
