@@ -52,7 +52,7 @@ module tb_switch;
   wire [NC-1:0] ch_banks_open;
   wire [NC-1:0] ch_ref_clear;
   wire [NC*CHN_REF_LEVEL_W-1:0] ch_ref_level;
-  // PER_BANK stays clear here, so no REFPB of the sequencer needs the next bank
+  // The model refreshes every bank alike, so REFPB of the sequencer may name any bank
   wire [NC*CHN_BANK_W-1:0] ch_ref_bank = '0;
   wire [NC-1:0] ch_ref_busy = '0;
   wire [NC*CHN_PST_W-1:0] ch_pstate;
@@ -165,6 +165,9 @@ module tb_switch;
     cfg_ref_r[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W] = 4'(REF_LIMIT);
     cfg_ref_r[CHN_CR_CREDIT+:CHN_CR_DEBT_W] = 4'(REF_CREDIT);
   end
+
+  // Refresh interval that the channel models count
+  integer ref_interval = REF_INTERVAL;
 
   reg [CHN_CY_W-1:0] cfg_phy_r;
   assign cfg_phy = cfg_phy_r;
@@ -310,14 +313,17 @@ module tb_switch;
   reg [NC-1:0] own_ref = '0;
   reg [NC-1:0] own_pay = '0;
   reg [NC-1:0] seq_refab;
+  reg [NC-1:0] seq_refpb;
   always @(*) begin
     for (int c = 0; c < NC; c++) begin
       seq_refab[c] = seq_cmd_valid[c] & seq_cmd_ready[c] &
           (seq_cmd_cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFAB);
+      seq_refpb[c] = seq_cmd_valid[c] & seq_cmd_ready[c] &
+          (seq_cmd_cd[c*CHN_CD_W+CHN_CD_CMD+:CHN_CMD_W] == CHN_CMD_REFPB);
     end
   end
   assign ch_refab_issued = seq_refab;
-  assign ch_refpb_issued = own_ref;
+  assign ch_refpb_issued = own_ref | seq_refpb;
   // The model issues every refresh on phase 0
   assign ch_ref_late = '0;
   // The model checks each command's timing when it takes it, so it reports every command ready
@@ -336,6 +342,47 @@ module tb_switch;
       st_phy_idle[c] <= (ret_cnt[c] == 0);
     end
   endtask
+
+  // Debt of a channel as the sequencer sees it in this cycle
+  function automatic integer seen_level(input integer c);
+    return int'($signed(st_ref_level[c*CHN_REF_LEVEL_W+:CHN_REF_LEVEL_W]));
+  endfunction
+
+  // Self-refresh room of the running switch at the refresh settings of this cycle: the intervals
+  // that fit in tXSR plus tZQLAT of the target profile plus 16 cycles, rounded up, from 1 to 15,
+  // at REF_INTERVAL, or REF_INTERVAL / 4 with MR4_EN set
+  function automatic integer room_now();
+    integer target;
+    integer spacing;
+    integer window;
+    integer room;
+    target = u_dut.target_q;
+    spacing = cfg_ref_r[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W];
+    if (cfg_ref_r[CHN_CR_MR4_EN]) spacing = spacing / 4;
+    window = cycles(prof_tp[target][CHN_TP_TXSR], target) +
+        cycles(prof_tp[target][CHN_TP_TZQLAT], target) + 16;
+    room = (spacing == 0) ? 15 : (window + spacing - 1) / spacing;
+    if (room < 1) room = 1;
+    if (room > 15) room = 15;
+    return room;
+  endfunction
+
+  // Highest debt at which the preparation may end: its floor, or where the floor lies deeper, the
+  // lowest debt from which the sequencer may still pull in (minus CREDIT, or minus 3 with PER_BANK
+  // set, where a REFAB is taken only from minus 2)
+  function automatic integer pay_stop_now();
+    integer floor;
+    integer low;
+    floor = REF_LIMIT - room_now() - 2;
+    if (cfg_ref_r[CHN_CR_PER_BANK]) begin
+      if (floor > -3) floor = -3;
+      low = -3;
+    end else begin
+      if (floor > 0) floor = 0;
+      low = -int'(cfg_ref_r[CHN_CR_CREDIT+:CHN_CR_DEBT_W]);
+    end
+    return (floor > low) ? floor : low;
+  endfunction
 
   // Timing readiness holds SRE and REFAB until every auto-precharge has closed its bank. While
   // the switch prepares, page hits of queued traffic keep pushing a PREA or REFAB out until the
@@ -429,10 +476,31 @@ module tb_switch;
       CHN_CMD_REFAB: begin
         if (pst[c] != CHN_PST_ACTIVE) fail($sformatf("ch%0d REFAB in power state %0d", c, pst[c]));
         if (banks_open[c]) fail($sformatf("ch%0d REFAB with banks open", c));
-        // Pay below zero as the refresh manager does, which the sequencer may do only within CREDIT
-        debt[c] = debt[c] - 1;
-        if (debt[c] < -REF_CREDIT)
-          fail($sformatf("ch%0d sequencer REFAB takes the debt to %0d, below minus CREDIT", c, debt[c]));
+        if (!cfg_ref_r[CHN_CR_ENABLE]) begin
+          fail($sformatf("ch%0d sequencer REFAB with REF_CTRL.ENABLE clear", c));
+        end else if (cfg_ref_r[CHN_CR_PER_BANK]) begin
+          // A REFAB pays a whole round with PER_BANK set, from a debt of minus 2 or more
+          if (debt[c] < -2)
+            fail($sformatf("ch%0d sequencer REFAB with PER_BANK set at debt %0d", c, debt[c]));
+          debt[c] = debt[c] - 16;
+        end else begin
+          // Pay below zero as the refresh manager does, which the sequencer may do only within
+          // CREDIT
+          debt[c] = debt[c] - 1;
+          if (debt[c] < -REF_CREDIT)
+            fail($sformatf("ch%0d sequencer REFAB takes the debt to %0d, below minus CREDIT", c,
+                           debt[c]));
+        end
+        if (debt[c] < DEBT_FLOOR) debt[c] = DEBT_FLOOR;
+      end
+      CHN_CMD_REFPB: begin
+        if (pst[c] != CHN_PST_ACTIVE) fail($sformatf("ch%0d REFPB in power state %0d", c, pst[c]));
+        if (banks_open[c]) fail($sformatf("ch%0d REFPB with banks open", c));
+        if (!cfg_ref_r[CHN_CR_ENABLE])
+          fail($sformatf("ch%0d sequencer REFPB with REF_CTRL.ENABLE clear", c));
+        if (!cfg_ref_r[CHN_CR_PER_BANK])
+          fail($sformatf("ch%0d sequencer REFPB with PER_BANK clear", c));
+        if (cfg_ref_r[CHN_CR_ENABLE]) debt[c] = debt[c] - 1;
         if (debt[c] < DEBT_FLOOR) debt[c] = DEBT_FLOOR;
       end
       CHN_CMD_SRE: begin
@@ -441,6 +509,10 @@ module tb_switch;
         if (act_q[c] != 0) fail($sformatf("ch%0d SRE with the active queue busy", c));
         if (busy_cnt[c] != 0) fail($sformatf("ch%0d SRE with data in flight", c));
         if (!sw_armed) fail($sformatf("ch%0d SRE while not armed", c));
+        if (cfg_ref_r[CHN_CR_ENABLE] && seen_level(c) > REF_LIMIT - room_now()) begin
+          fail($sformatf("ch%0d SRE at debt %0d, above the self-refresh threshold %0d", c,
+                         seen_level(c), REF_LIMIT - room_now()));
+        end
         t_sre  = cyc;
         pst[c] = CHN_PST_SR;
       end
@@ -556,10 +628,10 @@ module tb_switch;
           if (sw_armed) sh_q[c] = sh_q[c] + 1;
         end
 
-        // Refresh debt, frozen and paid back in self-refresh
-        if (init_done) begin
+        // Refresh debt, frozen and paid back in self-refresh, held at zero while ENABLE is clear
+        if (init_done && cfg_ref_r[CHN_CR_ENABLE]) begin
           tick_cnt[c] = tick_cnt[c] + 1;
-          if (tick_cnt[c] >= REF_INTERVAL) begin
+          if (tick_cnt[c] >= ref_interval) begin
             tick_cnt[c] = 0;
             if (pst[c] == CHN_PST_SR || pst[c] == CHN_PST_SRPD || pst[c] == CHN_PST_DS) begin
               if (debt[c] > 0) debt[c] = debt[c] - 1;
@@ -696,6 +768,16 @@ module tb_switch;
         end
       end
 
+      // The preparation ends only with each debt at or below its floor at the settings of the
+      // cycle, and it pays nothing while ENABLE is clear
+      if (u_dut.state_q == ST_PAY && u_dut.pay_done && cfg_ref_r[CHN_CR_ENABLE]) begin
+        for (int c = 0; c < NC; c++) begin
+          if (seen_level(c) > pay_stop_now())
+            fail($sformatf("ch%0d preparation ends at debt %0d, above its floor %0d", c,
+                           seen_level(c), pay_stop_now()));
+        end
+      end
+
       // The preparation ends only once the last refresh on each channel is over
       for (int c = 0; c < NC; c++) begin
         if (ref_busy[c] > 0) ref_busy[c] = ref_busy[c] - 1;
@@ -781,6 +863,50 @@ module tb_switch;
         seen = 1;
         return;
       end
+    end
+  endtask
+
+  // Write REF_CTRL (ENABLE, PER_BANK and MR4_EN) and REF_INTERVAL. The models' debt follows the
+  // refresh manager: held at zero while ENABLE is clear, and restarted at zero with a new interval
+  // when PER_BANK or REF_INTERVAL changes.
+  task automatic write_ref(input bit enable, input bit per_bank, input bit mr4_en,
+                           input integer interval);
+    @(negedge clk);
+    if (!enable || per_bank != cfg_ref_r[CHN_CR_PER_BANK] || interval != ref_interval) begin
+      for (int c = 0; c < NC; c++) begin
+        debt[c] = 0;
+        tick_cnt[c] = 0;
+        mand_wait[c] = 0;
+      end
+    end
+    cfg_ref_r[CHN_CR_ENABLE] = enable;
+    cfg_ref_r[CHN_CR_PER_BANK] = per_bank;
+    cfg_ref_r[CHN_CR_MR4_EN] = mr4_en;
+    cfg_ref_r[CHN_CR_INTERVAL+:CHN_CR_INTERVAL_W] = 16'(interval);
+    ref_interval = interval;
+  endtask
+
+  // Run a switch with a refresh write made a number of cycles after the preparation's first MRW
+  // of MR16
+  task automatic run_switch_ref_write(input string name, input integer target, input integer delay,
+                                      input bit enable, input bit per_bank, input bit mr4_en,
+                                      input integer interval);
+    integer seen;
+    integer t_write;
+    refresh_profile(target);
+    request(target, 0);
+    for (int i = 0; i < 2000 && !(u_dut.state_q == ST_MR16 && u_dut.step_done); i++) @(posedge clk);
+    if (u_dut.state_q != ST_MR16) fail($sformatf("%s: MR16 of the preparation not seen", name));
+    repeat (delay) @(posedge clk);
+    write_ref(enable, per_bank, mr4_en, interval);
+    t_write = cyc;
+    wait_done(20000, seen);
+    if (!seen) begin
+      fail($sformatf("%s: no completion in 20000 cycles after the refresh write", name));
+    end else begin
+      $display("[%0d] %s: refresh write %0d cycles after MR16, switch done %0d cycles later", cyc,
+               name, delay, cyc - t_write);
+      check_switch(name, target, hs_end_cyc - hs_start_cyc);
     end
   endtask
 
@@ -1079,6 +1205,40 @@ module tb_switch;
              cyc, queued_at_arm[0], queued_at_arm[1], hold_cycles);
     repeat (3000) @(posedge clk);
     @(negedge clk);
+    for (int c = 0; c < NC; c++) act_q[c] = 0;
+
+    // REF_CTRL.ENABLE cleared during a switch's preparation, at settings where the floor of the
+    // preparation lies below zero (room 3 with MR4_EN set). No refresh of the sequencer may issue
+    // from the write on, and the switch must complete.
+    write_ref(1, 0, 1, 240);
+    repeat (600) @(posedge clk);
+    for (int c = 0; c < NC; c++) act_q[c] = 20 + 5 * c;
+    run_switch_ref_write("refresh off in preparation 1600->3200", CHN_RATE_3200, 0, 0, 0, 1, 240);
+    write_ref(1, 0, 1, 240);
+    repeat (600) @(posedge clk);
+    for (int c = 0; c < NC; c++) act_q[c] = 20 + 5 * c;
+    run_switch_ref_write("refresh off in preparation 3200->1600", CHN_RATE_1600, 23, 0, 0, 1, 240);
+    write_ref(1, 0, 1, 240);
+    repeat (600) @(posedge clk);
+    for (int c = 0; c < NC; c++) act_q[c] = 0;
+    run_switch_ref_write("refresh off in preparation 1600->6400", CHN_RATE_6400, 40, 0, 0, 1, 240);
+
+    // REF_INTERVAL changed during a switch's preparation, which restarts the debt at zero and
+    // lowers the floor of the preparation below zero (room 2 to 3)
+    write_ref(1, 0, 1, REF_INTERVAL);
+    repeat (600) @(posedge clk);
+    run_switch_ref_write("interval change in preparation 6400->3200", CHN_RATE_3200, 5, 1, 0, 1,
+                         240);
+
+    // PER_BANK set during a switch's preparation, which restarts the debt at zero and takes the
+    // floor of the preparation to minus 3
+    write_ref(1, 0, 0, REF_INTERVAL);
+    repeat (600) @(posedge clk);
+    for (int c = 0; c < NC; c++) act_q[c] = 20;
+    run_switch_ref_write("PER_BANK set in preparation 3200->1600", CHN_RATE_1600, 3, 1, 1, 0,
+                         REF_INTERVAL);
+    write_ref(1, 0, 0, REF_INTERVAL);
+    repeat (600) @(posedge clk);
     for (int c = 0; c < NC; c++) act_q[c] = 0;
 
     // Reset, then initialize again from other profiles, with the set-point-1 profile
