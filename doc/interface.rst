@@ -2567,16 +2567,16 @@ and pulls refresh in exactly as far as the rules of step 1 allow, over a drain
 of any length.
 
 Refresh writes apply to a running switch at once. While REF_CTRL.ENABLE is
-clear the sequencer issues no REFAB or REFPB and its floors count as met, so
-a switch whose preparation or drain sees ENABLE cleared goes on as one that
+clear the sequencer issues no REFAB or REFPB and its floors count as met, so a
+switch whose preparation or drain sees ENABLE cleared goes on as one that
 started with ENABLE clear. The floors and the room follow every write of
 DEBT_LIMIT, PER_BANK, MR4_EN and REF_INTERVAL. The preparation and the drain
-issue no command in the cycle of a write that changes DEBT_LIMIT or
-PER_BANK. After a write that changes the interval of the room (REF_INTERVAL,
-or REF_INTERVAL / 4 with MR4_EN set) they issue none until the room has been
-counted again, which takes at most 16 cycles. A write that changes PER_BANK or
-REF_INTERVAL restarts the debt at zero (see `Refresh`_), and the switch then
-pays against the new floors and completes.
+issue no command in the cycle of a write that changes one of them. After a
+write that changes the interval of the room (REF_INTERVAL, or REF_INTERVAL / 4
+with MR4_EN set) they issue none until the room has been counted again, which
+takes at most 16 cycles. A write that changes PER_BANK or REF_INTERVAL
+restarts the debt at zero (see `Refresh`_), and the switch then pays against
+the new floors and completes.
 
 A refresh stays out of the blackout as long as the sequencer can pull the
 debt down to two below the threshold before arming and between the drain's

@@ -180,6 +180,8 @@ module chn_switch #(
   reg signed [LEVEL_W-1:0] pay_thr_q;
   reg [CHN_CR_DEBT_W-1:0] thr_limit_q;
   reg thr_per_bank_q;
+  reg [CHN_CR_INTERVAL_W-1:0] thr_interval_q;
+  reg thr_mr4_en_q;
   reg thr_ready_q;
 
   // Switch requests
@@ -376,27 +378,33 @@ module chn_switch #(
     end
   end
 
-  // Register the floors every cycle from the room and the live DEBT_LIMIT and PER_BANK. The
-  // preparation and the drain stop while a count runs and in the cycle of a write that changes
-  // DEBT_LIMIT or PER_BANK, when the registered floors are stale.
+  // Register the floors every cycle from the room and the live DEBT_LIMIT and PER_BANK, with the
+  // settings they were taken at. The preparation and the drain stop while a count runs and in the
+  // cycle of a write that changes those settings, when the registered floors are stale. The
+  // settings are compared bit for bit, so that no arithmetic lies ahead of the command request.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sre_thr_q <= {LEVEL_W{1'b0}};
       pay_thr_q <= {LEVEL_W{1'b0}};
       thr_limit_q <= {CHN_CR_DEBT_W{1'b0}};
       thr_per_bank_q <= 1'b0;
+      thr_interval_q <= {CHN_CR_INTERVAL_W{1'b0}};
+      thr_mr4_en_q <= 1'b0;
       thr_ready_q <= 1'b0;
     end else begin
       sre_thr_q <= sre_level;
       pay_thr_q <= (pay_level < pay_base) ? pay_level : pay_base;
       thr_limit_q <= cfg_limit;
       thr_per_bank_q <= cfg_per_bank;
+      thr_interval_q <= cfg_interval;
+      thr_mr4_en_q <= cfg_mr4_en;
       thr_ready_q <= margin_ready;
     end
   end
 
-  wire floors_ok = thr_ready_q && margin_ready && (thr_limit_q == cfg_limit) &&
-      (thr_per_bank_q == cfg_per_bank);
+  wire floors_ok = thr_ready_q && (thr_limit_q == cfg_limit) &&
+      (thr_per_bank_q == cfg_per_bank) && (thr_interval_q == cfg_interval) &&
+      (thr_mr4_en_q == cfg_mr4_en);
 
   // Pending request, latest target wins
   wire req_in = ctl_sw_req | gov_req;
