@@ -21,7 +21,9 @@ module chn_switch_chk #(
     ch_phy_idle,
     sw_done,
     sw_blackout,
-    dfi_init_start
+    dfi_init_start,
+    req_software,
+    req_governor
 );
 
   `include "chn_defs.vh"
@@ -49,6 +51,9 @@ module chn_switch_chk #(
   input wire sw_done;
   input wire [15:0] sw_blackout;
   input wire [NUM_CH-1:0] dfi_init_start;
+  // Request strobes, read by the testbench's switch watch to tell who started a switch
+  input wire req_software;
+  input wire req_governor;
 
   // Report each switch with the blackout that the counters will see
   always @(posedge clk) begin
@@ -230,5 +235,7 @@ bind chn_switch chn_switch_chk #(
     .ch_phy_idle(ch_phy_idle),
     .sw_done(sw_done),
     .sw_blackout(sw_blackout),
-    .dfi_init_start(dfi_init_start)
+    .dfi_init_start(dfi_init_start),
+    .req_software(ctl_sw_req),
+    .req_governor(gov_req)
 );

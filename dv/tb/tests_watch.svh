@@ -132,12 +132,18 @@
   wire probe_swap = u_dut.u_switch.u_switch_chk.sw_swap;
   wire probe_done = u_dut.u_switch.u_switch_chk.sw_done;
   wire [15:0] probe_blackout = u_dut.u_switch.u_switch_chk.sw_blackout;
+  wire probe_own = u_dut.u_switch.u_switch_chk.sw_own_power;
+  wire probe_req_software = u_dut.u_switch.u_switch_chk.req_software;
+  wire probe_req_governor = u_dut.u_switch.u_switch_chk.req_governor;
 `else
   localparam bit PROBE_ON = 1'b0;
   wire probe_armed = 1'b0;
   wire probe_swap = 1'b0;
   wire probe_done = 1'b0;
   wire [15:0] probe_blackout = '0;
+  wire probe_own = 1'b0;
+  wire probe_req_software = 1'b0;
+  wire probe_req_governor = 1'b0;
 `endif
 
   watch_switch_t switches[$];
@@ -152,6 +158,10 @@
   longint sw_enable_last = -1;
   bit sw_init_q = 0;
   bit sw_armed_q = 0;
+  // Source of the latest request and of the one the sequencer took last
+  bit sw_last_by_software = 0;
+  bit sw_next_by_software = 0;
+  bit sw_own_q = 0;
   logic [NC-1:0] sw_complete_q = '0;
   logic [NC-1:0] sw_relocked = '0;
 
@@ -579,6 +589,12 @@
       if (probe_armed === 1'b1 && !sw_armed_q) watch_arm();
       sw_armed_q = (probe_armed === 1'b1);
 
+      // Note who asked last, and take that as the source of a switch when the sequencer takes it
+      if (probe_req_software === 1'b1) sw_last_by_software = 1'b1;
+      else if (probe_req_governor === 1'b1) sw_last_by_software = 1'b0;
+      if (probe_own === 1'b1 && !sw_own_q) sw_next_by_software = sw_last_by_software;
+      sw_own_q = (probe_own === 1'b1);
+
       case (sw_phase)
         SW_IDLE:
           if (mr16) begin
@@ -590,7 +606,7 @@
               sw_ref_ab[c].delete();
               sw_sre_seen[c] = 0;
             end
-            sw_cur.by_software = (sw_request_target >= 0);
+            sw_cur.by_software = PROBE_ON ? sw_next_by_software : (sw_request_target >= 0);
             sw_phase = SW_PREP;
             if (!PROBE_ON) report_error("blackout: a switch started, but a netlist has no sequencer probe to measure it");
             if (sw_watch_ready) sw_watch_start();
