@@ -2198,6 +2198,7 @@ module tb_top #(
   `include "tests_port_faults.svh"
   `include "tests_power_faults.svh"
   `include "tests_refresh_faults.svh"
+  `include "tests_switch_refresh.svh"
 
   // Test selection
   initial begin
@@ -2285,6 +2286,8 @@ module tb_top #(
       "update_in_pd": test_update_in_pd();
       "ref_disable_pending": test_ref_disable_pending();
       "osc_run_no_pd": test_osc_run_no_pd();
+      "switch_ref_disable_prep": test_switch_ref_disable_prep();
+      "switch_urgent_zero": test_switch_urgent_zero();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
