@@ -88,21 +88,21 @@
   // Each switch must complete within ED_SWITCH_BOUND cycles of the SWITCH access. That is the
   // test's own bound: the preparation takes well under 300 cycles with its refresh, a drain of
   // full active copies at one line per tRC takes under 2,400, and the blackout stays within
-  // 64 + tXSR + relock, so a switch ends well under 3,000 cycles after its request. No command
-  // of the dropped refresh is picked from the cycle in which the write takes effect, at most four
-  // cycles after the access edge, and a pick shows on the DFI two cycles later, so no REFAB or
-  // REFPB may show more than ED_REF_LAST cycles after the access edge (one more for the count of
-  // the pclk edge), up to the write that sets ENABLE again once the switch is over. With no
-  // refresh command from arming to the swap, the blackout runs from the later of the end of the
-  // last data transfer and arming (the cycle before it, as the watch counts), and
-  // CNT_BLACKOUT_MAX must match that figure. The watch holds the blackout to the Frequency switch
-  // section's budget or bound, and the memory model checks every read.
+  // 64 + tXSR + relock, so a switch ends well under 3,000 cycles after its request. No refresh
+  // command is picked from the cycle in which the write takes effect, at most four cycles after
+  // the access edge, and a pick shows on the DFI two cycles later, so no REFAB or REFPB may show
+  // more than ED_REF_LAST cycles after the access edge (one cycle after the write takes effect,
+  // and one more for the count of the pclk edge), up to the write that sets ENABLE again once
+  // the switch is over. With no refresh command from arming to the swap, the blackout runs from
+  // the later of the end of the last data transfer and arming (the cycle before it, as the watch
+  // counts), and CNT_BLACKOUT_MAX must match that figure. The watch holds the blackout to the
+  // Frequency switch section's budget or bound, and the memory model checks every read.
   localparam int ED_TRIALS = 5;
   localparam int ED_OFFSET_MAX = 40;
   localparam int ED_OFFSET_STEP = 8;
   localparam int ED_TAKE_MIN = 2;
   localparam int ED_TAKE_MAX = 4;
-  localparam int ED_REF_LAST = ED_TAKE_MAX + 2 + 1;
+  localparam int ED_REF_LAST = ED_TAKE_MAX + 1 + 1;
   localparam int ED_RETRIES = 3;
   localparam int ED_SWITCH_BOUND = 5000;
   localparam int ED_HOLD = 300;
