@@ -51,8 +51,7 @@
       if (rz_ref_at[c][i] >= from && rz_ref_at[c][i] <= to) begin
         n++;
         if (n <= 6)
-          text = {text, $sformatf(" %s at %s%0d", rz_ref_ab[c][i] ? "REFAB" : "REFPB", rz_ref_at[c][i] >= base ? "+" : "",
-                                  rz_ref_at[c][i] - base)};
+          text = {text, $sformatf(" %s at %0d", rz_ref_ab[c][i] ? "REFAB" : "REFPB", rz_ref_at[c][i] - base)};
       end
     if (n > 6) text = {text, $sformatf(" and %0d more", n - 6)};
     return n;
@@ -353,6 +352,12 @@
       uz_over[c] = 0;
     end
 
+  // What made a refresh urgent, for the messages
+  function automatic string uz_cause(bit by_tick);
+    if (by_tick) return "interval end";
+    return "refresh command";
+  endfunction
+
   // Debt at which refresh is urgent on a channel, from the Refresh section's table with
   // PER_BANK and MR4_EN set, the higher over the code in use and the one being applied
   function automatic int uz_threshold(int c);
@@ -395,7 +400,7 @@
               uz_late++;
               report_error($sformatf("switch_urgent_zero: ch%0d %s in cycle %0d, %0d cycles after the %s in cycle %0d that made refresh urgent at a debt of %0d (threshold %0d), over W of %0d",
                                      c, ab ? "REFAB" : "REFPB", cycle, wait_cycles_of,
-                                     uz_events[uz_open_index[c]].by_tick ? "interval end" : "refresh command",
+                                     uz_cause(uz_events[uz_open_index[c]].by_tick),
                                      uz_open_at[c], uz_open_debt[c], thr, w));
             end
           end
@@ -431,7 +436,7 @@
           uz_open_flagged[c] = 1;
           uz_late++;
           report_error($sformatf("switch_urgent_zero: ch%0d no refresh command %0d cycles after the %s in cycle %0d that made refresh urgent at a debt of %0d (threshold %0d), past W of %0d, device debt now %0d",
-                                 c, cycle - uz_open_at[c], uz_events[uz_open_index[c]].by_tick ? "interval end" : "refresh command",
+                                 c, cycle - uz_open_at[c], uz_cause(uz_events[uz_open_index[c]].by_tick),
                                  uz_open_at[c], uz_open_debt[c], thr, uz_w_max, debt));
         end
 
@@ -554,13 +559,14 @@
       // The case: an interval end that took a channel's debt from -1 to 0 as the switch started
       for (int k = events_before; k < uz_events.size(); k++) begin
         automatic uz_event_t e = uz_events[k];
+        automatic string outcome = "no refresh command yet";
+        if (e.ref_at >= 0)
+          outcome = $sformatf("%s %0d cycles after it (W %0d)", e.all_bank ? "REFAB" : "REFPB", e.ref_at - e.start, e.bound);
+        if (e.ref_at == -2) outcome = "the debt fell back without a refresh command";
         if (e.by_tick && e.debt == 0 && e.start > req_at && e.start <= req_at + UZ_CASE_SPAN && (mr16 < 0 || e.start <= mr16)) begin
           hits++;
           $display("MEASURED %s trial %0d: ch%0d interval end %0d cycles after the SWITCH access (MRW of MR16 +%0d) took the debt to 0, %s",
-                   who, i, e.ch, e.start - req_at, mr16 - req_at,
-                   e.ref_at >= 0 ? $sformatf("%s %0d cycles after it (W %0d)", e.all_bank ? "REFAB" : "REFPB",
-                                             e.ref_at - e.start, e.bound) :
-                   e.ref_at == -2 ? "the debt fell back without a refresh command" : "no refresh command yet");
+                   who, i, e.ch, e.start - req_at, mr16 - req_at, outcome);
         end
       end
       cases += hits;
