@@ -2199,6 +2199,7 @@ module tb_top #(
   `include "tests_power_faults.svh"
   `include "tests_refresh_faults.svh"
   `include "tests_refab_wait.svh"
+  `include "tests_switch_refresh.svh"
 
   // Test selection
   initial begin
@@ -2288,6 +2289,8 @@ module tb_top #(
       "osc_run_no_pd": test_osc_run_no_pd();
       "refab_urgent_wait": test_refab_urgent_wait();
       "upd_window_mr4": test_upd_window_mr4();
+      "switch_ref_disable_prep": test_switch_ref_disable_prep();
+      "switch_urgent_zero": test_switch_urgent_zero();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
