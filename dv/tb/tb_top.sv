@@ -2144,6 +2144,7 @@ module tb_top #(
       post_others(held, 40);
       wait_cycles(200);
       t_req = cycle;
+      sw_targets.push_back(targets[round]);
       u_apb.wr(CHN_REG_SWITCH, 32'(targets[round]) | 32'h100);
       forever begin
         u_apb.rd(CHN_REG_STATUS, status);

@@ -3,6 +3,7 @@
   // Switch request to a target without the watch's software attribution
   task automatic g2_software_request(int target, output longint t_call);
     t_call = cycle;
+    sw_targets.push_back(target);
     u_apb.wr(CHN_REG_SWITCH, 32'(target) | 32'h100);
   endtask
 

@@ -121,6 +121,7 @@
     int polls = 0;
     int switches_before = switches.size();
     u_apb.wr(CHN_REG_CNT_CTRL, 32'h1);
+    sw_targets.push_back(target);
     u_apb.wr(CHN_REG_SWITCH, 32'(target) | 32'h100);
     forever begin
       u_apb.rd(CHN_REG_STATUS, status);
