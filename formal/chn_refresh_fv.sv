@@ -63,7 +63,10 @@ module chn_refresh_fv #(
   wire ref_clear;
   wire [CHN_CR_DEBT_W-1:0] ref_debt;
   wire ref_urgent;
+  wire ref_near;
+  wire ref_busy;
   wire mr4_wake;
+  wire mr4_flight;
   wire mr4_alarm;
   wire ref_refab_issued;
   wire ref_refpb_issued;
@@ -100,12 +103,14 @@ module chn_refresh_fv #(
       .ref_debt        (ref_debt),
       .ref_level       (),
       .ref_urgent      (ref_urgent),
-      .ref_near        (),
+      .ref_near        (ref_near),
       .ref_sr_block    (),
       .mr4_wake        (mr4_wake),
+      .mr4_flight      (mr4_flight),
       .mr4_alarm       (mr4_alarm),
       .ref_refab_issued(ref_refab_issued),
-      .ref_refpb_issued(ref_refpb_issued)
+      .ref_refpb_issued(ref_refpb_issued),
+      .ref_busy        (ref_busy)
   );
 
   // Start in reset
@@ -161,6 +166,8 @@ module chn_refresh_fv #(
   reg armed_exit_q;
   reg ref_due_q;
   reg ref_urgent_q;
+  reg ref_pull_q;
+  reg mr4_flight_q;
 
   // Other traffic never refreshes and never activates a blocked or open bank
   genvar ph;
@@ -215,18 +222,25 @@ module chn_refresh_fv #(
     if (!rst_n) begin
       ref_due_q <= 1'b0;
       ref_urgent_q <= 1'b0;
+      ref_pull_q <= 1'b0;
+      mr4_flight_q <= 1'b0;
       pst_q <= CHN_PST_ACTIVE;
       armed_q <= 1'b0;
       armed_exit_q <= 1'b0;
     end else begin
       ref_due_q <= ref_due;
       ref_urgent_q <= ref_urgent;
+      ref_pull_q <= ref_busy & (debt <= 0) & ~ref_near & ~ref_urgent;
+      mr4_flight_q <= mr4_flight;
       pst_q <= pstate;
       armed_q <= sw_armed;
       if (!sw_armed) armed_exit_q <= 1'b0;
       else if (pst_q != CHN_PST_ACTIVE && pstate == CHN_PST_ACTIVE) armed_exit_q <= 1'b1;
     end
   end
+
+  // No MR4 data returns in power-down, because no PDE issues while an MR4 read is in flight
+  always @(*) if (rst_n && pstate == CHN_PST_PD) assume (!(mrr_valid && mrr_tag == CHN_MRR_DST_REFRESH));
 
   wire self_state = (pstate == CHN_PST_SR) | (pstate == CHN_PST_SRPD) | (pstate == CHN_PST_DS);
   always @(*) begin
@@ -240,9 +254,10 @@ module chn_refresh_fv #(
             // The sequencer enters self-refresh only at or below the limit less its room, from
             // the signed debt, because the threshold lies below zero where the limit is smaller
             if (pstate == CHN_PST_SR && sw_armed) assume (debt <= switch_thr);
-            // The power manager enters power-down only with nothing due, and self-refresh with
-            // no urgent refresh, because a walk into self-refresh goes on past a pull-in
-            if (pstate == CHN_PST_PD) assume (!ref_due_q && !sw_armed);
+            // The power manager enters power-down only with nothing due but a pull-in, never
+            // with an MR4 read in flight, and self-refresh with no urgent refresh, because a
+            // walk into self-refresh goes on past a pull-in
+            if (pstate == CHN_PST_PD) assume ((!ref_due_q || ref_pull_q) && !mr4_flight_q && !sw_armed);
             if (pstate == CHN_PST_SR && !sw_armed) assume (!ref_urgent_q);
           end
           CHN_PST_PD: assume (pstate == CHN_PST_PD || pstate == CHN_PST_ACTIVE);
