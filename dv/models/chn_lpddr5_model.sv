@@ -134,7 +134,6 @@ module chn_lpddr5_model
   longint data_slots;
 
   // Refresh guarantee: refreshes owed from the programmed interval at the MR4 code last read
-  localparam int GUARD_UNIT = 64;
   bit guard_on;
   bit guard_run;
   bit guard_mr4_en;
@@ -147,7 +146,7 @@ module chn_lpddr5_model
   int guard_mr4_interval;
   int guard_mr4_wait;
   longint guard_start;
-  longint guard_acc;
+  int guard_count;
   int guard_owed;
   int guard_done;
   int guard_done16;
@@ -869,7 +868,7 @@ module chn_lpddr5_model
     end
     // The register file took the write some cycles before the APB transfer ended
     if (restart) begin
-      guard_acc = (elapsed > 0 && elapsed < interval) ? longint'(elapsed) * GUARD_UNIT : 0;
+      guard_count = (elapsed > 0 && elapsed < interval) ? elapsed : 0;
       guard_owed = 0;
       guard_done = 0;
       guard_done16 = 0;
@@ -971,13 +970,13 @@ module chn_lpddr5_model
   // Cycles until the interval timer ends its running interval at the code in use
   function automatic int guard_next_tick();
     if (!guard_run || guard_interval == 0) return -1;
-    return int'((guard_cost(guard_code) - guard_acc + GUARD_UNIT - 1) / GUARD_UNIT);
+    return guard_period(guard_code) - guard_count;
   endfunction
 
   function automatic void guard_reset();
     guard_run = 1'b0;
     guard_start = -1;
-    guard_acc = 0;
+    guard_count = 0;
     guard_owed = 0;
     guard_done = 0;
     guard_done16 = 0;
@@ -1014,16 +1013,22 @@ module chn_lpddr5_model
     sw_swap_cycle = -1;
   endfunction
 
-  // Interval in sixty-fourths of a cycle for an MR4 refresh-rate code. A faster rate shifts the
-  // interval right, so it drops the fraction of a cycle.
-  function automatic longint guard_cost(int code);
+  // Doublings of the refresh rate over the nominal code
+  function automatic int guard_speed(int code);
     case (code & 7)
-      0, 1: return longint'(guard_interval) * GUARD_UNIT * 4;
-      2: return longint'(guard_interval) * GUARD_UNIT * 2;
-      3: return longint'(guard_interval) * GUARD_UNIT;
-      4: return longint'(guard_interval / 2) * GUARD_UNIT;
-      default: return longint'(guard_interval / 4) * GUARD_UNIT;
+      0, 1: return -2;
+      2: return -1;
+      3: return 0;
+      4: return 1;
+      default: return 2;
     endcase
+  endfunction
+
+  // Interval in cycles for an MR4 refresh-rate code, REF_INTERVAL shifted and rounded down
+  function automatic int guard_period(int code);
+    int speed;
+    speed = guard_speed(code);
+    return (speed >= 0) ? guard_interval >> speed : guard_interval << -speed;
   endfunction
 
   // The controller may act on a faster code only after the MR4 data has returned
@@ -1059,24 +1064,30 @@ module chn_lpddr5_model
     mr4_value = value;
   endfunction
 
+  // A new code takes over the running interval at the end of the cycle in which it applies, so
+  // the first tick at the new interval comes in the cycle after. A faster code halves the whole
+  // cycles that have passed, rounded down, once per doubling of the rate, and a slower one keeps
+  // them.
+  function automatic void guard_apply_code(longint now);
+    if (guard_speed(guard_next_code) > guard_speed(guard_code))
+      guard_count = guard_count >> (guard_speed(guard_next_code) - guard_speed(guard_code));
+    if (guard_next_code != guard_code) guard_raise_cycle = now;
+    guard_code = guard_next_code;
+    guard_code_at = -1;
+  endfunction
+
   // Advance the guard by one controller cycle
   function automatic void guard_time(longint tick);
     longint now;
     int debt;
+    bit apply;
     now = tick / 2;
     if (!guard_on || !debt_on) return;
     if (!guard_run) begin
       if (guard_start < 0 || now < guard_start) return;
       guard_run = 1'b1;
     end
-    // Keep the fraction of the running interval on a faster code, and the time on a slower one
-    if (guard_code_at >= 0 && now >= guard_code_at) begin
-      if (guard_cost(guard_next_code) < guard_cost(guard_code))
-        guard_acc = guard_acc * guard_cost(guard_next_code) / guard_cost(guard_code);
-      if (guard_next_code != guard_code) guard_raise_cycle = now;
-      guard_code = guard_next_code;
-      guard_code_at = -1;
-    end
+    apply = guard_code_at >= 0 && now >= guard_code_at;
 
     // Temperature read back within one MR4 interval
     if (readback_check && guard_mr4_en && !temp_late && int'(mr4_value[2:0]) != guard_code &&
@@ -1094,11 +1105,14 @@ module chn_lpddr5_model
     // The interval timer runs on in self-refresh, but the debt is frozen while the device
     // refreshes itself and up to the last cycle before a REFAB may follow the SRX, so the
     // intervals that end then add nothing
-    if (pstate == CHN_PST_RESET) return;
-    guard_acc += GUARD_UNIT;
-    while (guard_acc >= guard_cost(guard_code)) begin
+    if (pstate == CHN_PST_RESET) begin
+      if (apply) guard_apply_code(now);
+      return;
+    end
+    guard_count++;
+    if (guard_count >= guard_period(guard_code) && guard_period(guard_code) > 0) begin
       bit after_exit;
-      guard_acc -= guard_cost(guard_code);
+      guard_count = 0;
       guard_tick_at = now;
       after_exit = guard_freeze_end >= 0 && now <= guard_freeze_end;
       guard_tick_counted = pstate != CHN_PST_SR && pstate != CHN_PST_SRPD && pstate != CHN_PST_DS && !after_exit;
@@ -1110,6 +1124,7 @@ module chn_lpddr5_model
       end else if (guard_trace)
         $display("lpddr5 ch%0d cycle %0d: interval in self-refresh%s", CH, now, after_exit ? ", before tXSR after SRX" : "");
     end
+    if (apply) guard_apply_code(now);
     if (guard_freeze_end >= 0 && now > guard_freeze_end) guard_freeze_end = -1;
 
     // Urgent from the cycle the debt reached the urgent level at either code in use, which for a
