@@ -204,6 +204,8 @@ module chn_lpddr5_model
   int mr4_interval_max;
   longint mr4_request;
   int mr4_used;
+  int mr4_quiet_used;
+  bit mr4_upd_q;
   int mr4_allow;
   int mr4_exit_state;
   longint mr4_excluded_tick;
@@ -1005,6 +1007,8 @@ module chn_lpddr5_model
     mr4_state = MR4_IDLE;
     mr4_prev = -1;
     mr4_late_at = -1;
+    mr4_quiet_used = 0;
+    mr4_upd_q = 1'b0;
     guard_raise_cycle = -1;
     guard_urgent_from = -1;
     mr4_excluded_tick = -1;
@@ -1343,6 +1347,7 @@ module chn_lpddr5_model
     mr4_state = MR4_PENDING;
     mr4_request = tick / 2;
     mr4_used = 0;
+    mr4_quiet_used = 0;
     mr4_allow = t_mr4();
     mr4_exit_state = CHN_PST_ACTIVE;
     state = may_park ? parked_state(tick) : CHN_PST_ACTIVE;
@@ -1382,6 +1387,7 @@ module chn_lpddr5_model
 
   // Oscillator and sequencer commands issued while the read waits
   function automatic void mr4_command(longint tick, int c, int mav);
+    mr4_quiet_used = 0;
     if (c == CHN_CMD_MRW && mav == CHN_MR_FSP && pstate == CHN_PST_SR && t_fsp_change == tick) begin
       sw_running = 1'b1;
       sw_swap_cycle = -1;
@@ -1407,7 +1413,10 @@ module chn_lpddr5_model
   // Advance the MR4 read bound by one controller cycle, after the commands of the cycle
   function automatic void mr4_time(longint tick);
     longint now;
+    bit upd_rise;
     now = tick / 2;
+    upd_rise = upd_open && !mr4_upd_q;
+    mr4_upd_q = upd_open;
     if (sw_running && sw_swap_cycle >= 0 && now >= sw_swap_cycle) begin
       sw_running = 1'b0;
       if (mr4_state == MR4_SWITCH) mr4_request_at(tick, 1'b0);
@@ -1429,7 +1438,19 @@ module chn_lpddr5_model
         mr4_exit_state = state;
       end
     end
-    if (!upd_open && tick + 1 >= mr4_excluded_tick && now != mr4_command_cycle) mr4_used++;
+
+    // An update holds the command bus from the cycle in which the controller stops issuing for
+    // it, which the DFI shows only as the last command before the window opens. Take back the
+    // cycles counted since that command once the window opens.
+    if (upd_rise) begin
+      mr4_used -= mr4_quiet_used;
+      mr4_quiet_used = 0;
+      if (mr4_used <= mr4_allow) mr4_late_at = -1;
+    end
+    if (!upd_open && tick + 1 >= mr4_excluded_tick && now != mr4_command_cycle) begin
+      mr4_used++;
+      mr4_quiet_used++;
+    end
     if (mr4_used > mr4_allow && mr4_late_at < 0) mr4_late_at = now;
   endfunction
 
