@@ -23,13 +23,10 @@
   endfunction
 
   // The device model counts a command when it shows on the DFI, one cycle after the controller
-  // issues it. Its interval ends can also lie one cycle off the controller's once an MR4 code has
-  // changed the interval, because the part of the running interval that a faster code keeps is
-  // rounded to a whole cycle in a way the specification leaves open. Every check below allows
-  // both cycles.
+  // issues it, and ends its intervals in the controller's cycles, so every check below allows
+  // that one cycle and no more
   localparam int UW_DFI_LAG = 1;
-  localparam int UW_PHASE = 1;
-  localparam int UW_SLACK = UW_DFI_LAG + UW_PHASE;
+  localparam int UW_SLACK = UW_DFI_LAG;
 
   // A REFAB with PER_BANK set lowers the debt by 16, so an urgent one leaves it at DEBT_LIMIT - 18
   // at the least
@@ -187,7 +184,7 @@
                        $time, c, at, wait_cycles, uw_urgent_since[c], uw_urgent_code[c], code, debt, w);
               if (wait_cycles > w + UW_SLACK) begin
                 uw_late[c]++;
-                report_error($sformatf("refab_urgent_wait: ch%0d REFAB in device cycle %0d, %0d cycles after the interval end at %0d that took the debt to %0d (urgent at code %0d), beyond W_AB of %0d cycles and %0d for the DFI and the timer phase",
+                report_error($sformatf("refab_urgent_wait: ch%0d REFAB in device cycle %0d, %0d cycles after the interval end at %0d that took the debt to %0d (urgent at code %0d), beyond W_AB of %0d cycles and %0d for the DFI",
                                        c, at, wait_cycles, uw_urgent_since[c], level, uw_urgent_code[c], w, UW_SLACK));
               end
             end else if (uw_urgent_since[c] < 0) begin
