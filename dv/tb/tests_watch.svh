@@ -236,9 +236,9 @@
   // Debt at which refresh is urgent under an MR4 code, by the table of the Refresh section
   function automatic int watch_urgent_debt(int code);
     int limit = int'(snoop_ref_limits[3:0]);
-    if (!snoop_ref_ctrl[1] || (code & 7) <= 3) return limit;
-    if ((code & 7) == 4) return limit - 1;
-    return limit - 2;
+    if (!snoop_ref_ctrl[1] || !snoop_ref_ctrl[2]) return limit;
+    if ((code & 7) >= 4) return limit - 2;
+    return limit - 3;
   endfunction
 
   // Bound for any relock, which is the mission's budget from a relock of tFC of the new set on
