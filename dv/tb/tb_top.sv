@@ -2198,6 +2198,7 @@ module tb_top #(
   `include "tests_port_faults.svh"
   `include "tests_power_faults.svh"
   `include "tests_refresh_faults.svh"
+  `include "tests_power_hold.svh"
 
   // Test selection
   initial begin
@@ -2285,6 +2286,8 @@ module tb_top #(
       "update_in_pd": test_update_in_pd();
       "ref_disable_pending": test_ref_disable_pending();
       "osc_run_no_pd": test_osc_run_no_pd();
+      "pd_idle_long": test_pd_idle_long();
+      "switch_hold_rate0": test_switch_hold_rate0();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
