@@ -234,8 +234,9 @@
     pdl_on = 0;
     pf_on = 0;
     for (int c = 0; c < NC; c++)
-      $display("MEASURED %s ch%0d: %0d PDE in all, least spare %0d cycles, %0d idle stretches past their PDE bound, %0d PDE with a refresh due",
-               who, c, pdl_pdes[c], pdl_spare_min[c], pdl_late[c], pdl_due_pde[c]);
+      $display("MEASURED %s ch%0d: %0d PDE in all, least spare %s, %0d idle stretches past their PDE bound, %0d PDE with a refresh due",
+               who, c, pdl_pdes[c], pdl_spare_min[c] < 0 && pdl_pdes[c] == 0 ? "none" : $sformatf("%0d cycles", pdl_spare_min[c]),
+               pdl_late[c], pdl_due_pde[c]);
     u_apb.wr(CHN_REG_PWR_CTRL, 32'h0);
     ms_device_quiet(who);
   endtask
