@@ -2201,6 +2201,7 @@ module tb_top #(
   `include "tests_refresh_faults.svh"
   `include "tests_refab_wait.svh"
   `include "tests_switch_refresh.svh"
+  `include "tests_power_hold.svh"
 
   // Test selection
   initial begin
@@ -2292,6 +2293,8 @@ module tb_top #(
       "upd_window_mr4": test_upd_window_mr4();
       "switch_ref_disable_prep": test_switch_ref_disable_prep();
       "switch_urgent_zero": test_switch_urgent_zero();
+      "pd_idle_long": test_pd_idle_long();
+      "switch_hold_rate0": test_switch_hold_rate0();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     wait_idle(100000, "end of test");
