@@ -325,7 +325,10 @@
     int windows = 0;
     foreach (pf_cmds[c][i]) begin
       automatic longint at = pf_cmds[c][i].cycle;
-      if (at < from || at >= upto) continue;
+      // An update also waits for an MR4 read that issued before it fell due and is still in
+      // flight, because no update begins until the read's code applies
+      automatic longint lo = (update && pf_cmds[c][i].cmd == CHN_CMD_MRR) ? from - data_wait : from;
+      if (at < lo || at >= upto) continue;
       case (pf_cmds[c][i].cmd)
         CHN_CMD_REFPB: begin
           sum += update ? urgent_ref_bound(rate, 1) : watch_tp_cycles(rate, CHN_TP_TPBR2PBR);
