@@ -387,9 +387,11 @@
     bound = ready + MH_STEPS + (rate == CHN_RATE_1600 ? 1 : 0);
     allow = 0;
     parts = "";
+    // An update that falls due with refresh near pays one refresh first, whose command can come
+    // up to W of the Refresh section later, so commands that far past the bound count too
     while (bound != last && bound <= stop) begin
       last = bound;
-      allow = mh_allowance(c, rate, ready, bound, update, parts);
+      allow = mh_allowance(c, rate, ready, bound + (update ? urgent_ref_bound(rate, 1) : 0), update, parts);
       bound = ready + MH_STEPS + (rate == CHN_RATE_1600 ? 1 : 0) + allow;
     end
     if (ready > due) parts = $sformatf("%s, spacing of earlier commands to %0d", parts, ready);
