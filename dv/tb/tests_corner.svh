@@ -243,9 +243,10 @@
       apb_latency = apb_access_at - t_call;
       switches_before = switches.size();
 
-      // Restart the interval and read the device model's first tick of it
+      // Restart the interval and read the device model's first tick of it. The count read here
+      // already holds the cycle in progress, which the device model has yet to count.
       u_apb.wr(CHN_REG_REF_INTERVAL, 32'(p_new));
-      tick = cycle + longint'(dev_next_tick(0));
+      tick = cycle + longint'(dev_next_tick(0)) - 1;
 
       // Start the request so that its access edge follows the tick by DL_AIM cycles
       do @(posedge pclk); while (cycle + apb_latency < tick + DL_AIM);

@@ -44,8 +44,10 @@
   bit [31:0] snoop_mr4_interval = 32'd400000;
 
   // The register file takes a write two to four cycles after the pclk edge that samples PENABLE
-  // high. The edge is sampled here against a cycle count that may already hold the clk edge of
-  // the same instant, so the device model restarts its interval four counts after it.
+  // high, and the device model restarts its interval four counts after that edge. A pclk edge
+  // falls just after a clk edge, so the count read at the end of the transfer already holds the
+  // cycle in progress, which the device model's next clk edge counts as well. The cycles elapsed
+  // since the restart leave that cycle out.
   localparam int SNOOP_TAKE_CYCLES = 4;
   longint snoop_access_cycle = -1;
 
@@ -82,7 +84,7 @@
           default: ;
         endcase
         if (paddr inside {CHN_REG_REF_CTRL, CHN_REG_REF_INTERVAL, CHN_REG_REF_LIMITS, CHN_REG_MR4_INTERVAL})
-          dev_update_ref_guard(int'(cycle - snoop_access_cycle) - SNOOP_TAKE_CYCLES);
+          dev_update_ref_guard(int'(cycle - snoop_access_cycle) - SNOOP_TAKE_CYCLES - 1);
       end
       if (pready) snoop_access_cycle = -1;
     end
