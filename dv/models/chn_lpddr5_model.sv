@@ -185,12 +185,15 @@ module chn_lpddr5_model
   int guard_sre_rate;
   int guard_exit_ticks;
 
-  // Refresh commands with the debt before each, for the testbench's blackout watch
+  // Refresh commands with the debt before each, for the testbench's blackout watch, and whether
+  // the sequencer requested each, with the channel's active copy empty or not
   typedef struct {
     longint cycle;
     bit all_bank;
     int debt_before;
     bit maybe_urgent;
+    bit sequencer;
+    bit drained;
   } ref_entry_t;
   ref_entry_t ref_log[$];
 
@@ -880,6 +883,21 @@ module chn_lpddr5_model
       guard_credit_exempt = 1'b0;
       guard_refab_urgent = 1'b0;
       guard_seq_entry = 1'b0;
+
+      // Book again, in the new units, the refresh commands that showed on the DFI from two
+      // cycles after the take, because the controller counts them after its restart. One that
+      // issued in the cycle of the take is lost in the controller as well.
+      if (elapsed > 0)
+        foreach (ref_log[k])
+          if (ref_log[k].cycle >= longint'(cycle) - elapsed + 1) begin
+            ref_entry_t e;
+            e = ref_log[k];
+            guard_book(e);
+            ref_log[k] = e;
+            if (guard_trace)
+              $display("lpddr5 ch%0d: %s of cycle %0d booked again after the restart, debt %0d", CH,
+                       e.all_bank ? "REFAB" : "REFPB", e.cycle, guard_owed - guard_done);
+          end
     end
   endfunction
 
@@ -1228,13 +1246,34 @@ module chn_lpddr5_model
     return urgent;
   endfunction
 
-  // A REFAB refreshes every bank, so with per-bank refresh it is worth a whole round of REFPB
+  // Book a refresh command against the debt at the settings in force
+  function automatic void guard_book(inout ref_entry_t e);
+    e.debt_before = guard_owed - guard_done;
+    e.maybe_urgent = !(guard_on && guard_run) || maybe_urgent(e.all_bank, e.debt_before);
+
+    // Only the sequencer's REFAB, or one at a DEBT_LIMIT that leaves no other choice, may take the
+    // debt below minus CREDIT. Without word of the sequencer's commands every REFAB may.
+    guard_credit_exempt = guard_per_bank && e.all_bank &&
+        (!seq_source_known || e.sequencer || guard_limit + guard_credit < 16);
+    guard_refab_urgent = guard_per_bank && e.all_bank && e.maybe_urgent;
+
+    // The sequencer's refresh before self-refresh entry goes on to the threshold
+    if (guard_per_bank) guard_seq_entry = !e.all_bank && e.sequencer;
+    else guard_seq_entry = e.all_bank && e.sequencer && e.drained;
+
+    // A REFAB refreshes every bank, so with per-bank refresh it is worth a whole round of REFPB
+    if (guard_per_bank) guard_done16 += e.all_bank ? 256 : 16;
+    else guard_done16 += e.all_bank ? 16 : 1;
+    guard_done = (guard_done16 + 15) / 16;
+  endfunction
+
   function automatic void guard_refresh(longint tick, bit all_bank, int bank = -1);
     ref_entry_t e;
     e.cycle = tick / 2;
     e.all_bank = all_bank;
-    e.debt_before = guard_owed - guard_done;
-    e.maybe_urgent = !(guard_on && guard_run) || maybe_urgent(all_bank, e.debt_before);
+    e.sequencer = all_bank ? seq_refab_seen : bank == seq_refpb_bank;
+    e.drained = all_bank ? seq_refab_drained : 1'b1;
+    guard_book(e);
     ref_log.push_back(e);
     if (guard_trace)
       $display("lpddr5 ch%0d cycle %0d: %s at debt %0d, %s, code %0d, interval %0d%s", CH, e.cycle,
@@ -1242,21 +1281,10 @@ module chn_lpddr5_model
                guard_code, guard_interval, guard_per_bank ? " per bank" : "");
     if (ref_log.size() > 512) void'(ref_log.pop_front());
     mr4_refresh(tick, all_bank, e.maybe_urgent);
-    // Only the sequencer's REFAB, or one at a DEBT_LIMIT that leaves no other choice, may take the
-    // debt below minus CREDIT. Without word of the sequencer's commands every REFAB may.
-    guard_credit_exempt = guard_per_bank && all_bank &&
-        (!seq_source_known || seq_refab_seen || guard_limit + guard_credit < 16);
-    guard_refab_urgent = guard_per_bank && all_bank && e.maybe_urgent;
-    // The sequencer's refresh before self-refresh entry goes on to the threshold
-    if (guard_per_bank) guard_seq_entry = !all_bank && bank == seq_refpb_bank;
-    else guard_seq_entry = all_bank && seq_refab_seen && seq_refab_drained;
     if (guard_seq_entry) guard_seq_entry_count++;
     if (all_bank) seq_refab_seen = 1'b0;
     if (!all_bank) seq_refpb_bank = -1;
     if (guard_per_bank && all_bank) guard_refab_per_bank++;
-    if (guard_per_bank) guard_done16 += all_bank ? 256 : 16;
-    else guard_done16 += all_bank ? 16 : 1;
-    guard_done = (guard_done16 + 15) / 16;
   endfunction
 
   // n CK of the active rate in controller cycles, rounded up
