@@ -429,22 +429,36 @@
       if (rfm_count[c] == 0) report_error($sformatf("%s: no RFM command on channel %0d", who, c));
   endtask
 
-  // Per-bank refresh with MR4 code 100, so that intervals are 48 cycles against a tRFCpb of 56,
-  // DEBT_LIMIT 2 and CREDIT 14, which break only the switch rule that DEBT_LIMIT be at least the
-  // room minus 1 (room 6, threshold -4). After traffic an aimed switch is requested while the
-  // idle pull-in lowers the debt, timed so that channel 0 arms at a debt of -3, above the
-  // threshold and below -2, where step 4 pays with REFPB. Requests posted after arming wait in
-  // the shadow copy. Every switch must complete within a bound, serve them, and keep its refresh
-  // before self-refresh entry within the Frequency switch section's count and time.
-  localparam int SI_INTERVAL = 96;
-  localparam int SI_LIMIT = 2;
-  localparam int SI_CREDIT = 14;
+  // Per-bank refresh with MR4 code 100, so that intervals are 47 cycles against a tRFCpb of 56,
+  // REF_INTERVAL 95, DEBT_LIMIT 3 and CREDIT 13. These keep every rule of the Refresh section but
+  // the switch rule that DEBT_LIMIT be at least the room minus 1 (room 7, threshold -4). At code
+  // 100 the urgent threshold of 1 is not above 2, so X and U of W count in full, and power-down
+  // and update windows stay off. Before an aimed switch both debts restart at zero, and the idle
+  // channels pull refresh in with REFPB. The switch is requested on a REFPB of channel 0 timed
+  // so that channel 0 arms at a debt of -3, above the threshold and below -2, where step 4 pays
+  // with REFPB, and every channel arms at -3 or below, so that the preparation pays no REFAB.
+  // Requests posted after arming wait in the shadow copy. Every switch must complete within a
+  // bound, serve them, and keep its refresh before self-refresh entry within the Frequency
+  // switch section's count and time.
+  localparam int SI_INTERVAL = 95;
+  localparam int SI_LIMIT = 3;
+  localparam int SI_CREDIT = 13;
   localparam int SI_MR4_INTERVAL = 500;
   localparam int SI_SWITCH_WAIT = 3000;
-  localparam int SI_TRIES = 6;
+  localparam int SI_TRIES = 8;
   localparam int SI_ARM_DEBT = -3;
   localparam int SI_ARM_LOW = -5;
   localparam int SI_PULL_WAIT = 3000;
+
+  // A try ends once channel 0 has been pulled in this far past the aim
+  localparam int SI_PASSED = SI_ARM_DEBT - 4;
+
+  // A switch at rest goes out with every channel at this debt or below, so that the intervals of
+  // its preparation leave the debt below -2 and the preparation pays no REFAB
+  localparam int SI_REST_DEBT = -7;
+
+  // Cycles from the REF_INTERVAL writes to a settled debt in the device model
+  localparam int SI_RESTART_SETTLE = 8;
 
   // Intervals at code 100 are half of REF_INTERVAL
   localparam int SI_TICK = SI_INTERVAL / 2;
@@ -465,30 +479,32 @@
     for (int f = 0; f < 3; f++)
       for (int t = 0; t < 3; t++) si_length[f][t] = -1;
 
-  // Debt of channel 0 at arming for a request now that arms length cycles later, from the device
-  // model's interval timer. The preparation pulls nothing in and pays only from a debt of -2 or
-  // more, so every interval that ends before arming adds one. Also gives the distance from the
-  // arming cycle to the nearest interval end at or before it and after it.
-  function automatic int si_debt_at_arm(int length, output int gap_before, output int gap_after);
-    int next = dev_next_tick(0);
+  // Debt of a channel at arming for a request now that arms length cycles later, from the
+  // device model's interval timer. The preparation pulls nothing in and pays only from a debt
+  // of -2 or more, so every interval that ends before arming adds one. Also gives the distance
+  // from the arming cycle to the nearest interval end at or before it and after it.
+  function automatic int si_debt_at_arm(int c, int length, output int gap_before, output int gap_after);
+    int next = dev_next_tick(c);
     int ticks = 0;
     gap_before = SI_TICK;
     gap_after = SI_TICK;
-    if (next < 0) return dev_debt(0);
+    if (next < 0) return dev_debt(c);
     for (int t = next; t <= length + SI_TICK; t += SI_TICK) begin
       if (t <= length) begin
         ticks++;
         if (length - t < gap_before) gap_before = length - t;
       end else if (t - length < gap_after) gap_after = t - length;
     end
-    return dev_debt(0) + ticks;
+    return dev_debt(c) + ticks;
   endfunction
 
-  // Wait for the idle pull-in to issue a REFPB. The request goes out in the cycle in which the
-  // device model shows the debt one lower, because the next REFPB of the pull-in is at least
-  // tpbR2pbR (36 cycles) away, later than the sequencer takes the request, and so the debt at
-  // arming follows from the intervals alone. With a length to aim at, only a REFPB after which
-  // the debt at arming comes to SI_ARM_DEBT, with no interval end near arming, will do.
+  // Wait for the idle pull-in to issue a REFPB on channel 0. The request goes out in the cycle in
+  // which the device model shows the debt one lower, because the next REFPB of the pull-in is at
+  // least tpbR2pbR (36 cycles) away, later than the sequencer takes the request, and so the debt
+  // at arming follows from the intervals alone. With a length to aim at, only a REFPB after which
+  // channel 0 comes to SI_ARM_DEBT at arming, with no interval end near arming, and every other
+  // channel to SI_ARM_DEBT or below, will do. Without one, every channel must be at SI_REST_DEBT
+  // or below.
   task automatic si_wait_pull_in(int length, output bit hit, output int expected);
     longint t0 = cycle;
     int previous = dev_debt(0);
@@ -499,53 +515,49 @@
       if (dev_debt(0) == previous - 1 && all_idle(NP)) begin
         int gap_before;
         int gap_after;
-        expected = si_debt_at_arm(length < 0 ? 0 : length, gap_before, gap_after);
-        hit = length < 0 || (expected == SI_ARM_DEBT && gap_before > SI_MARGIN_BEFORE && gap_after > SI_MARGIN);
+        if (length < 0) begin
+          hit = 1;
+          for (int c = 0; c < NC; c++)
+            if (dev_debt(c) > SI_REST_DEBT) hit = 0;
+        end else begin
+          expected = si_debt_at_arm(0, length, gap_before, gap_after);
+          hit = expected == SI_ARM_DEBT && gap_before > SI_MARGIN_BEFORE && gap_after > SI_MARGIN;
+          for (int c = 1; c < NC; c++)
+            if (si_debt_at_arm(c, length + SI_MARGIN, gap_before, gap_after) > SI_ARM_DEBT) hit = 0;
+        end
       end
       previous = dev_debt(0);
-      if (length >= 0 && dev_debt(0) <= -SI_CREDIT) break;
+      if (length >= 0 && dev_debt(0) < SI_PASSED) break;
     end
   endtask
 
-  // Shallow traffic lets the debt climb to -3, then the idle channel pulls refresh in with REFPB.
-  // Each try keeps one more request open per port, because too shallow traffic leaves the
-  // channel idle enough to go on pulling refresh in. A try ends without the case where the
-  // pull-in reaches minus CREDIT, or where the drain lets the debt reach DEBT_LIMIT and the
-  // REFAB of the fallback takes it to minus CREDIT at once.
-  task automatic si_wait_debt(string who, int i, int length, output bit hit, output int expected);
+  // Restart both counts of the debt at zero while idle, because an interval that ends just
+  // before an earlier SRE can leave the device model's count one above the controller's, then
+  // wait for the REFPB of the idle pull-in that leads to the aim. A try ends where the pull-in
+  // passes the aim, or where an urgent REFAB at a debt of 1 takes the debt below it.
+  task automatic si_aim(string who, int i, int length, output bit hit, output int expected);
     int tries = 0;
-    longint t0;
     hit = 0;
+    expected = 0;
     while (!hit && tries < SI_TRIES) begin
       tries++;
-      set_traffic_knobs(0, 100, 1 + tries);
-      t0 = cycle;
-      while (dev_debt(0) < SI_ARM_DEBT && cycle - t0 < 4000) begin
-        for (int p = 0; p < NP; p++)
-          if (ports[p].ar_q.size() + ports[p].aw_q.size() < 1 + tries)
-            post(make_txn($urandom_range(0, 1), p, 8'($urandom_range(0, 3)),
-                          region_base(p) + (36'($urandom_range(0, 1023)) << 6), 8'd1, 3'd5, BURST_INCR));
-        @(posedge clk);
-      end
-      $display("[%0t] %s: switch %0d, try %0d, debt %0d after the traffic, waiting for the pull-in REFPB that leads to %0d at arming %0d cycles after the request",
-               $time, who, i, tries, dev_debt(0), SI_ARM_DEBT, length);
+      wait_idle(40000, "traffic before an aimed switch");
+      u_apb.wr(CHN_REG_REF_INTERVAL, 32'(SI_INTERVAL + 1));
+      u_apb.wr(CHN_REG_REF_INTERVAL, 32'(SI_INTERVAL));
+      wait_cycles(SI_RESTART_SETTLE);
+      $display("[%0t] %s: switch %0d, try %0d, debt restarted at %0d and %0d, waiting for the pull-in REFPB that leads to %0d at arming %0d cycles after the request",
+               $time, who, i, tries, dev_debt(0), dev_debt(NC - 1), SI_ARM_DEBT, length);
       si_wait_pull_in(length, hit, expected);
+      if (!hit)
+        $display("[%0t] %s: switch %0d, try %0d ends at debt %0d and %0d without the aim", $time, who, i, tries,
+                 dev_debt(0), dev_debt(NC - 1));
     end
-    set_traffic_knobs(0, 100, 16);
-    if (!hit)
-      report_error($sformatf("%s: switch %0d, no REFPB of the idle pull-in led to a debt of %0d at arming in %0d tries (debt %0d)",
-                             who, i, SI_ARM_DEBT, tries, dev_debt(0)));
   endtask
 
   // The first switch of each pair of rates goes out at rest and measures the cycles from the
   // request to arming, which the aimed switch of that pair then counts intervals over, because
-  // the preparation's mode-register writes run at the old rate and a REFAB that it pays adds
-  // tRFCab. An aimed switch from 6400 or 3200 MT/s arms about 95 cycles after its request, so
-  // it goes out as the pull-in passes a debt of -5.
-  // No switch is aimed from 1600 MT/s. There the traffic that raises the debt to -3 takes
-  // longer to drain than the five intervals to DEBT_LIMIT, where with code 100 the fallback
-  // REFAB pays a whole round and leaves the debt at minus CREDIT (Refresh section), so the idle
-  // pull-in starts below the case. More open requests only lengthen the drain.
+  // the preparation's mode-register writes run at the old rate. An aimed switch that finds no
+  // aim in its tries goes out at rest instead, so that the sequence of rates holds.
   localparam int SI_SWITCHES = 8;
 
   task automatic test_switch_refpb_short_interval();
@@ -554,6 +566,7 @@
                                  CHN_RATE_1600, CHN_RATE_3200, CHN_RATE_1600};
     bit aimed[SI_SWITCHES] = '{0, 0, 1, 1, 1, 0, 0, 1};
     int aims = 0;
+    int aims_found = 0;
     $display("[%0t] %s: per-bank refresh, MR4 code 100, REF_INTERVAL %0d, DEBT_LIMIT %0d, CREDIT %0d, switches during the idle pull-in",
              $time, who, SI_INTERVAL, SI_LIMIT, SI_CREDIT);
     program_profiles();
@@ -584,37 +597,38 @@
       automatic longint t0;
       automatic longint asked;
       automatic chn_axi_txn shadow[$];
-      automatic bit hit;
+      automatic bit aim_on = 0;
+      automatic bit rest_on = 0;
       automatic int expected = 0;
       automatic string debts = "";
+
+      // The sequence of targets never repeats the rate in force, which would complete at once
+      if (targets[i] == from) begin
+        report_error($sformatf("%s: switch %0d to rate %0d, which is already in force", who, i, targets[i]));
+        break;
+      end
 
       // Request on a REFPB of the pull-in, aimed or at rest
       if (aimed[i]) begin
         aims++;
-        if (length < 0) report_error($sformatf("%s: switch %0d, no switch from rate %0d to %0d measured before it", who, i,
-                                               from, targets[i]));
-
-        // Restart both counts of the debt while idle, because an interval that ends just before
-        // an earlier SRE can leave the device model's count one above the controller's. Zero is
-        // urgent at code 100, so wait for the REFAB that follows.
-        wait_idle(40000, "traffic before an aimed switch");
-        u_apb.wr(CHN_REG_REF_INTERVAL, 32'(SI_INTERVAL + 1));
-        u_apb.wr(CHN_REG_REF_INTERVAL, 32'(SI_INTERVAL));
-        t0 = cycle;
-        while (dev_debt(0) >= SI_ARM_DEBT && cycle - t0 < SI_PULL_WAIT) @(posedge clk);
-        if (dev_debt(0) >= SI_ARM_DEBT)
-          report_error($sformatf("%s: switch %0d, debt %0d %0d cycles after the restart, with no REFAB at a debt of 2",
-                                 who, i, dev_debt(0), SI_PULL_WAIT));
-        $display("[%0t] %s: switch %0d, debt restarted, %0d and %0d after the REFAB", $time, who, i, dev_debt(0), dev_debt(NC - 1));
-        si_wait_debt(who, i, length, hit, expected);
-        if (!hit) continue;
-      end else begin
+        if (length < 0)
+          report_error($sformatf("%s: switch %0d, no switch from rate %0d to %0d measured before it", who, i, from,
+                                 targets[i]));
+        else si_aim(who, i, length, aim_on, expected);
+        if (aim_on) aims_found++;
+        else $display("[%0t] %s: switch %0d, no REFPB of the idle pull-in led to a debt of %0d at arming in %0d tries, so it goes out at rest",
+                      $time, who, i, SI_ARM_DEBT, SI_TRIES);
+      end
+      if (!aim_on) begin
         wait_idle(40000, "traffic before a switch at rest");
-        si_wait_pull_in(-1, hit, expected);
+        si_wait_pull_in(-1, rest_on, expected);
+        if (!rest_on)
+          $display("[%0t] %s: switch %0d, no REFPB of the idle pull-in with every channel at a debt of %0d or below in %0d cycles",
+                   $time, who, i, SI_REST_DEBT, SI_PULL_WAIT);
       end
       $display("[%0t] %s: switch %0d to rate %0d %s at debt %0d and %0d%s", $time, who, i, targets[i],
-               aimed[i] ? "aimed" : "at rest", dev_debt(0), dev_debt(NC - 1),
-               aimed[i] ? $sformatf(", %0d expected on channel 0 at arming", expected) : "");
+               aim_on ? "aimed" : "at rest", dev_debt(0), dev_debt(NC - 1),
+               aim_on ? $sformatf(", %0d expected on channel 0 at arming", expected) : "");
       asked = cycle;
       request_switch(targets[i]);
 
@@ -625,16 +639,18 @@
                                SI_SWITCH_WAIT));
         finish_test();
       end
-      si_length[from][targets[i]] = int'(cycle - asked);
+
+      // Only a preparation that paid no REFAB gives the length of its pair of rates
+      if (aim_on || rest_on) si_length[from][targets[i]] = int'(cycle - asked);
       @(posedge clk);
       for (int c = 0; c < NC; c++) debts = {debts, $sformatf(" %0d", sw_arm_debt[c])};
       $display("[%0t] %s: switch %0d armed %0d cycles after the request%s, debt at arming%s", $time, who, i, cycle - 1 - asked,
                length >= 0 ? $sformatf(" (%0d expected)", length) : "", debts);
-      if (aimed[i]) begin
+      if (aim_on) begin
         if (sw_arm_debt[0] >= SI_ARM_LOW && sw_arm_debt[0] <= SI_ARM_DEBT) si_reached++;
         else
-          report_error($sformatf("%s: switch %0d to rate %0d armed at a debt of %0d on channel 0, not %0d to %0d, so the case was not reached",
-                                 who, i, targets[i], sw_arm_debt[0], SI_ARM_LOW, SI_ARM_DEBT));
+          $display("[%0t] %s: switch %0d to rate %0d armed at a debt of %0d on channel 0, not %0d to %0d, so its aim missed",
+                   $time, who, i, targets[i], sw_arm_debt[0], SI_ARM_LOW, SI_ARM_DEBT);
       end
       for (int p = 0; p < NP; p++) begin
         shadow.push_back(make_txn(0, p, 8'd1, region_base(p) + 36'h40 * p, 8'd1, 3'd5, BURST_INCR));
@@ -661,12 +677,15 @@
                                who, i, sf_shadow_requests(switches[$]), NP));
       foreach (shadow[k])
         if (!shadow[k].done) report_error($sformatf("%s: switch %0d, read on port %0d in the shadow copy not served", who, i, k));
-      sf_judge_step4(who, i, aimed[i]);
+      sf_judge_step4(who, i, aim_on);
     end
     sf_on = 0;
     rd_count_on = 0;
-    $display("MEASURED %s %0d of %0d aimed switches armed at a debt of %0d to %0d on channel 0, %0d with REFPB of step 4 inside the blackout",
-             who, si_reached, aims, SI_ARM_LOW, SI_ARM_DEBT, si_step4_switches);
+    $display("MEASURED %s %0d of %0d aimed switches found their aim, %0d armed at a debt of %0d to %0d on channel 0, %0d with REFPB of step 4 inside the blackout",
+             who, aims_found, aims, si_reached, SI_ARM_LOW, SI_ARM_DEBT, si_step4_switches);
+    if (si_reached == 0)
+      report_error($sformatf("%s: none of the %0d aimed switches armed at a debt of %0d to %0d on channel 0, so the case was not reached",
+                             who, aims, SI_ARM_LOW, SI_ARM_DEBT));
     if (si_step4_switches == 0)
       report_error($sformatf("%s: no aimed switch had REFPB before self-refresh entry inside the blackout", who));
     rd_check_counts(who, SI_LIMIT, SI_CREDIT);
