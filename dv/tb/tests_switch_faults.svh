@@ -441,6 +441,7 @@
   // bound, serve them, and keep its refresh before self-refresh entry within the Frequency
   // switch section's count and time.
   localparam int SI_INTERVAL = 95;
+  int si_interval = SI_INTERVAL;
   localparam int SI_LIMIT = 3;
   localparam int SI_CREDIT = 13;
   localparam int SI_MR4_INTERVAL = 500;
@@ -457,8 +458,11 @@
   // its preparation leave the debt below -2 and the preparation pays no REFAB
   localparam int SI_REST_DEBT = -7;
 
-  // Cycles from the REF_INTERVAL writes to a settled debt in the device model
+  // Cycles from the end of a REF_INTERVAL write to a settled debt in the device model, cycles
+  // after it in which no REF command may show on the DFI, and restarts made at most in a try
   localparam int SI_RESTART_SETTLE = 8;
+  localparam int SI_RESTART_AFTER = 2;
+  localparam int SI_RESTARTS = 16;
 
   // Intervals at code 100 are half of REF_INTERVAL
   localparam int SI_TICK = SI_INTERVAL / 2;
@@ -531,23 +535,128 @@
     end
   endtask
 
+  // Count of the debt kept apart from the device model's over each try of an aim, from the REF
+  // commands on the DFI and an interval every SI_TICK cycles from the model's next interval end
+  // at the start. The model takes a REF command one cycle after the DFI shows it, so only a
+  // difference that lasts longer than SI_COUNT_LAG cycles fails.
+  localparam int SI_COUNT_LAG = 2;
+  bit si_count_on = 0;
+  int si_count[NC];
+  longint si_count_tick[NC];
+  int si_count_refs[NC];
+  int si_count_off[NC];
+  longint si_count_cycles = 0;
+
+  // Latest cycles with a REF command on the DFI of any channel, and their count
+  longint si_ref_at[$];
+  int si_ref_count = 0;
+
+  always @(posedge clk)
+    for (int c = 0; c < NC; c++)
+      for (int ph = 0; ph < 2; ph++)
+        if (dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_REFPB || dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_REFAB) begin
+          si_ref_at.push_back(cycle);
+          si_ref_count++;
+          if (si_ref_at.size() > 16) void'(si_ref_at.pop_front());
+        end
+
+  function automatic void si_count_start();
+    for (int c = 0; c < NC; c++) begin
+      si_count[c] = dev_debt(c);
+      si_count_tick[c] = cycle + longint'(dev_next_tick(c));
+      si_count_refs[c] = rd_refpb[c] + 16 * rd_refab[c];
+      si_count_off[c] = 0;
+    end
+    si_count_on = 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (si_count_on) begin
+      si_count_cycles++;
+      for (int c = 0; c < NC; c++) begin
+        automatic int refs = rd_refpb[c] + 16 * rd_refab[c];
+        if (cycle >= si_count_tick[c]) begin
+          si_count[c]++;
+          si_count_tick[c] += SI_TICK;
+        end
+        si_count[c] -= refs - si_count_refs[c];
+        si_count_refs[c] = refs;
+        si_count_off[c] = (dev_debt(c) != si_count[c]) ? si_count_off[c] + 1 : 0;
+        if (si_count_off[c] == SI_COUNT_LAG + 1)
+          report_error($sformatf("switch_refpb_short_interval: ch%0d device model debt %0d for %0d cycles against %0d from the REF commands on the DFI and the intervals",
+                                 c, dev_debt(c), si_count_off[c], si_count[c]));
+      end
+    end
+  end
+
   // Restart both counts of the debt at zero while idle, because an interval that ends just
   // before an earlier SRE can leave the device model's count one above the controller's, then
   // wait for the REFPB of the idle pull-in that leads to the aim. A try ends where the pull-in
   // passes the aim, or where an urgent REFAB at a debt of 1 takes the debt below it.
   task automatic si_aim(string who, int i, int length, output bit hit, output int expected);
     int tries = 0;
+    int restarts;
+    bit clear;
+    longint t0;
     hit = 0;
     expected = 0;
     while (!hit && tries < SI_TRIES) begin
       tries++;
       wait_idle(40000, "traffic before an aimed switch");
-      u_apb.wr(CHN_REG_REF_INTERVAL, 32'(SI_INTERVAL + 1));
-      u_apb.wr(CHN_REG_REF_INTERVAL, 32'(SI_INTERVAL));
-      wait_cycles(SI_RESTART_SETTLE);
-      $display("[%0t] %s: switch %0d, try %0d, debt restarted at %0d and %0d, waiting for the pull-in REFPB that leads to %0d at arming %0d cycles after the request",
-               $time, who, i, tries, dev_debt(0), dev_debt(NC - 1), SI_ARM_DEBT, length);
+
+      // Wait for the pull-in to reach minus CREDIT, where the REFPB of every channel follow the
+      // same interval ends
+      t0 = cycle;
+      while (cycle - t0 < 2 * SI_PULL_WAIT) begin
+        automatic bit low = 1;
+        for (int c = 0; c < NC; c++)
+          if (dev_debt(c) > -SI_CREDIT) low = 0;
+        if (low) break;
+        @(posedge clk);
+      end
+
+      // Restart with one write of the other REF_INTERVAL once every channel has shown a REF
+      // command on the DFI, so
+      // that the pull-in's REFPB, tpbR2pbR apart, then fall at other points of the intervals
+      // than in the try before. The register file can take the write some cycles before the APB
+      // transfer ends, where the device model restarts, so a REF command on the DFI during the
+      // transfer can count after the restart in the controller and before it in the model. The
+      // restart is then made again.
+      restarts = 0;
+      do begin
+        longint trigger;
+        longint write_end;
+        int seen[NC];
+        restarts++;
+        wait_cycles($urandom_range(0, SI_TICK - 1));
+        for (int c = 0; c < NC; c++) seen[c] = rd_refpb[c] + rd_refab[c];
+        t0 = cycle;
+        while (cycle - t0 < 4 * SI_TICK) begin
+          automatic bit every = 1;
+          for (int c = 0; c < NC; c++)
+            if (rd_refpb[c] + rd_refab[c] == seen[c]) every = 0;
+          if (every) break;
+          @(posedge clk);
+        end
+        trigger = si_ref_at.size() > 0 ? si_ref_at[$] : cycle;
+        si_interval = (si_interval == SI_INTERVAL) ? SI_INTERVAL - 1 : SI_INTERVAL;
+        u_apb.wr(CHN_REG_REF_INTERVAL, 32'(si_interval));
+        write_end = cycle;
+        wait_cycles(SI_RESTART_SETTLE);
+        clear = 1;
+        foreach (si_ref_at[k])
+          if (si_ref_at[k] > trigger && si_ref_at[k] <= write_end + SI_RESTART_AFTER) clear = 0;
+      end while (!clear && restarts < SI_RESTARTS);
+      if (!clear) begin
+        $display("[%0t] %s: switch %0d, try %0d ends with a REF command during each of %0d restarts of the debt", $time, who, i,
+                 tries, restarts);
+        continue;
+      end
+      $display("[%0t] %s: switch %0d, try %0d, debt restarted at %0d and %0d (%0d writes), waiting for the pull-in REFPB that leads to %0d at arming %0d cycles after the request",
+               $time, who, i, tries, dev_debt(0), dev_debt(NC - 1), restarts, SI_ARM_DEBT, length);
+      si_count_start();
       si_wait_pull_in(length, hit, expected);
+      si_count_on = 0;
       if (!hit)
         $display("[%0t] %s: switch %0d, try %0d ends at debt %0d and %0d without the aim", $time, who, i, tries,
                  dev_debt(0), dev_debt(NC - 1));
@@ -572,7 +681,8 @@
     program_profiles();
     program_map();
     program_settings(1, 1, 0, 0);
-    u_apb.wr(CHN_REG_REF_INTERVAL, 32'(SI_INTERVAL));
+    si_interval = SI_INTERVAL;
+    u_apb.wr(CHN_REG_REF_INTERVAL, 32'(si_interval));
     u_apb.wr(CHN_REG_REF_LIMITS, 32'(SI_LIMIT | (SI_CREDIT << 8)));
     u_apb.wr(CHN_REG_MR4_INTERVAL, 32'(SI_MR4_INTERVAL));
     start_init();
@@ -681,6 +791,9 @@
     end
     sf_on = 0;
     rd_count_on = 0;
+    $display("MEASURED %s device model debt compared with the DFI over %0d cycles of aims", who, si_count_cycles);
+    if (aims > 0 && si_count_cycles == 0)
+      report_error($sformatf("%s: the device model's debt was never compared with the DFI", who));
     $display("MEASURED %s %0d of %0d aimed switches found their aim, %0d armed at a debt of %0d to %0d on channel 0, %0d with REFPB of step 4 inside the blackout",
              who, aims_found, aims, si_reached, SI_ARM_LOW, SI_ARM_DEBT, si_step4_switches);
     if (si_reached == 0)
