@@ -3493,6 +3493,34 @@ bound for any relock.
        take one for the phase of the controller's interval timer. The device
        model must report no credit beyond what `Frequency switch`_ allows
        and no debt above DEBT_LIMIT.
+   * - ``top_switch_refpb_short_interval_large``,
+       ``top_switch_refpb_short_interval_small``
+     - large, small
+     - Per-bank refresh with MR4 reads on and device MR4 code 100,
+       REF_INTERVAL 95 or 94, DEBT_LIMIT 3 and CREDIT 13, with power-down
+       and update windows off. The intervals of 47 cycles are shorter than
+       tRFCpb, the room is 7 and the threshold -4, so only the switch rule
+       that DEBT_LIMIT be at least the room minus 1 is broken. Eight switches
+       run between the three rates. Four of them, from 6400 and 3200 MT/s,
+       are aimed. Once the idle channels have pulled refresh in to minus
+       CREDIT, a write of the other REF_INTERVAL restarts both debts at
+       zero, and it is made again where a REF command shows on the DFI
+       during the APB transfer or in the two cycles after it. The switch is
+       requested on a REFPB of the idle pull-in after which the device
+       model's intervals take channel 0 to -3 at arming and every channel to
+       -3 or below, from the cycles to arming that a switch at rest of the
+       same pair of rates measured. From the restart to the request, the
+       device model's debt may differ from a count of its intervals and the
+       REF commands on the DFI for at most two cycles at a time. Reads posted
+       after arming must wait in the shadow copy and be served. Every switch
+       must end within 3,000 cycles of arming. Before each SRE a channel may
+       get at most one REFAB and the number of REFPB that
+       `Frequency switch`_ gives, its debt must be at most the threshold, and
+       the blackout must keep the watch's limit with the time of those
+       commands.
+       At least one aimed switch must arm at -5 to -3 on channel 0 and pay
+       REFPB before SRE inside the blackout, and the device model must count
+       no debt above DEBT_LIMIT.
    * - ``top_sr_exit_due_pb``, ``top_sr_exit_due_ab``
      - large
      - CREDIT 0 and DEBT_LIMIT 1, power-down after 8 and self-refresh after

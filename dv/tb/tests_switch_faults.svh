@@ -430,11 +430,11 @@
   endtask
 
   // Per-bank refresh with MR4 code 100, so that intervals are 47 cycles against a tRFCpb of 56,
-  // REF_INTERVAL 95, DEBT_LIMIT 3 and CREDIT 13. These keep every rule of the Refresh section but
-  // the switch rule that DEBT_LIMIT be at least the room minus 1 (room 7, threshold -4). At code
-  // 100 the urgent threshold of 1 is not above 2, so X and U of W count in full, and power-down
-  // and update windows stay off. Before an aimed switch both debts restart at zero, and the idle
-  // channels pull refresh in with REFPB. The switch is requested on a REFPB of channel 0 timed
+  // REF_INTERVAL 95 or 94, DEBT_LIMIT 3 and CREDIT 13. These keep every rule of the Refresh
+  // section but the switch rule that DEBT_LIMIT be at least the room minus 1 (room 7, threshold
+  // -4). At code 100 the urgent threshold of 1 is not above 2, so X and U of W count in full, and
+  // power-down and update windows stay off. Before an aimed switch both debts restart at zero
+  // with a write of the other REF_INTERVAL, and the idle channels pull refresh in with REFPB. The switch is requested on a REFPB of channel 0 timed
   // so that channel 0 arms at a debt of -3, above the threshold and below -2, where step 4 pays
   // with REFPB, and every channel arms at -3 or below, so that the preparation pays no REFAB.
   // Requests posted after arming wait in the shadow copy. Every switch must complete within a
