@@ -434,14 +434,13 @@
   // section but the switch rule that DEBT_LIMIT be at least the room minus 1 (room 7, threshold
   // -4). At code 100 the urgent threshold of 1 is not above 2, so X and U of W count in full, and
   // power-down and update windows stay off. Before an aimed switch both debts restart at zero
-  // with a write of the other REF_INTERVAL, and the idle channels pull refresh in with REFPB. The switch is requested on a REFPB of channel 0 timed
-  // so that channel 0 arms at a debt of -3, above the threshold and below -2, where step 4 pays
-  // with REFPB, and every channel arms at -3 or below, so that the preparation pays no REFAB.
-  // Requests posted after arming wait in the shadow copy. Every switch must complete within a
-  // bound, serve them, and keep its refresh before self-refresh entry within the Frequency
-  // switch section's count and time.
+  // with a write of the other REF_INTERVAL, and the idle channels pull refresh in with REFPB.
+  // The switch is requested on a REFPB of channel 0 timed so that channel 0 arms at a debt of
+  // -3, above the threshold and below -2, where step 4 pays with REFPB, and every channel arms
+  // at -3 or below, so that the preparation pays no REFAB. Requests posted after arming wait in
+  // the shadow copy. Every switch must complete within a bound, serve them, and keep its
+  // refresh before self-refresh entry within the Frequency switch section's count and time.
   localparam int SI_INTERVAL = 95;
-  int si_interval = SI_INTERVAL;
   localparam int SI_LIMIT = 3;
   localparam int SI_CREDIT = 13;
   localparam int SI_MR4_INTERVAL = 500;
@@ -474,7 +473,9 @@
   localparam int SI_MARGIN = 6;
   localparam int SI_MARGIN_BEFORE = 10;
 
-  // Cycles from the request to arming for each pair of rates, as measured
+  // REF_INTERVAL in force, and the cycles from the request to arming for each pair of rates, as
+  // measured
+  int si_interval = SI_INTERVAL;
   int si_length[3][3];
   int si_reached = 0;
   int si_step4_switches = 0;
@@ -547,16 +548,14 @@
   int si_count_off[NC];
   longint si_count_cycles = 0;
 
-  // Latest cycles with a REF command on the DFI of any channel, and their count
+  // Latest cycles with a REF command on the DFI of any channel
   longint si_ref_at[$];
-  int si_ref_count = 0;
 
   always @(posedge clk)
     for (int c = 0; c < NC; c++)
       for (int ph = 0; ph < 2; ph++)
         if (dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_REFPB || dfi_cmd[(c*2+ph)*5+:5] == CHN_CMD_REFAB) begin
           si_ref_at.push_back(cycle);
-          si_ref_count++;
           if (si_ref_at.size() > 16) void'(si_ref_at.pop_front());
         end
 
@@ -615,13 +614,12 @@
         @(posedge clk);
       end
 
-      // Restart with one write of the other REF_INTERVAL once every channel has shown a REF
-      // command on the DFI, so
-      // that the pull-in's REFPB, tpbR2pbR apart, then fall at other points of the intervals
-      // than in the try before. The register file can take the write some cycles before the APB
-      // transfer ends, where the device model restarts, so a REF command on the DFI during the
-      // transfer can count after the restart in the controller and before it in the model. The
-      // restart is then made again.
+      // Restart with one write of the other REF_INTERVAL as soon as every channel has shown a REF
+      // command on the DFI, so that the next REFPB of the pull-in, tpbR2pbR later, comes after
+      // the APB transfer. The register file can take the write some cycles before the transfer
+      // ends, where the device model restarts, so a REF command on the DFI during the transfer
+      // can count after the restart in the controller and before it in the model. The restart is
+      // then made again, a random number of cycles later.
       restarts = 0;
       do begin
         longint trigger;
