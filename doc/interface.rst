@@ -2240,11 +2240,13 @@ debt two below it. Otherwise a refresh of step 4 falls inside the blackout,
 which then exceeds its budget.
 
 An MR4 read that returns a faster code keeps the part of the running interval
-that has passed. The count of whole cycles that have passed in it is halved,
-rounded down, once for each doubling of the rate, and the tick comes when
-that count reaches the new interval. The next tick can therefore come in the
-cycle after the code applies, though never less than REF_INTERVAL / 4 after
-the tick before. A read
+that has passed. The count of whole cycles that have passed in it, up to the
+end of the cycle in which the code applies, is halved, rounded down, once for
+each doubling of the rate, and the tick comes when that count reaches the new
+interval. An interval that ends in the cycle in which a code applies still
+ends at the old rate, for a faster and a slower code alike. The next tick at
+the new rate can therefore come in the cycle after the code applies, though
+never less than REF_INTERVAL / 4 after the tick before. A read
 that returns a slower code keeps the cycles of the running interval that have
 passed, so the tick comes when they reach the longer interval. With PER_BANK clear
 an urgent REFAB issues within W_AB < P of its tick, so before the next tick at

@@ -326,11 +326,13 @@ module chn_refresh_fv #(
   generate
     if (TICK_BOUND == 2) begin : g_tick_lemma
       // Relate the counter to both bounds: its count weighed by the rate of this cycle and of
-      // the one before, and its period to the rate of the cycle before
+      // the one before, and its period to the rate of the cycle before. In the cycle in which a
+      // faster code applies the count is still kept at the rate of the cycle before.
       wire [17:0] count = dut.tick_count_q;
       wire [17:0] period = dut.period_q;
       wire [17:0] period_then = {cfg_interval, 2'b00} >> rank_q;
-      wire [22:0] count_now = {5'd0, count} << rank;
+      wire [2:0] count_rank = dut.rate_up_q ? rank_q : rank;
+      wire [22:0] count_now = {5'd0, count} << count_rank;
       wire [22:0] count_then = {5'd0, count} << rank_q;
       always @(posedge clk) begin
         if (rst_n) begin
@@ -341,6 +343,7 @@ module chn_refresh_fv #(
           a_count_then : assert (progress_q >= PROGRESS_MAX || count_then <= progress_q);
           a_period : assert (period == 18'd0 || period == period_then);
           a_tick_end : assert (dut.tick_end_q == (count >= period - 18'd1));
+          a_rate_step : assert (!dut.rate_up_q || (rank > rank_q && dut.rate_step_q == rank - rank_q));
         end
       end
     end else if (TICK_BOUND == 1) begin : g_tick_bound

@@ -199,38 +199,49 @@ module chn_refresh #(
     endcase
   end
 
-  // Count the refresh interval. An MR4 read that asks for a faster rate scales the count down
-  // with the interval, so that the part of the interval that has passed is kept and no tick
-  // follows at once.
+  // Count the refresh interval. The count holds the whole cycles that have passed in it, less
+  // one. An MR4 read that asks for a faster rate halves the cycles that have passed up to the end
+  // of the cycle in which its code applies, once per doubling, so that the part of the interval
+  // that has passed is kept. The old interval still ends in that cycle.
   reg [PERIOD_W-1:0] tick_count_q;
   wire tick_run = cfg_enable & init_done & (period_q != {PERIOD_W{1'b0}});
   wire rate_up;
   wire [2:0] rate_step;
+  reg rate_up_q;
+  reg [2:0] rate_step_q;
+  wire [PERIOD_W-1:0] tick_count_inc = tick_count_q + 1'b1;
   // The interval compare is registered from the next count, because the tick reaches the power
   // manager's command in its issue cycle
   reg tick_end_q;
   reg [PERIOD_W-1:0] tick_count_d;
-  wire tick = tick_run & ~cfg_change & ~rate_up & tick_end_q;
+  wire tick_end_d;
+  wire tick = tick_run & ~cfg_change & tick_end_q;
 
   always @(*) begin
     if (!tick_run || tick || cfg_change) begin
       tick_count_d = {PERIOD_W{1'b0}};
-    end else if (rate_up) begin
-      tick_count_d = tick_count_q >> rate_step;
+    end else if (rate_up_q) begin
+      tick_count_d = tick_count_inc >> rate_step_q;
     end else begin
-      tick_count_d = tick_count_q + 1'b1;
+      tick_count_d = tick_count_inc;
     end
   end
+
+  assign tick_end_d = (tick_count_d >= period_d - 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       period_q <= {PERIOD_W{1'b0}};
       tick_count_q <= {PERIOD_W{1'b0}};
       tick_end_q <= 1'b0;
+      rate_up_q <= 1'b0;
+      rate_step_q <= 3'd0;
     end else begin
       period_q <= period_d;
       tick_count_q <= tick_count_d;
-      tick_end_q <= (tick_count_d >= period_d - 1'b1);
+      tick_end_q <= tick_end_d;
+      rate_up_q <= rate_up;
+      rate_step_q <= rate_step;
     end
   end
 
@@ -716,22 +727,35 @@ module chn_refresh #(
     end
   end
 
-  assign ref_block_act = job_banks | mand_banks | raa_block;
+  // The column block covers the ACT block's banks a cycle early, in the cycle of the tick
+  assign ref_block_act = job_banks | mand_banks | raa_block | ref_block_col;
 
   // Stop column commands to the banks of an urgent refresh, so that its PRE or PREA is not
   // pushed out by page hits. Registered from the next debt and MR4 code, so it matches
   // mand_banks.
   wire [2:0] code_d = ~cfg_mr4_en ? MR4_NOMINAL : mr4_data_in ? mrr_data[2:0] : mr4_code_q;
   wire [DEBT_W:0] urgency_d = urgency(cfg_per_bank, cfg_mr4_en, limit_s, debt_d, code_d);
-  wire mandatory_d = cfg_enable & init_done & (debt_d >= $signed(urgency_d[DEBT_W-1:0]));
+  wire signed [DEBT_W-1:0] urgent_d_s = $signed(urgency_d[DEBT_W-1:0]);
+  wire mandatory_d = cfg_enable & init_done & (debt_d >= urgent_d_s);
   wire fallback_d = urgency_d[DEBT_W];
+
+  // Block the banks of a refresh that the tick of the next cycle makes urgent as well. A command
+  // picked in the tick cycle issues in the cycle after it, so a block taken from the debt after
+  // the tick comes a cycle late. The compares against the threshold less one run beside the
+  // others to keep the debt path short. A pay or a tick that is suppressed only blocks a cycle
+  // longer.
+  wire signed [DEBT_W-1:0] urgent_less_d = urgent_d_s - 7'sd1;
+  wire tick_mandatory_d = cfg_enable & init_done & tick_end_d & (debt_d >= urgent_less_d);
+  wire tick_fallback_d = cfg_per_bank & tick_end_d & (debt_d >= urgent_d_s);
+  wire block_next = mandatory_d | tick_mandatory_d;
+  wire block_all_next = ~cfg_per_bank | fallback_d | tick_fallback_d;
   integer n;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_block_col <= {NB{1'b0}};
     end else begin
       for (n = 0; n < NB; n = n + 1) begin
-        ref_block_col[n] <= mandatory_d & (~cfg_per_bank | fallback_d | (rr_bank_d == n[BI_W-1:0]));
+        ref_block_col[n] <= block_next & (block_all_next | (rr_bank_d == n[BI_W-1:0]));
       end
     end
   end

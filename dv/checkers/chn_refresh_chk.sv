@@ -13,10 +13,14 @@ module chn_refresh_chk #(
     active_banks,
     pstate,
     debt_q,
+    debt_d,
+    tick_add,
+    tick_end_q,
     mr4_code_q,
     job_q,
     job_bank_q,
     rr_bank_q,
+    rr_bank_d,
     raa_block,
     tm_bank_open,
     ref_req_valid,
@@ -48,10 +52,14 @@ module chn_refresh_chk #(
   input wire [NUM_BANKS-1:0] active_banks;
   input wire [CHN_PST_W-1:0] pstate;
   input wire [6:0] debt_q;
+  input wire [6:0] debt_d;
+  input wire tick_add;
+  input wire tick_end_q;
   input wire [2:0] mr4_code_q;
   input wire [1:0] job_q;
   input wire [$clog2(NUM_BANKS)-1:0] job_bank_q;
   input wire [$clog2(NUM_BANKS)-1:0] rr_bank_q;
+  input wire [$clog2(NUM_BANKS)-1:0] rr_bank_d;
   input wire [NUM_BANKS-1:0] raa_block;
   input wire [NUM_BANKS-1:0] tm_bank_open;
   input wire ref_req_valid;
@@ -117,13 +125,45 @@ module chn_refresh_chk #(
       init_done
   ) && mr4_code_q == $past(
       mr4_code_q
-  )) |-> (ref_block_col == urgent_banks && (ref_block_act & urgent_banks) == urgent_banks))
+  )) |-> ((ref_block_col & urgent_banks) == urgent_banks &&
+      (ref_block_act & urgent_banks) == urgent_banks))
   else
     $error(
         "refresh: column block %h, ACT block %h for urgent banks %h",
         ref_block_col,
         ref_block_act,
         urgent_banks
+    );
+
+  // Column commands are blocked beyond the urgent banks only in a cycle with a tick, whose
+  // refresh the block already covers
+  a_block_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) (stable_cfg && init_done == $past(
+      init_done
+  ) && mr4_code_q == $past(
+      mr4_code_q
+  ) && (ref_block_col & ~urgent_banks) != '0) |-> tick_end_q)
+  else $error("refresh: column block %h beyond urgent banks %h", ref_block_col, urgent_banks);
+
+  // A command picked in the cycle of the tick that makes refresh urgent issues in the cycle
+  // after it, so the blocks of that cycle already cover the banks the refresh needs
+  wire signed [6:0] debt_next = $signed(debt_d);
+  wire mrr_code_in = mrr_valid && mrr_tag == CHN_MRR_DST_REFRESH;
+  wire urgent_by_tick = enabled && tick_add && !mandatory && debt_next >= urgent_at;
+  wire all_bank_next = !per_bank || faster || debt_next > urgent_at;
+  wire [NUM_BANKS-1:0] tick_banks = all_bank_next ? '1 : (NUM_BANKS'(1) << rr_bank_d);
+
+  a_block_tick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (stable_cfg && !mrr_code_in && urgent_by_tick) |->
+        ((ref_block_col & tick_banks) == tick_banks &&
+      (ref_block_act & tick_banks) == tick_banks))
+  else
+    $error(
+        "refresh: column block %h, ACT block %h in the tick cycle for urgent banks %h",
+        ref_block_col,
+        ref_block_act,
+        tick_banks
     );
 
   // Pull-in stops at minus CREDIT. An urgent refresh issues at whatever debt it has, so it can go
@@ -273,10 +313,14 @@ bind chn_refresh chn_refresh_chk #(
     .active_banks(active_banks),
     .pstate(pstate),
     .debt_q(debt_q),
+    .debt_d(debt_d),
+    .tick_add(tick_add),
+    .tick_end_q(tick_end_q),
     .mr4_code_q(mr4_code_q),
     .job_q(job_q),
     .job_bank_q(job_bank_q),
     .rr_bank_q(rr_bank_q),
+    .rr_bank_d(rr_bank_d),
     .raa_block(raa_block),
     .tm_bank_open(tm_bank_open),
     .ref_req_valid(ref_req_valid),

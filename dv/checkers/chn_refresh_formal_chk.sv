@@ -13,6 +13,8 @@ module chn_refresh_formal_chk #(
     input logic tick,
     input logic [2:0] code_now,
     input logic [17:0] tick_count_q,
+    input logic rate_up_q,
+    input logic [2:0] rate_step_q,
     input logic [17:0] period_q
 );
 
@@ -70,7 +72,9 @@ module chn_refresh_formal_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !stable_cfg || ref_debt <= limit)
   else $error("refresh: reported debt %0d above its limit %0d", ref_debt, limit);
 
-  wire [22:0] count_now = {5'd0, tick_count_q} << rank;
+  // In the cycle in which a faster code applies the count is still kept at the old rate
+  wire [2:0] count_rank = rate_up_q ? rank_prev : rank;
+  wire [22:0] count_now = {5'd0, tick_count_q} << count_rank;
   wire [22:0] count_then = {5'd0, tick_count_q} << rank_prev;
   wire [17:0] period_then = {interval, 2'b00} >> rank_prev;
 
@@ -83,6 +87,12 @@ module chn_refresh_formal_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (counting && stable_cfg) |-> (int'(count_now) <= progress && int'(count_then) <= progress))
   else $error("refresh: weighed interval count ahead of the weighed cycles");
+
+  a_rate_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rate_up_q && stable_cfg && $past(stable_cfg)) |-> (rank > rank_prev &&
+        rate_step_q == rank - rank_prev))
+  else $error("refresh: count halved by %0d for rank %0d after %0d", rate_step_q, rank, rank_prev);
 
   a_period :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,5 +124,7 @@ bind chn_refresh chn_refresh_formal_chk #(
     .tick(tick),
     .code_now(code_now),
     .tick_count_q(tick_count_q),
+    .rate_up_q(rate_up_q),
+    .rate_step_q(rate_step_q),
     .period_q(period_q)
 );

@@ -193,6 +193,10 @@ module tb_refresh;
   logic model_hold = 1'b0;
   integer model_count = 0;
   integer model_code = 3;
+  // Code whose interval ends in this cycle, and the halving a faster code asks for at the end of
+  // the cycle in which it applies
+  integer model_period_code = 3;
+  integer model_halve = 0;
   logic model_per_bank = 1'b0;
   integer model_interval = 0;
   integer level_off_run = 0;
@@ -222,6 +226,11 @@ module tb_refresh;
   // Compare the signed level with the own count, and the status, which shows it clamped to 0 to
   // 15. The two counts may differ by one for two cycles, the phase of a tick or a rate change.
   integer n_level_below = 0;
+  // Ticks that made refresh urgent, and how many of them found the urgent banks unblocked
+  integer n_tick_urgent = 0;
+  integer n_tick_open = 0;
+  // Cycles in which the manager's interval ended and the own count's did not, or the reverse
+  integer n_tick_phase = 0;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_debt  = 0;
@@ -266,7 +275,7 @@ module tb_refresh;
       model_per_bank = cfg_ref[CHN_CR_PER_BANK];
       model_interval = interval;
       code_used = cfg_ref[CHN_CR_MR4_EN] ? model_code : 3;
-      period = scaled_period(interval, code_used);
+      period = scaled_period(interval, model_period_code);
       mrr_code = int'(mrr_data[2:0]);
       faster = mrr_valid && mrr_tag == CHN_MRR_DST_REFRESH && cfg_ref[CHN_CR_MR4_EN] &&
           rate_rank(mrr_code) > rate_rank(model_code);
@@ -289,15 +298,46 @@ module tb_refresh;
       else if (tm_ref_ok) model_hold = 1'b0;
       if (!on || changed || period == 0) begin
         model_count = 0;
-      end else if (faster) begin
-        model_count = model_count >> (rate_rank(mrr_code) - rate_rank(model_code));
       end else if (model_count + 1 >= period) begin
         tick = 1'b1;
         model_count = 0;
       end else begin
         model_count++;
+        model_count = model_count >> model_halve;
+      end
+      model_halve = faster ? rate_rank(mrr_code) - rate_rank(model_code) : 0;
+      model_period_code = code_used;
+      if (on && !changed && (tick && !held) != (u_dut.tick_add && !u_dut.sre_issue)) begin
+        n_tick_phase++;
+        fail($sformatf("interval end %0d, own count's %0d, count %0d of %0d, code %0d",
+                       u_dut.tick_add, tick && !held, model_count, period, code_used));
       end
       if (tick && !held) begin
+        integer lim;
+        integer urgent_at;
+        integer debt_before;
+        logic all_banks;
+        logic [NB-1:0] need;
+        debt_before = model_debt - paid;
+        lim = int'(cfg_ref[CHN_CR_DEBT_LIMIT+:CHN_CR_DEBT_W]);
+        urgent_at = lim;
+        if (cfg_ref[CHN_CR_PER_BANK] && cfg_ref[CHN_CR_MR4_EN])
+          urgent_at = (code_used >= 4) ? lim - 2 : lim - 3;
+
+        // A command picked in the tick cycle issues in the next, so the tick that makes refresh
+        // urgent finds the banks of the refresh blocked already
+        if (on && !changed && model_debt < urgent_at && debt_before + 1 >= urgent_at &&
+            !(mrr_valid && mrr_tag == CHN_MRR_DST_REFRESH)) begin
+          all_banks = !cfg_ref[CHN_CR_PER_BANK] || (cfg_ref[CHN_CR_MR4_EN] && code_used >= 4) ||
+              debt_before + 1 > urgent_at;
+          need = all_banks ? '1 : (NB'(1) << next_pb);
+          n_tick_urgent++;
+          if ((ref_block_col & need) != need || (ref_block_act & need) != need) begin
+            n_tick_open++;
+            fail($sformatf("tick to debt %0d: column block %h, ACT block %h, urgent banks %h",
+                           debt_before + 1, ref_block_col, ref_block_act, need));
+          end
+        end
         model_debt++;
         model_ticks++;
       end
@@ -974,6 +1014,11 @@ module tb_refresh;
       );
     if (n_level_below == 0) fail("the signed level never went below zero");
     else $display("[%0d] signed level below zero in %0d cycles", cyc, n_level_below);
+    if (n_tick_urgent == 0) fail("no tick made refresh urgent");
+    else
+      $display("[%0d] urgent ticks: %0d, banks left unblocked in the tick cycle at %0d",
+               cyc, n_tick_urgent, n_tick_open);
+    $display("[%0d] interval ends off the own count in %0d cycles", cyc, n_tick_phase);
 
     if (errors == 0) begin
       $display("PASS tb_refresh");
