@@ -331,7 +331,7 @@ module chn_refresh_fv #(
       wire [17:0] count = dut.tick_count_q;
       wire [17:0] period = dut.period_q;
       wire [17:0] period_then = {cfg_interval, 2'b00} >> rank_q;
-      wire [2:0] count_rank = dut.rate_up_q ? rank_q : rank;
+      wire [ 2:0] count_rank = dut.rate_up_q ? rank_q : rank;
       wire [22:0] count_now = {5'd0, count} << count_rank;
       wire [22:0] count_then = {5'd0, count} << rank_q;
       always @(posedge clk) begin
@@ -343,7 +343,8 @@ module chn_refresh_fv #(
           a_count_then : assert (progress_q >= PROGRESS_MAX || count_then <= progress_q);
           a_period : assert (period == 18'd0 || period == period_then);
           a_tick_end : assert (dut.tick_end_q == (count >= period - 18'd1));
-          a_rate_step : assert (!dut.rate_up_q || (rank > rank_q && dut.rate_step_q == rank - rank_q));
+          a_rate_step :
+          assert (!dut.rate_up_q || (rank > rank_q && dut.rate_step_q == rank - rank_q));
         end
       end
     end else if (TICK_BOUND == 1) begin : g_tick_bound

@@ -126,7 +126,7 @@ module chn_refresh_chk #(
   ) && mr4_code_q == $past(
       mr4_code_q
   )) |-> ((ref_block_col & urgent_banks) == urgent_banks &&
-      (ref_block_act & urgent_banks) == urgent_banks))
+          (ref_block_act & urgent_banks) == urgent_banks))
   else
     $error(
         "refresh: column block %h, ACT block %h for urgent banks %h",

@@ -73,7 +73,7 @@ module chn_refresh_formal_chk #(
   else $error("refresh: reported debt %0d above its limit %0d", ref_debt, limit);
 
   // In the cycle in which a faster code applies the count is still kept at the old rate
-  wire [2:0] count_rank = rate_up_q ? rank_prev : rank;
+  wire [ 2:0] count_rank = rate_up_q ? rank_prev : rank;
   wire [22:0] count_now = {5'd0, tick_count_q} << count_rank;
   wire [22:0] count_then = {5'd0, tick_count_q} << rank_prev;
   wire [17:0] period_then = {interval, 2'b00} >> rank_prev;
@@ -89,9 +89,9 @@ module chn_refresh_formal_chk #(
   else $error("refresh: weighed interval count ahead of the weighed cycles");
 
   a_rate_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (rate_up_q && stable_cfg && $past(stable_cfg)) |-> (rank > rank_prev &&
-        rate_step_q == rank - rank_prev))
+  assert property (@(posedge clk) disable iff (!rst_n) (rate_up_q && stable_cfg && $past(
+      stable_cfg
+  )) |-> (rank > rank_prev && rate_step_q == rank - rank_prev))
   else $error("refresh: count halved by %0d for rank %0d after %0d", rate_step_q, rank, rank_prev);
 
   a_period :
