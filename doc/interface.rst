@@ -3146,15 +3146,17 @@ from the refresh commands it receives, with the settings the test wrote on the
 APB. It starts its first interval and applies each MR4 code when `Refresh`_
 says. It restarts the interval after a write of REF_CTRL or REF_INTERVAL when
 the register file takes the write, two to four cycles after the ``pclk`` edge
-that samples PENABLE high. As the controller does, it freezes the debt from
+that samples PENABLE high, and counts again, in the new units, the refresh
+commands that show on the DFI after that cycle and before the end of the APB
+transfer. As the controller does, it freezes the debt from
 the cycle before SRE shows on the DFI up to the cycle before the first command
 slot at or after tXSR from the SRX, in which a REFAB may show on the DFI, with
 tXSR and the slots of the timing set and rate in force at the SRE. An interval
-that ends in that span adds nothing. Its ticks then stay within a few cycles
-of the controller's. This matters because an interval that ends inside the
-span on one side and outside it on the other changes the count for good. Its
-interval timer runs on in self-refresh, and a faster MR4 code shifts
-REF_INTERVAL right, which drops a fraction of a cycle. With PER_BANK set it
+that ends in that span adds nothing. Its ticks then fall in the cycles of the
+controller's. This matters because an interval that ends inside the span on
+one side and outside it on the other changes the count for good. Its interval
+timer runs on in self-refresh and counts whole cycles, which a faster MR4 code
+halves as `Refresh`_ says. With PER_BANK set it
 counts a REFAB as a whole round of REFPB, because it refreshes every bank.
 
 The device model reports a debt above DEBT_LIMIT that lasts more than 16
