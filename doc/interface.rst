@@ -2034,7 +2034,8 @@ programming rules below.
 
 A write that changes PER_BANK or REF_INTERVAL restarts the debt at zero and
 starts a new interval, because the old count is in other units. A refresh
-that has not issued yet is dropped. Refresh postponed under the old setting is
+or RFM that has not issued yet is dropped, and a waiting MR4 read goes on.
+Refresh postponed under the old setting is
 not made up, and refresh pulled in is not credited, so you make such a change
 while the channel is idle, which pulls the debt down to zero or below, or
 while ENABLE is clear. Clearing ENABLE holds the debt at zero and drops a

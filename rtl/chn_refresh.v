@@ -581,7 +581,11 @@ module chn_refresh #(
   // that no command of it is picked after the write
   wire ref_off = (job_q == JOB_REF) & (~cfg_enable | cfg_change);
   wire credit_stop = (job_q == JOB_REF) & ~mandatory & (debt_q <= credit_s);
-  assign job_cancel = cfg_change | ref_off | credit_stop |
+  // A change of the refresh unit also drops an RFM job and keeps a new job from starting on the
+  // old debt. A waiting MR4 read stays, because it does not depend on the refresh settings and a
+  // restart would lose its wait for the column hold.
+  wire unit_stop = cfg_change & (job_q != JOB_MR4);
+  assign job_cancel = unit_stop | ref_off | credit_stop |
       drain_stop | prep_stop | ((job_q == JOB_RFM) & ~rfm_cand[job_bank_q]) |
       ((job_q != JOB_REF) & (job_q != JOB_NONE) & mandatory);
 
