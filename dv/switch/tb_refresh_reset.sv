@@ -68,6 +68,7 @@ module tb_refresh_reset;
       .ref_near(),
       .ref_sr_block(),
       .mr4_wake(mr4_wake),
+      .mr4_flight(),
       .mr4_alarm(mr4_alarm),
       .ref_refab_issued(),
       .ref_refpb_issued()
