@@ -835,10 +835,10 @@ All DFI handshakes are level based and run per channel.
        the refresh before it stops again. The PHY drops
        the request, then the controller drops the acknowledge and resumes.
    * - Controller update
-     - PHY_CTRLUPD cycles after the previous controller update began (after
-       INIT_DONE for the first) the controller brings a parked device back to
-       ACTIVE, stops issuing, waits until the bus is idle and raises
-       ``dfi_ctrlupd_req``. A refresh that is near or
+     - PHY_CTRLUPD + 2 cycles after the previous controller update began
+       (PHY_CTRLUPD cycles after INIT_DONE for the first) the controller
+       brings a parked device back to ACTIVE, stops issuing, waits until the
+       bus is idle and raises ``dfi_ctrlupd_req``. A refresh that is near or
        urgent is paid first, as for a PHY update. The PHY raises
        ``dfi_ctrlupd_ack``, the controller drops the request and the PHY drops
        the acknowledge. Traffic resumes after that. An update begins in the cycle
@@ -1417,7 +1417,8 @@ Power and PHY registers
      - 23:0
      -
      - 0
-     - Cycles between controller updates (0 = off)
+     - Interval of the controller updates (0 = off). Updates with nothing in
+       their way begin PHY_CTRLUPD + 2 cycles apart (see `Handshakes`_).
    * - 0x0484
      - PHY_OSC_INTERVAL
      - 23:0
@@ -2316,12 +2317,13 @@ so the refresh rate never changes inside a power-down. Power-down is active
 power-down when a bank is open and precharge power-down otherwise. From PD
 the device goes to SR by way of PDX.
 
-New traffic, a refresh or MR4 read that the state cannot absorb, a PHY or
-controller update and a switch bring the device back to ACTIVE, paying every
-exit time. The self-refresh states absorb refresh but not an MR4 read, so a
-due MR4 read wakes the device from every parked state. An oscillator run that
-falls due wakes the device from PD, and no PDE issues from its OSCSTART to
-the MRR of MR36.
+New traffic, a PHY or controller update and a switch bring the device back
+to ACTIVE, paying every exit time. A refresh wakes the device from PD once it
+is near or urgent (see Refresh), and a refresh that is due but not yet near
+leaves the device in PD. The self-refresh states absorb refresh but not an
+MR4 read, so a due MR4 read wakes the device from every parked state. An
+oscillator run that falls due wakes the device from PD, and no PDE issues
+from its OSCSTART to the MRR of MR36.
 
 An update that meets a parked device waits for it. The controller issues the
 exit commands of the state (PDX from PD, SRX from SR, PDX and SRX from SRPD,
@@ -2460,7 +2462,7 @@ reads MR35 and MR36 after the hold, so its reads fall outside T_OSC. Only one
 run and one update wait, whatever number of intervals the hold spans, and the
 cadence restarts from them: the next OSCSTART is requested PHY_OSC_INTERVAL
 cycles after the deferred one issued, and the next controller update falls
-due PHY_CTRLUPD cycles after the deferred one began. A PHY-requested update
+due PHY_CTRLUPD + 2 cycles after the deferred one began. A PHY-requested update
 is not held.
 
 No PHY-update window is granted and no controller update begins while an MR4
@@ -4024,9 +4026,10 @@ The harness models its environment as follows:
   self-refresh with every bank closed. It enters power-down only with no
   refresh due and no switch armed, and self-refresh outside a switch only
   with no urgent refresh in the cycle before. It wakes the device from
-  power-down within the table's wake bound once refresh is due. The timing
-  engine's readiness for a REFAB, which ends the freeze after a self-refresh
-  exit, takes any value in any cycle.
+  power-down within the table's wake bound once refresh is near or urgent or
+  an MR4 read or RFM is due. The timing engine's readiness for a REFAB,
+  which ends the freeze after a self-refresh exit, takes any value in any
+  cycle.
 - The switch sequencer arms and swaps only with the device active. While a
   switch is armed, it enters self-refresh once, with a signed debt of at
   most DEBT_LIMIT minus the table's room, which lies below zero where
