@@ -3740,16 +3740,18 @@ bound for any relock.
        power-down after 8 idle cycles and a wake hold of 320 cycles or 6
        requests. Over 60,000 cycles after 5,000, each channel's share of
        cycles in power-down or self-refresh and its share with the
-       scheduler's clock enable low must each reach the figure stated for
-       that run before, to a tenth of a percent. In the simulator of CI the
-       floors for channel 0 / channel 1 are 54.4% / 55.4% clock off and
-       49.7% / 50.5% parked at seed 32, and 55.9% / 56.3% and 51.1% / 51.7%
-       at seed 35. Verilator draws another random load and has its own
-       floors, 56.1% / 55.4% and 51.1% / 50.5% at seed 32, and 55.2% / 54.4%
-       and 50.5% / 49.3% at seed 35. A seed without floors fails. Every read
-       must return the right data within the wake bound plus 150 cycles, and
-       the residency counters must match the DFI commands. The targets of
-       the requirements are judged by the other two tests, not here.
+       scheduler's clock enable low must each reach a floor, to a tenth of a
+       percent, and the clock-off share must also reach the requirements'
+       60%. The floors are figures stated earlier for these runs. In the
+       simulator of CI they are, for channel 0 / channel 1, 54.4% / 55.4%
+       clock off and 51.4% / 50.7% parked at seed 32, and 55.9% / 56.3% and
+       52.4% / 52.0% at seed 35. Verilator draws another random load and has
+       its own floors, 56.1% / 55.4% and 51.6% / 51.8% at seed 32, and
+       55.2% / 54.4% and 50.4% / 50.9% at seed 35. A seed without floors
+       fails. Every read must return the right data within the wake bound
+       plus 150 cycles, and the residency counters must match the DFI
+       commands. The residency target of 70% is judged by the other two
+       tests, not here.
 
 Cover points
 ~~~~~~~~~~~~

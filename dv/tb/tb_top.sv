@@ -1798,7 +1798,8 @@ module tb_top #(
   // write in every three at a random place in each group. The enable of the scheduler's clock
   // gate is read by hierarchical name (u_dut.g_ch[c].u_channel.u_cmdq.sched_en), the only
   // internal signal used. +LP_CHECK=floor judges each channel's figures against the floors of
-  // lp_floor in place of the two targets, with every other check kept.
+  // lp_floor in place of the residency target, with every other check kept, the clock-off
+  // target among them.
   localparam int LP_PD_IDLE = 8;
   localparam int LP_WAKE_AGE = 320;
   localparam int LP_WAKE_COUNT = 6;
@@ -1822,11 +1823,11 @@ module tb_top #(
     case (run_seed)
       32: begin
         gate_floor = (channel == 0) ? 561 : 554;
-        res_floor = (channel == 0) ? 511 : 505;
+        res_floor = (channel == 0) ? 516 : 518;
       end
       35: begin
         gate_floor = (channel == 0) ? 552 : 544;
-        res_floor = (channel == 0) ? 505 : 493;
+        res_floor = (channel == 0) ? 504 : 509;
       end
       default: return 0;
     endcase
@@ -1834,11 +1835,11 @@ module tb_top #(
     case (run_seed)
       32: begin
         gate_floor = (channel == 0) ? 544 : 554;
-        res_floor = (channel == 0) ? 497 : 505;
+        res_floor = (channel == 0) ? 514 : 507;
       end
       35: begin
         gate_floor = (channel == 0) ? 559 : 563;
-        res_floor = (channel == 0) ? 511 : 517;
+        res_floor = (channel == 0) ? 524 : 520;
       end
       default: return 0;
     endcase
@@ -2059,7 +2060,7 @@ module tb_top #(
                  LP_RES_TARGET);
         pass = 0;
       end
-      if (!floor_check && gate < real'(LP_GATE_TARGET)) begin
+      if (gate < real'(LP_GATE_TARGET)) begin
         $display("FAIL low_power ch%0d: scheduler clock enable off %0.1f%% of cycles, below %0d%%", c, gate,
                  LP_GATE_TARGET);
         pass = 0;
