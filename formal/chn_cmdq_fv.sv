@@ -28,6 +28,7 @@ module chn_cmdq_fv #(
     seq_req_cd,
     ref_req_valid,
     ref_req_cd,
+    ref_wait,
     osc_req_valid,
     osc_req_cd,
     ref_block_act,
@@ -91,6 +92,7 @@ module chn_cmdq_fv #(
   input wire [CHN_CD_W-1:0] seq_req_cd;
   input wire ref_req_valid;
   input wire [CHN_CD_W-1:0] ref_req_cd;
+  input wire ref_wait;
   input wire osc_req_valid;
   input wire [CHN_CD_W-1:0] osc_req_cd;
   input wire [NB-1:0] ref_block_act;

@@ -23,6 +23,11 @@ module chn_refresh_fv #(
     active_empty,
     active_banks,
     env_cd,
+    tm_pre_ok,
+    tm_refpb_ok,
+    tm_rfm_ok,
+    tm_cmd_ok,
+    tm_phase_mask,
     tm_ref_ok,
     mrr_valid,
     mrr_tag,
@@ -45,6 +50,11 @@ module chn_refresh_fv #(
   input wire active_empty;
   input wire [NUM_BANKS-1:0] active_banks;
   input wire [2*CHN_CD_W-1:0] env_cd;
+  input wire [2*NUM_BANKS-1:0] tm_pre_ok;
+  input wire [2*NUM_BANKS-1:0] tm_refpb_ok;
+  input wire [2*NUM_BANKS-1:0] tm_rfm_ok;
+  input wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
+  input wire [1:0] tm_phase_mask;
   input wire tm_ref_ok;
   input wire mrr_valid;
   input wire [CHN_TAG_W-1:0] mrr_tag;
@@ -88,6 +98,11 @@ module chn_refresh_fv #(
       .active_banks    (active_banks),
       .iss_cd          (iss_cd),
       .tm_bank_open    (bank_open_q),
+      .tm_pre_ok       (tm_pre_ok),
+      .tm_refpb_ok     (tm_refpb_ok),
+      .tm_rfm_ok       (tm_rfm_ok),
+      .tm_cmd_ok       (tm_cmd_ok),
+      .tm_phase_mask   (tm_phase_mask),
       .tm_ref_ok       (tm_ref_ok),
       .mrr_valid       (mrr_valid),
       .mrr_tag         (mrr_tag),
@@ -96,6 +111,7 @@ module chn_refresh_fv #(
       .ref_req_valid   (ref_req_valid),
       .ref_req_cd      (ref_req_cd),
       .ref_req_ready   (ref_req_ready),
+      .ref_wait        (),
       .ref_block_act   (ref_block_act),
       .ref_block_col   (ref_block_col),
       .ref_due         (ref_due),

@@ -235,6 +235,7 @@ module chn_channel #(
   wire ref_req_valid;
   wire [CHN_CD_W-1:0] ref_req_cd;
   wire ref_req_ready;
+  wire ref_wait;
   wire osc_req_valid;
   wire [CHN_CD_W-1:0] osc_req_cd;
   wire osc_req_ready;
@@ -331,6 +332,7 @@ module chn_channel #(
       .ref_req_valid(ref_req_valid),
       .ref_req_cd(ref_req_cd),
       .ref_req_ready(ref_req_ready),
+      .ref_wait(ref_wait),
       .osc_req_valid(osc_req_valid),
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),
@@ -492,6 +494,11 @@ module chn_channel #(
       .active_banks(q_active_banks),
       .iss_cd(iss_cd),
       .tm_bank_open(tm_bank_open),
+      .tm_pre_ok(tm_pre_ok),
+      .tm_refpb_ok(tm_refpb_ok),
+      .tm_rfm_ok(tm_rfm_ok),
+      .tm_cmd_ok(tm_cmd_ok),
+      .tm_phase_mask(tm_phase_mask),
       .tm_ref_ok(tm_ref_ok),
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
@@ -500,6 +507,7 @@ module chn_channel #(
       .ref_req_valid(ref_req_valid),
       .ref_req_cd(ref_req_cd),
       .ref_req_ready(ref_req_ready),
+      .ref_wait(ref_wait),
       .ref_block_act(ref_block_act),
       .ref_block_col(ref_block_col),
       .ref_due(ref_due),
@@ -533,6 +541,7 @@ module chn_channel #(
       .q_count(q_count),
       .q_latcrit_pending(q_latcrit_pending),
       .ref_due(ref_due),
+      .ref_wait(ref_wait),
       .ref_urgent(ref_urgent),
       .ref_near(ref_near),
       .ref_busy(ref_busy),

@@ -35,6 +35,7 @@ module chn_cmdq #(
     ref_req_valid,
     ref_req_cd,
     ref_req_ready,
+    ref_wait,
     osc_req_valid,
     osc_req_cd,
     osc_req_ready,
@@ -109,6 +110,7 @@ module chn_cmdq #(
   input wire ref_req_valid;
   input wire [CHN_CD_W-1:0] ref_req_cd;
   output wire ref_req_ready;
+  input wire ref_wait;
   input wire osc_req_valid;
   input wire [CHN_CD_W-1:0] osc_req_cd;
   output wire osc_req_ready;
@@ -230,6 +232,7 @@ module chn_cmdq #(
       .pwr_hold(pwr_hold),
       .seq_req_valid(seq_req_valid),
       .ref_req_valid(ref_req_valid),
+      .ref_wait(ref_wait),
       .osc_req_valid(osc_req_valid),
       .iss_busy(iss_busy),
       .copy_nonempty(copy_nonempty),

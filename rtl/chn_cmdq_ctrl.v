@@ -14,6 +14,7 @@ module chn_cmdq_ctrl #(
     pwr_hold,
     seq_req_valid,
     ref_req_valid,
+    ref_wait,
     osc_req_valid,
     iss_busy,
     copy_nonempty,
@@ -39,6 +40,7 @@ module chn_cmdq_ctrl #(
   input wire pwr_hold;
   input wire seq_req_valid;
   input wire ref_req_valid;
+  input wire ref_wait;
   input wire osc_req_valid;
   input wire iss_busy;
   input wire [1:0] copy_nonempty;
@@ -72,8 +74,9 @@ module chn_cmdq_ctrl #(
   // Clock gating. Each copy's entries run on their own gate (sched_clk_en while active,
   // shadow_clk_en while shadow), kept on while the copy holds entries so that ages, tags and
   // links stay current. Stage 1 and stage 2 run on the scheduler gate, kept on while the
-  // active copy holds entries or a maintenance request waits. Admission, the role and the
-  // write-row release state run on the free clock.
+  // active copy holds entries or a maintenance request waits, other than a refresh request
+  // that its timing holds back. Admission, the role and the write-row release state run on
+  // the free clock.
   wire gate_test_en = 1'b0;
   wire adm_pending = (|rd_req_valid) | (|wr_req_valid);
 
@@ -82,7 +85,7 @@ module chn_cmdq_ctrl #(
   // The scheduler clock stays on while the issue register holds a command, which it would
   // otherwise present again in every gated cycle
   assign sched_en = sched_clk_en | (active_nonempty & ~pwr_hold) | seq_req_valid |
-      ref_req_valid | osc_req_valid | iss_busy;
+      (ref_req_valid & ~ref_wait) | osc_req_valid | iss_busy;
   wire active_role_en = sched_clk_en | adm_pending;
   wire [1:0] copy_role_en = active_sel_q ? {active_role_en, shadow_clk_en} :
       {shadow_clk_en, active_role_en};

@@ -14,6 +14,7 @@ module chn_power #(
     q_count,
     q_latcrit_pending,
     ref_due,
+    ref_wait,
     ref_urgent,
     ref_near,
     ref_busy,
@@ -57,6 +58,7 @@ module chn_power #(
   input wire [7:0] q_count;
   input wire q_latcrit_pending;
   input wire ref_due;
+  input wire ref_wait;
   input wire ref_urgent;
   input wire ref_near;
   input wire ref_busy;
@@ -455,9 +457,10 @@ module chn_power #(
   assign pwr_awake = passive |
       (st_active & (goal_q == CHN_PST_ACTIVE) & ~cd[CHN_CD_V] & ~exit_wait_q);
 
-  // Clock enables
+  // Clock enables. Due refresh work keeps the scheduler clock on except while its request
+  // waits for its timing, because the pick cannot fire it then.
   assign sched_clk_en = ~cfg_cg_en | ~init_done | sw_own_power | sw_armed |
-      (~st_parked & (~q_empty | ref_due | osc_due));
+      (~st_parked & (~q_empty | (ref_due & ~ref_wait) | osc_due));
   assign shadow_clk_en = ~cfg_cg_en | sw_armed;
 
 endmodule

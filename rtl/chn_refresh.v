@@ -15,6 +15,11 @@ module chn_refresh #(
     active_banks,
     iss_cd,
     tm_bank_open,
+    tm_pre_ok,
+    tm_refpb_ok,
+    tm_rfm_ok,
+    tm_cmd_ok,
+    tm_phase_mask,
     tm_ref_ok,
     mrr_valid,
     mrr_tag,
@@ -23,6 +28,7 @@ module chn_refresh #(
     ref_req_valid,
     ref_req_cd,
     ref_req_ready,
+    ref_wait,
     ref_block_act,
     ref_block_col,
     ref_due,
@@ -56,6 +62,14 @@ module chn_refresh #(
   input wire [NUM_BANKS-1:0] active_banks;
   input wire [2*CHN_CD_W-1:0] iss_cd;
   input wire [NUM_BANKS-1:0] tm_bank_open;
+  input wire [2*NUM_BANKS-1:0] tm_pre_ok;
+  input wire [2*NUM_BANKS-1:0] tm_refpb_ok;
+  input wire [2*NUM_BANKS-1:0] tm_rfm_ok;
+  // Only the PREA and REFAB readiness is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [1:0] tm_phase_mask;
   input wire tm_ref_ok;
   input wire mrr_valid;
   input wire [CHN_TAG_W-1:0] mrr_tag;
@@ -67,6 +81,7 @@ module chn_refresh #(
   output wire ref_req_valid;
   output wire [CHN_CD_W-1:0] ref_req_cd;
   input wire ref_req_ready;
+  output wire ref_wait;
   output wire [NUM_BANKS-1:0] ref_block_act;
   output reg [NUM_BANKS-1:0] ref_block_col;
   output wire ref_due;
@@ -599,6 +614,39 @@ module chn_refresh #(
   assign ref_req_valid = (job_q != JOB_NONE) & can_start & ~drain_stop & ~prep_stop & ~refab_wait &
       ~rfm_stale & ~ref_off;
   assign ref_req_cd = req_cd;
+
+  // Find whether the timing engine allows the request on a phase of this cycle, by the lookup
+  // of the global pick without its spill slot. Each command is looked up from the job registers
+  // beside the open-bank select, which keeps the path to the scheduler's clock gate short.
+  wire [NB-1:0] pre_ok0 = tm_pre_ok[0+:NB];
+  wire [NB-1:0] pre_ok1 = tm_pre_ok[NB+:NB];
+  wire [NB-1:0] refpb_ok0 = tm_refpb_ok[0+:NB];
+  wire [NB-1:0] refpb_ok1 = tm_refpb_ok[NB+:NB];
+  wire [NB-1:0] rfm_ok0 = tm_rfm_ok[0+:NB];
+  wire [NB-1:0] rfm_ok1 = tm_rfm_ok[NB+:NB];
+  wire [CHN_NUM_CMDS-1:0] cmd_ok0 = tm_cmd_ok[0+:CHN_NUM_CMDS];
+  wire [CHN_NUM_CMDS-1:0] cmd_ok1 = tm_cmd_ok[CHN_NUM_CMDS+:CHN_NUM_CMDS];
+  wire [1:0] bank_pre_ok = {pre_ok1[job_bank_q], pre_ok0[job_bank_q]};
+  wire [1:0] bank_refpb_ok = {refpb_ok1[job_bank_q], refpb_ok0[job_bank_q]};
+  wire [1:0] bank_rfm_ok = {rfm_ok1[job_bank_q], rfm_ok0[job_bank_q]};
+  wire [1:0] prea_ok = {cmd_ok1[CHN_CMD_PREA], cmd_ok0[CHN_CMD_PREA]};
+  wire [1:0] refab_ok = {cmd_ok1[CHN_CMD_REFAB], cmd_ok0[CHN_CMD_REFAB]};
+  reg [1:0] req_ok;
+
+  always @(*) begin
+    if (job_q == JOB_RFM) begin
+      req_ok = job_bank_open ? bank_pre_ok : bank_rfm_ok;
+    end else if (job_all_q) begin
+      req_ok = any_open ? prea_ok : refab_ok;
+    end else begin
+      req_ok = job_bank_open ? bank_pre_ok : bank_refpb_ok;
+    end
+  end
+
+  // Let the scheduler's clock stop while a refresh or RFM command waits for its timing. An MR4
+  // read never waits here, because the pick's column hold for it counts on that clock.
+  wire req_timed = (job_q == JOB_REF) | (job_q == JOB_RFM);
+  assign ref_wait = ref_req_valid & req_timed & ~(|(req_ok & tm_phase_mask));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

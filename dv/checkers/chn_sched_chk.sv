@@ -13,6 +13,15 @@ module chn_sched_chk #(
     upd_hold,
     seq_req_valid,
     seq_req_ready,
+    ref_req_valid,
+    ref_req_cd,
+    ref_req_ready,
+    ref_wait,
+    sched_en,
+    tm_pre_ok,
+    tm_refpb_ok,
+    tm_rfm_ok,
+    tm_cmd_ok,
     tm_phase_mask,
     tm_wck_synced,
     rrb_avail,
@@ -57,6 +66,15 @@ module chn_sched_chk #(
   input wire upd_hold;
   input wire seq_req_valid;
   input wire seq_req_ready;
+  input wire ref_req_valid;
+  input wire [CHN_CD_W-1:0] ref_req_cd;
+  input wire ref_req_ready;
+  input wire ref_wait;
+  input wire sched_en;
+  input wire [2*NB-1:0] tm_pre_ok;
+  input wire [2*NB-1:0] tm_refpb_ok;
+  input wire [2*NB-1:0] tm_rfm_ok;
+  input wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
   input wire [1:0] tm_phase_mask;
   input wire tm_wck_synced;
   input wire rrb_avail;
@@ -275,6 +293,45 @@ module chn_sched_chk #(
     (s1_col_miss == (batch_wr ? (s1_wr_v & ~wr_hit) : (s1_rd_v & ~rd_hit))))
   else $error("sched: stage-1 candidates differ from those of the batch direction");
 
+  // A refresh request may leave the scheduler clock off only while its timing refuses it on
+  // every phase of the cycle, so the gate never hides a command that the pick would fire
+  wire [CHN_CMD_W-1:0] ref_cmd = ref_req_cd[CHN_CD_CMD+:CHN_CMD_W];
+  wire [$clog2(NB)-1:0] ref_bank = ref_req_cd[CHN_CD_BANK+:$clog2(NB)];
+
+  logic [1:0] ref_phases_ok;
+  always_comb begin
+    case (ref_cmd)
+      CHN_CMD_PRE: ref_phases_ok = {tm_pre_ok[NB+ref_bank], tm_pre_ok[ref_bank]};
+      CHN_CMD_REFPB: ref_phases_ok = {tm_refpb_ok[NB+ref_bank], tm_refpb_ok[ref_bank]};
+      CHN_CMD_RFMPB: ref_phases_ok = {tm_rfm_ok[NB+ref_bank], tm_rfm_ok[ref_bank]};
+      CHN_CMD_PREA, CHN_CMD_REFAB:
+      ref_phases_ok = {tm_cmd_ok[CHN_NUM_CMDS+ref_cmd], tm_cmd_ok[ref_cmd]};
+      default: ref_phases_ok = 2'b11;
+    endcase
+  end
+
+  wire ref_timed = (ref_cmd == CHN_CMD_PRE) || (ref_cmd == CHN_CMD_PREA) ||
+      (ref_cmd == CHN_CMD_REFPB) || (ref_cmd == CHN_CMD_REFAB) || (ref_cmd == CHN_CMD_RFMPB);
+
+  a_ref_gate_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (ref_req_valid && !ref_wait) |-> sched_en)
+  else $error("sched: scheduler clock off with a refresh request that can issue");
+
+  a_ref_wait_timed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ref_wait |-> (ref_req_valid && ref_timed && (ref_phases_ok & tm_phase_mask) == 2'b00))
+  else
+    $error(
+        "sched: refresh command %0d to bank %0d marked waiting with its timing ready on phases %b",
+        ref_cmd,
+        ref_bank,
+        ref_phases_ok & tm_phase_mask
+    );
+
+  a_ref_wait_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_wait |-> !ref_req_ready)
+  else $error("sched: refresh request fired while marked waiting");
+
 endmodule
 
 bind chn_cmdq chn_sched_chk #(
@@ -290,6 +347,15 @@ bind chn_cmdq chn_sched_chk #(
     .upd_hold(upd_hold),
     .seq_req_valid(seq_req_valid),
     .seq_req_ready(seq_req_ready),
+    .ref_req_valid(ref_req_valid),
+    .ref_req_cd(ref_req_cd),
+    .ref_req_ready(ref_req_ready),
+    .ref_wait(ref_wait),
+    .sched_en(sched_en),
+    .tm_pre_ok(tm_pre_ok),
+    .tm_refpb_ok(tm_refpb_ok),
+    .tm_rfm_ok(tm_rfm_ok),
+    .tm_cmd_ok(tm_cmd_ok),
     .tm_phase_mask(tm_phase_mask),
     .tm_wck_synced(tm_wck_synced),
     .rrb_avail(rrb_avail),

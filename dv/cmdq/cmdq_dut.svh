@@ -58,6 +58,7 @@
       .ref_req_valid(ref_req_valid),
       .ref_req_cd(ref_req_cd),
       .ref_req_ready(ref_req_ready),
+      .ref_wait(ref_wait),
       .osc_req_valid(osc_req_valid),
       .osc_req_cd(osc_req_cd),
       .osc_req_ready(osc_req_ready),

@@ -22,6 +22,7 @@
   reg [CHN_CD_W-1:0] seq_req_cd = '0;
   reg ref_req_valid = 1'b0;
   reg [CHN_CD_W-1:0] ref_req_cd = '0;
+  reg ref_wait = 1'b0;
   reg osc_req_valid = 1'b0;
   reg [CHN_CD_W-1:0] osc_req_cd = '0;
   reg [NB-1:0] ref_block_act = '0;

@@ -161,6 +161,8 @@ module tb_chn_cmdq;
   int cov_act_ph1 = 0;
   int cov_alone = 0;
   int cov_bank_maint = 0;
+  int cov_ref_gated = 0;
+  longint last_ref_fire = 0;
   int cov_same_cycle_rw = 0;
   int cov_adm_at_issue = 0;
   int cov_adm_at_act = 0;
@@ -424,6 +426,21 @@ module tb_chn_cmdq;
     make_cd[CHN_CD_MA+:CHN_MA_W] = 8'd4;
   endfunction
 
+  // A timed refresh command waits while the readiness allows it on neither phase
+  function automatic bit ref_waits(input [CHN_CD_W-1:0] cd, input [2*NB-1:0] pre_ok,
+                                   input [2*NB-1:0] closed_ok, input [2*CHN_NUM_CMDS-1:0] cmd_ok);
+    int cmd;
+    int b;
+    cmd = cd[CHN_CD_CMD+:CHN_CMD_W];
+    b   = cd[CHN_CD_BANK+:CHN_BANK_W];
+    case (cmd)
+      CHN_CMD_PRE: return !(pre_ok[b] || pre_ok[NB+b]);
+      CHN_CMD_REFPB, CHN_CMD_RFMPB: return !(closed_ok[b] || closed_ok[NB+b]);
+      CHN_CMD_PREA, CHN_CMD_REFAB: return !(cmd_ok[cmd] || cmd_ok[CHN_NUM_CMDS+cmd]);
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // Picks of the ending cycle and of the one before, and the state before the picks
   reg [2*CHN_CD_W-1:0] pick_cd = '0;
   reg [2*CHN_CD_W-1:0] pick_q = '0;
@@ -477,6 +494,7 @@ module tb_chn_cmdq;
       if (ref_req_valid && ref_req_ready) begin
         if (!cd_on_bus(ref_req_cd)) fail("refresh request acknowledged but not issued");
         void'(ref_q.pop_front());
+        last_ref_fire = cyc;
       end
       if (osc_req_valid && osc_req_ready) begin
         if (!cd_on_bus(osc_req_cd)) fail("oscillator request acknowledged but not issued");
@@ -715,6 +733,8 @@ module tb_chn_cmdq;
     if (seq_q.size() > 0) seq_req_cd <= seq_q[0];
     ref_req_valid <= ref_q.size() > 0;
     if (ref_q.size() > 0) ref_req_cd <= ref_q[0];
+    ref_wait <= (ref_q.size() > 0) && ref_waits(ref_q[0], pre_ok, closed_ok, cmd_ok);
+    if (ref_wait && !dut.sched_en) cov_ref_gated++;
     osc_req_valid <= osc_q.size() > 0;
     if (osc_q.size() > 0) osc_req_cd <= osc_q[0];
 
@@ -737,7 +757,7 @@ module tb_chn_cmdq;
     upd_hold <= (hold_left > 0) && !hold_is_pwr;
 
     // Clock enables from a power manager that reacts late
-    if (!q_empty || seq_req_valid || ref_req_valid || osc_req_valid) begin
+    if (!q_empty || seq_req_valid || (ref_req_valid && !ref_wait) || osc_req_valid) begin
       idle_cycles = 0;
       if (en_wait >= knob_en_lag) sched_clk_en <= 1'b1;
       else en_wait++;
@@ -1103,6 +1123,41 @@ module tb_chn_cmdq;
     ref_block_col[b] = 1'b0;
   endtask
 
+  // Two REFPBs to one bank with the queues empty: the second waits out tRFCpb with the
+  // scheduler clock off and issues once its timing allows, also behind a late clock enable
+  task automatic test_ref_gate();
+    int gated_before;
+    int b;
+    longint first_fire;
+    begin_test("ref_gate");
+    drain(3000);
+    for (int k = 0; k < 8; k++) begin
+      knob_en_lag  = (k < 4) ? 1 : 3;
+      knob_en_idle = (k < 4) ? 6 : 0;
+      step(20);
+      b = $urandom_range(0, NB - 1);
+      gated_before = cov_ref_gated;
+      ref_q.push_back(make_cd(CHN_CMD_REFPB, b));
+      ref_q.push_back(make_cd(CHN_CMD_REFPB, b));
+      while (ref_q.size() > 1) step(1);
+      first_fire = last_ref_fire;
+      while (ref_q.size() > 0) step(1);
+      if (cov_ref_gated == gated_before)
+        fail($sformatf("scheduler clock on while the REFPB to bank %0d waited", b));
+      if (last_ref_fire - first_fire > (T_RFC + 1) / 2 + 2)
+        fail($sformatf(
+             "REFPB to bank %0d issued %0d cycles after the one before",
+             b,
+             last_ref_fire - first_fire
+             ));
+    end
+    $display("[%0d] ref_gate: scheduler clock off in %0d cycles with a REFPB waiting", cyc,
+             cov_ref_gated);
+    knob_en_lag  = 1;
+    knob_en_idle = 6;
+    end_test();
+  endtask
+
   task automatic test_dr3();
     int a;
     int bb;
@@ -1357,6 +1412,7 @@ module tb_chn_cmdq;
     test_case4();
     test_swap();
     test_stale();
+    test_ref_gate();
     test_random();
     step(50);
     if (q_busy || !q_empty) fail("queues not empty at the end");
@@ -1368,6 +1424,8 @@ module tb_chn_cmdq;
     $display(
         "summary: %0d requests, %0d 6400 pairs, %0d ACTs on phase 1, %0d all-bank commands, %0d CAS-WS, %0d auto-precharges",
         next_id, cov_pair6400, cov_act_ph1, cov_alone, cov_casws, cov_ap);
+    $display("summary: scheduler clock off in %0d cycles with a refresh request waiting",
+             cov_ref_gated);
     if (errors == 0) begin
       $display("PASS tb_chn_cmdq");
       $finish;

@@ -120,6 +120,7 @@ module tb_cmdq_close_page;
       .ref_req_valid(1'b0),
       .ref_req_cd({CHN_CD_W{1'b0}}),
       .ref_req_ready(ref_req_ready),
+      .ref_wait(1'b0),
       .osc_req_valid(1'b0),
       .osc_req_cd({CHN_CD_W{1'b0}}),
       .osc_req_ready(osc_req_ready),

@@ -29,6 +29,7 @@ module tb_power;
   reg [7:0] q_count = 8'd0;
   reg q_latcrit_pending = 1'b0;
   reg ref_due = 1'b0;
+  reg ref_wait = 1'b0;
   reg ref_urgent = 1'b0;
   reg ref_near = 1'b0;
   reg ref_busy = 1'b0;
@@ -81,6 +82,7 @@ module tb_power;
       .q_count(q_count),
       .q_latcrit_pending(q_latcrit_pending),
       .ref_due(ref_due | pull_due),
+      .ref_wait(ref_wait),
       .ref_urgent(ref_urgent),
       .ref_near(ref_near),
       .ref_busy(ref_busy | pull_due),
@@ -148,8 +150,15 @@ module tb_power;
       cyc <= cyc + 1;
 
       // Clock enables against the state of the cycle just ended
-      if (!sched_clk_en && (dev == CHN_PST_ACTIVE) && (!q_empty || ref_due || pull_due || osc_due) && cfg_pwr[CHN_CW_CG_EN]) begin
+      if (!sched_clk_en && (dev == CHN_PST_ACTIVE) &&
+          (!q_empty || ((ref_due || pull_due) && !ref_wait) || osc_due) && cfg_pwr[CHN_CW_CG_EN]) begin
         fail("scheduler clock off with work due and the device up");
+      end
+
+      // A refresh request that waits for its timing is the only work, so the clock is off
+      if (sched_clk_en && init_done && !sw_armed && !sw_own_power && (dev == CHN_PST_ACTIVE) &&
+          q_empty && ref_wait && !osc_due && cfg_pwr[CHN_CW_CG_EN]) begin
+        fail("scheduler clock on for a refresh request that waits for its timing");
       end
 
       // Random timing readiness, every command alike. A command issues in the cycle after its
@@ -537,6 +546,21 @@ module tb_power;
     if (took < 0) fail("ref_due: no wake");
     else $display("[%0d] refresh due woke power-down", cyc);
     hold_for(30, "ref_due holds the device up");
+
+    // A due refresh that waits for its timing keeps the device up with the scheduler clock off
+    @(negedge clk);
+    ref_wait = 1'b1;
+    t0 = 0;
+    for (int i = 0; i < 40; i++) begin
+      @(negedge clk);
+      if (sched_clk_en) t0++;
+      if (dev != CHN_PST_ACTIVE) fail("ref_wait: device left ACTIVE with a refresh due");
+    end
+    if (t0 != 0) fail($sformatf("ref_wait: scheduler clock on in %0d of 40 cycles", t0));
+    else $display("[%0d] refresh waiting for its timing: device up, scheduler clock off", cyc);
+    ref_wait = 1'b0;
+    #0.1;
+    if (!sched_clk_en) fail("ref_wait: scheduler clock still off once the refresh can issue");
     @(negedge clk);
     ref_due = 1'b0;
 

@@ -38,6 +38,12 @@ module tb_refresh;
   wire ref_req_valid;
   wire [CHN_CD_W-1:0] ref_req_cd;
   wire ref_req_ready;
+  wire ref_wait;
+  wire [2*NB-1:0] tm_pre_ok;
+  wire [2*NB-1:0] tm_refpb_ok;
+  wire [2*NB-1:0] tm_rfm_ok;
+  wire [2*CHN_NUM_CMDS-1:0] tm_cmd_ok;
+  reg [1:0] tm_phase_mask = 2'b11;
   wire [NB-1:0] ref_block_act;
   wire [NB-1:0] ref_block_col;
   wire ref_due;
@@ -69,6 +75,11 @@ module tb_refresh;
       .active_banks(active_banks),
       .iss_cd(iss_cd),
       .tm_bank_open(tm_bank_open),
+      .tm_pre_ok(tm_pre_ok),
+      .tm_refpb_ok(tm_refpb_ok),
+      .tm_rfm_ok(tm_rfm_ok),
+      .tm_cmd_ok(tm_cmd_ok),
+      .tm_phase_mask(tm_phase_mask),
       .tm_ref_ok(tm_ref_ok),
       .mrr_valid(mrr_valid),
       .mrr_tag(mrr_tag),
@@ -77,6 +88,7 @@ module tb_refresh;
       .ref_req_valid(ref_req_valid),
       .ref_req_cd(ref_req_cd),
       .ref_req_ready(ref_req_ready),
+      .ref_wait(ref_wait),
       .ref_block_act(ref_block_act),
       .ref_block_col(ref_block_col),
       .ref_due(ref_due),
@@ -123,6 +135,59 @@ module tb_refresh;
       !(stall && (req_cmd == CHN_CMD_RFMPB || req_cmd == CHN_CMD_PRE)) &
       !(stall_refpb && req_cmd == CHN_CMD_REFPB) &
       !((stall_refab || refab_gap_left > 0) && req_cmd == CHN_CMD_REFAB);
+
+  // Timing readiness of the stand-in, every bank alike, on the phases of a random mask. A phase
+  // outside the mask carries random readiness, which the refresh manager must ignore.
+  wire pre_ready = (stall == 0);
+  wire refpb_ready = (stall_refpb == 0);
+  wire refab_ready = !(stall_refab || refab_gap_left > 0);
+  reg [1:0] phase_junk = 2'b00;
+  function automatic [1:0] on_phases(input bit ready);
+    return (tm_phase_mask & {2{ready}}) | (~tm_phase_mask & phase_junk);
+  endfunction
+  wire [1:0] pre_phases = on_phases(pre_ready);
+  wire [1:0] refpb_phases = on_phases(refpb_ready);
+  wire [1:0] refab_phases = on_phases(refab_ready);
+  assign tm_pre_ok   = {{NB{pre_phases[1]}}, {NB{pre_phases[0]}}};
+  assign tm_rfm_ok   = tm_pre_ok;
+  assign tm_refpb_ok = {{NB{refpb_phases[1]}}, {NB{refpb_phases[0]}}};
+  genvar k;
+  generate
+    for (k = 0; k < 2 * CHN_NUM_CMDS; k = k + 1) begin : g_cmd_ok
+      if (k % CHN_NUM_CMDS == CHN_CMD_REFAB) begin : g_refab
+        assign tm_cmd_ok[k] = refab_phases[k/CHN_NUM_CMDS];
+      end else begin : g_other
+        assign tm_cmd_ok[k] = 1'b1;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    case ($urandom % 3)
+      0: tm_phase_mask <= 2'b01;
+      1: tm_phase_mask <= 2'b10;
+      default: tm_phase_mask <= 2'b11;
+    endcase
+    phase_junk <= 2'($urandom);
+  end
+
+  // A request waits exactly when it is a timed command that the stand-in's readiness refuses
+  function automatic bit spec_wait();
+    if (!ref_req_valid) return 1'b0;
+    case (req_cmd)
+      CHN_CMD_PRE, CHN_CMD_RFMPB: return !pre_ready;
+      CHN_CMD_REFPB: return !refpb_ready;
+      CHN_CMD_REFAB: return !refab_ready;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  integer wait_cycles_seen = 0;
+  always @(negedge clk) begin
+    if (rst_n && ref_wait !== spec_wait())
+      fail($sformatf("ref_wait %b for command %0d, expected %b", ref_wait, req_cmd, spec_wait()));
+    if (rst_n && ref_wait) wait_cycles_seen++;
+  end
 
   // Traffic stand-in
   integer traffic = 0;
@@ -1019,6 +1084,11 @@ module tb_refresh;
       $display("[%0d] urgent ticks: %0d, banks left unblocked in the tick cycle at %0d",
                cyc, n_tick_urgent, n_tick_open);
     $display("[%0d] interval ends off the own count in %0d cycles", cyc, n_tick_phase);
+    if (wait_cycles_seen == 0) fail("no refresh request waited for its timing");
+    else
+      $display(
+          "[%0d] refresh requests waited for their timing in %0d cycles", cyc, wait_cycles_seen
+      );
 
     if (errors == 0) begin
       $display("PASS tb_refresh");
