@@ -2386,7 +2386,14 @@ The power manager issues the entry and exit commands itself, so the scheduler
 clock can stay off while the channel is parked. With CG_EN set, the scheduler
 clock is enabled only while the active copy holds work or a command is due
 (a refresh, MR4 read, RFM or oscillator command),
-and the shadow copy's clock only while a switch is armed. While the channel is
+and the shadow copy's clock only while a switch is armed. A refresh request
+that waits for its timing does not keep the scheduler clock on. This holds for
+a REFPB, REFAB or RFMPB and for the PRE or PREA before it, while the timing
+allows it on no phase of the cycle (for example within tpbR2pbR or tRFCpb of
+the refresh before). The clock comes back on in the cycle in which the timing
+allows the command, which then issues as it would with the clock on. A request
+that reaches the empty queue while the clock is off waits, as at an idle
+channel, for stage 1 to refill before its first pick. While the channel is
 parked the scheduler clock stays off, and once the device is back in ACTIVE,
 stage 1 needs two cycles to refill before the first pick. The first command
 after an exit command therefore issues no earlier than the fourth cycle after
@@ -3951,9 +3958,10 @@ the watched write's line likewise. The clock gates work as built. The proof
 reads the latch gate of the RTL, and each register behind a gate is read as a
 register of the free clock that loads at an edge only if the gate's enable
 was high before it, which is what the latch gate does at the rising edge. The
-power manager's two enables (``sched_clk_en`` and ``shadow_clk_en``) take any
-value in every cycle. The cover run, at fixed small settings, reaches an
-issue of each watched request from the new active copy after a swap, 6 cycles
+power manager's two enables (``sched_clk_en`` and ``shadow_clk_en``) and the
+refresh manager's wait flag (``ref_wait``) take any value in every cycle. The
+cover run, at fixed small settings, reaches an issue of each watched request
+from the new active copy after a swap, 6 cycles
 from reset, also after cycles in which the scheduler's gate and the shadow
 copy's gate were closed.
 
