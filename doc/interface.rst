@@ -3739,6 +3739,24 @@ bound for any relock.
        Then 900 single-line, half-line and four-line reads among 300 line
        writes on random ports must complete with the right data, and the
        channel must have issued RD and WR commands.
+   * - ``top_low_power_floor``, ``top_low_power_floor_seed35``
+     - large
+     - The load, settings and seeds (32 and 35) of ``top_low_power`` and
+       ``top_low_power_seed35``. Single-line requests at 5% of the peak line
+       rate, one write in three, run with the README's refresh settings,
+       power-down after 8 idle cycles and a wake hold of 320 cycles or 6
+       requests. Over 60,000 cycles after 5,000, each channel's share of
+       cycles in power-down or self-refresh and its share with the
+       scheduler's clock enable low must each reach the figure stated for
+       that run before, to a tenth of a percent. In the simulator of CI the
+       floors for channel 0 / channel 1 are 54.4% / 55.4% clock off and
+       49.7% / 50.5% parked at seed 32, and 55.9% / 56.3% and 51.1% / 51.7%
+       at seed 35. Verilator draws another random load and has its own
+       floors, 56.1% / 55.4% and 51.1% / 50.5% at seed 32, and 55.2% / 54.4%
+       and 50.5% / 49.3% at seed 35. A seed without floors fails. Every read
+       must return the right data within the wake bound plus 150 cycles, and
+       the residency counters must match the DFI commands. The targets of
+       the requirements are judged by the other two tests, not here.
 
 Cover points
 ~~~~~~~~~~~~

@@ -1797,7 +1797,8 @@ module tb_top #(
   // single-line requests at 5% of the peak line rate (half a line per cycle per channel), one
   // write in every three at a random place in each group. The enable of the scheduler's clock
   // gate is read by hierarchical name (u_dut.g_ch[c].u_channel.u_cmdq.sched_en), the only
-  // internal signal used.
+  // internal signal used. +LP_CHECK=floor judges each channel's figures against the floors of
+  // lp_floor in place of the two targets, with every other check kept.
   localparam int LP_PD_IDLE = 8;
   localparam int LP_WAKE_AGE = 320;
   localparam int LP_WAKE_COUNT = 6;
@@ -1808,6 +1809,42 @@ module tb_top #(
   localparam int LP_GATE_TARGET = 60;
   localparam int LP_PWR_CTRL = 32'h13;
   localparam int LP_LOAD_PCT = 5;
+
+  // Clock-off and parked floors in tenths of a percent
+  // The same seed draws another random load under Verilator, so each simulator has floors of its
+  // own. A seed without floors returns 0, and the floor check then fails.
+  function automatic bit lp_floor(int run_seed, int channel, output int gate_floor,
+                                  output int res_floor);
+    gate_floor = 0;
+    res_floor = 0;
+    if (channel < 0 || channel > 1) return 0;
+`ifdef VERILATOR
+    case (run_seed)
+      32: begin
+        gate_floor = (channel == 0) ? 561 : 554;
+        res_floor = (channel == 0) ? 511 : 505;
+      end
+      35: begin
+        gate_floor = (channel == 0) ? 552 : 544;
+        res_floor = (channel == 0) ? 505 : 493;
+      end
+      default: return 0;
+    endcase
+`else
+    case (run_seed)
+      32: begin
+        gate_floor = (channel == 0) ? 544 : 554;
+        res_floor = (channel == 0) ? 497 : 505;
+      end
+      35: begin
+        gate_floor = (channel == 0) ? 559 : 563;
+        res_floor = (channel == 0) ? 511 : 517;
+      end
+      default: return 0;
+    endcase
+`endif
+    return 1;
+  endfunction
 
   task automatic test_low_power();
     bit [31:0] v;
@@ -1833,6 +1870,12 @@ module tb_top #(
     longint latency_max = 0;
     longint latency_sum = 0;
     int late = 0;
+    string check = "target";
+    bit floor_check;
+    bit floor_found[NC];
+    int gate_floor[NC];
+    int res_floor[NC];
+    void'($value$plusargs("LP_CHECK=%s", check));
     void'($value$plusargs("PD_IDLE=%d", pd_idle));
     void'($value$plusargs("WAKE_AGE=%d", wake_age));
     void'($value$plusargs("WAKE_COUNT=%d", wake_count));
@@ -1841,6 +1884,25 @@ module tb_top #(
     $display("[%0t] low_power: per-bank refresh every %0d cycles, DEBT_LIMIT %0d, CREDIT %0d, MR4 reads on, PWR_CTRL 0x%02h, PD idle %0d, wake hold age %0d count %0d",
              $time, chn_dv_pkg::REF_INTERVAL_PB_CYCLES, chn_dv_pkg::REF_DEBT_LIMIT, chn_dv_pkg::REF_CREDIT,
              LP_PWR_CTRL, pd_idle, wake_age, wake_count);
+
+    // Look up the floors of this seed
+    if (check != "target" && check != "floor") begin
+      $display("FAIL low_power: unknown LP_CHECK %s, which must be target or floor", check);
+      report_error($sformatf("low_power: unknown LP_CHECK %s", check));
+    end
+    floor_check = (check == "floor");
+    for (int c = 0; c < NC; c++) begin
+      floor_found[c] = lp_floor(seed, c, gate_floor[c], res_floor[c]);
+      if (floor_found[c])
+        $display("[%0t] low_power: ch%0d floors at seed %0d, scheduler clock off %0.1f%%, parked %0.1f%%%s",
+                 $time, c, seed, real'(gate_floor[c]) / 10.0, real'(res_floor[c]) / 10.0,
+                 floor_check ? " (judged in place of the targets)" : " (reported only)");
+      else if (floor_check) begin
+        $display("FAIL low_power ch%0d: no floor for seed %0d with this simulator", c, seed);
+        report_error($sformatf("low_power ch%0d: no floor for seed %0d", c, seed));
+      end else
+        $display("[%0t] low_power: ch%0d has no floor at seed %0d with this simulator", $time, c, seed);
+    end
     bring_up(1, 1, 0, 0);
 
     u_apb.wr(CHN_REG_PWR_CTRL, 32'(LP_PWR_CTRL));
@@ -1973,12 +2035,31 @@ module tb_top #(
                c, lp_reads[c], 40.0 * real'(lp_reads[c]) / real'(lp_cycles), lp_entries[c], lp_low[c], lp_cycles);
       $display("MEASURED low_power_residency ch%0d %0.1f target %0d", c, res, LP_RES_TARGET);
       $display("MEASURED low_power_sched_clock_off ch%0d %0.1f target %0d", c, gate, LP_GATE_TARGET);
-      if (res < real'(LP_RES_TARGET)) begin
+      if (floor_found[c]) begin
+        $display("MEASURED low_power_residency_floor ch%0d %0.1f floor %0.1f", c, res,
+                 real'(res_floor[c]) / 10.0);
+        $display("MEASURED low_power_sched_clock_off_floor ch%0d %0.1f floor %0.1f", c, gate,
+                 real'(gate_floor[c]) / 10.0);
+      end
+
+      // Judge the floors at the tenth of a percent they are given in
+      if (floor_check) begin
+        if (floor_found[c] && int'(res * 10.0) < res_floor[c]) begin
+          $display("FAIL low_power ch%0d: %0.1f%% of cycles in power-down or self-refresh, below the floor of %0.1f%%",
+                   c, res, real'(res_floor[c]) / 10.0);
+          pass = 0;
+        end
+        if (floor_found[c] && int'(gate * 10.0) < gate_floor[c]) begin
+          $display("FAIL low_power ch%0d: scheduler clock enable off %0.1f%% of cycles, below the floor of %0.1f%%",
+                   c, gate, real'(gate_floor[c]) / 10.0);
+          pass = 0;
+        end
+      end else if (res < real'(LP_RES_TARGET)) begin
         $display("FAIL low_power ch%0d: %0.1f%% of cycles in power-down or self-refresh, below %0d%%", c, res,
                  LP_RES_TARGET);
         pass = 0;
       end
-      if (gate < real'(LP_GATE_TARGET)) begin
+      if (!floor_check && gate < real'(LP_GATE_TARGET)) begin
         $display("FAIL low_power ch%0d: scheduler clock enable off %0.1f%% of cycles, below %0d%%", c, gate,
                  LP_GATE_TARGET);
         pass = 0;
@@ -1996,7 +2077,9 @@ module tb_top #(
         report_error($sformatf("low_power ch%0d: residency counters give %0d parked cycles, the DFI commands %0d to %0d",
                                c, counted[c], lo, hi));
     end
-    if (!pass) report_error("low_power: measured residency or clock gating below target");
+    if (!pass)
+      report_error($sformatf("low_power: measured residency or clock gating below %s",
+                             floor_check ? "its floor" : "target"));
   endtask
 
   // Channel, bank group, bank and column of a line under the map that bring_up programs
