@@ -323,9 +323,15 @@ module chn_sched_chk #(
   else
     $error(
         "sched: refresh command %0d to bank %0d marked waiting with its timing ready on phases %b",
-        ref_cmd,
-        ref_bank,
-        ref_phases_ok & tm_phase_mask
+        $sampled(
+            ref_cmd
+        ),
+        $sampled(
+            ref_bank
+        ),
+        $sampled(
+            ref_phases_ok & tm_phase_mask
+        )
     );
 
   a_ref_wait_fire :
