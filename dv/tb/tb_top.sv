@@ -2060,7 +2060,7 @@ module tb_top #(
                  LP_RES_TARGET);
         pass = 0;
       end
-      if (!floor_check && gate < real'(LP_GATE_TARGET)) begin
+      if (gate < real'(LP_GATE_TARGET)) begin
         $display("FAIL low_power ch%0d: scheduler clock enable off %0.1f%% of cycles, below %0d%%", c, gate,
                  LP_GATE_TARGET);
         pass = 0;
