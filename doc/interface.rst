@@ -3645,7 +3645,7 @@ bound for any relock.
        controller update begins in the cycle in which the controller has
        stopped issuing for it, which on a channel with no data in flight is
        the cycle its request rises, and the next one falls due PHY_CTRLUPD
-       cycles later. In each of 16 trials, an update placed half an MR4
+       + 2 cycles later. In each of 16 trials, an update placed half an MR4
        interval from the reads gives the start, and PHY_CTRLUPD is then
        rewritten to put the next update due at the next MRR plus an offset
        of -4 to +3, twice each. At least one PHY update and one controller

@@ -517,6 +517,8 @@
   localparam int UP_SETTLE = 64;
   localparam int UP_WRITE_ROOM = 64;
   localparam int UP_DATA_SPAN = 64;
+  // Controller updates with nothing in their way begin PHY_CTRLUPD + 2 cycles apart
+  localparam int UP_CTRLUPD_EXTRA = 2;
 
   task automatic up_next_mr4(string who, output longint at);
     longint seen = ms_mr4_at[0];
@@ -635,7 +637,7 @@
 
     // Controller updates, each aimed at the MRR expected next. An update begins in the cycle in
     // which the controller has stopped issuing for it, which on a channel with no data in flight
-    // is the cycle its request rises, and the next one falls due PHY_CTRLUPD cycles later. Each
+    // is the cycle its request rises, and the next one falls due PHY_CTRLUPD + 2 cycles later. Each
     // trial is therefore set up by an update placed half an MR4 interval from the reads, whose
     // requests give the start, and PHY_CTRLUPD is then rewritten to put the trial's update due
     // at an offset of -4 to +3 from the MRR, twice each. A request that waits for the MRR's data
@@ -674,7 +676,7 @@
         end
         target = ms_mr4_at[0] + (UP_MR4_INTERVAL + mrr_lag) / 2;
         while (target < cycle + UP_WRITE_ROOM) target += UP_MR4_INTERVAL + mrr_lag;
-        u_apb.wr(CHN_REG_PHY_CTRLUPD, 32'(target - previous));
+        u_apb.wr(CHN_REG_PHY_CTRLUPD, 32'(target - previous - UP_CTRLUPD_EXTRA));
         up_ctrl_wait(who, trial, "set-up");
         up_ctrl_settle(who);
 
@@ -703,14 +705,14 @@
       // Aim at the first MRR of channel 0 that leaves room for the register write
       expected = ms_mr4_at[0] + UP_MR4_INTERVAL + mrr_lag;
       while (expected + offset < cycle + UP_WRITE_ROOM) expected += UP_MR4_INTERVAL + mrr_lag;
-      period = expected + offset - setup[0];
+      period = expected + offset - setup[0] - UP_CTRLUPD_EXTRA;
       ms_write(CHN_REG_PHY_CTRLUPD, 32'(period), written);
       up_ctrl_wait(who, trial, "aimed");
       up_ctrl_settle(who);
 
       for (int c = 0; c < NC; c++) begin
         automatic longint req = ms_ctrlupd_at[c][$];
-        automatic longint due = setup[c] + period;
+        automatic longint due = setup[c] + period + UP_CTRLUPD_EXTRA;
         automatic longint mrr = ms_last_before(ms_mr4_reads[c], due + MS_NEAR + 1);
         automatic bit hit;
         if (!clean[c]) begin
