@@ -48,6 +48,12 @@ ifneq ($(filter admit_q_r32 admit_q_r64,$(PNR_UNIT)),)
 export CORE_UTILIZATION = 25
 endif
 
+# Give the small build's die more room, because at 35% the router left violations in the wires
+# over the reorder buffer's macros that its rounds no longer reduced
+ifeq ($(PNR_UNIT),dmc_small)
+export CORE_UTILIZATION = 30
+endif
+
 # Repair setup with a margin that the routed wires may take back
 export SETUP_SLACK_MARGIN = 50
 
