@@ -2308,7 +2308,8 @@ A channel is idle when both its queue copies are empty, no oscillator run is
 open and no refresh, MR4 read, update or oscillator read is due. The idle
 timers run only while the channel is idle, each from the entry of the state
 before. A refresh is due while the debt is above zero or the refresh is near
-or urgent (see Refresh). A refresh that the idle channel pulls in, taken at a
+or urgent (see Refresh), and in PD only while it is near or urgent, so the
+idle timer of SR runs on in PD at a debt above zero. A refresh that the idle channel pulls in, taken at a
 debt of zero or less, is never due for the idle timers. It restarts no timer
 and does not hold an entry back, and an entry drops it until the next wake.
 No PDE issues from ACTIVE while a refresh is due, and none from the cycle in
