@@ -1897,7 +1897,7 @@ module tb_top #(
       if (floor_found[c])
         $display("[%0t] low_power: ch%0d floors at seed %0d, scheduler clock off %0.1f%%, parked %0.1f%%%s",
                  $time, c, seed, real'(gate_floor[c]) / 10.0, real'(res_floor[c]) / 10.0,
-                 floor_check ? " (judged in place of the targets)" : " (reported only)");
+                 floor_check ? " (judged in place of the residency target)" : " (reported only)");
       else if (floor_check) begin
         $display("FAIL low_power ch%0d: no floor for seed %0d with this simulator", c, seed);
         report_error($sformatf("low_power ch%0d: no floor for seed %0d", c, seed));
